@@ -1,0 +1,11 @@
+hmp_pkg.sv
+hmp_iq_if.sv
+hmp_win_if.sv
+hmp_phase_if.sv
+hmp_car_cfg_if.sv
+hmp_cfr_cfg_if.sv
+hmp_dpd_cfg_if.sv
+hmp_guard_cfg_if.sv
+hmp_ram_1p.sv
+hmp_ram_2p.sv
+hmp_clock_gate.sv

@@ -1,0 +1,6 @@
+-F common.f
+-F carrier.f
+-F cfr.f
+-F dpd.f
+-F regs.f
+hmp_top.sv

@@ -1,0 +1,182 @@
+package hmp_pkg;
+
+  // sample formats
+  localparam int unsigned SAMPLE_WIDTH = 16;
+  localparam int unsigned IQ_WIDTH = 2 * SAMPLE_WIDTH;
+  localparam int unsigned OBS_WIDTH = 14;
+  localparam int unsigned OBS_IQ_WIDTH = 2 * OBS_WIDTH;
+  localparam int unsigned LANES = 2;
+  localparam int unsigned INTERP_FACTOR = 5;
+  localparam int unsigned CADENCE = 5;
+
+  // fixed-point scales
+  localparam int unsigned GAIN_FRAC = 14;
+  localparam int unsigned LUT_FRAC = 14;
+  localparam int unsigned TRIG_FRAC = 15;
+  localparam int unsigned COEF_WIDTH = 18;
+  localparam int unsigned COEF_FRAC = 17;
+  localparam int unsigned PULSE_FRAC = 15;
+  localparam int unsigned UNITY_GAIN = 1 << GAIN_FRAC;
+
+  // nco
+  localparam int unsigned PHASE_WIDTH = 32;
+  localparam int unsigned SINE_INDEX_WIDTH = 10;
+
+  // cfr
+  localparam int unsigned PULSE_TAPS = 255;
+  localparam int unsigned PULSE_CENTER = 127;
+  localparam int unsigned PULSE_WORDS = 128;
+  localparam int unsigned CPG_BUSY_CLOCKS = 128;
+  localparam int unsigned THRESH_WIDTH = 16;
+  localparam int unsigned CFR_STAGES = 2;
+
+  // guard
+  localparam int unsigned HIST_BINS = 32;
+  localparam int unsigned HIST_COUNT_WIDTH = 24;
+  localparam int unsigned POWER_WIDTH = 31;
+
+  // counters and timestamps
+  localparam int unsigned COUNT_WIDTH = 32;
+  localparam int unsigned STAMP_WIDTH = 32;
+
+  // apb
+  localparam int unsigned APB_ADDR_WIDTH = 16;
+  localparam int unsigned APB_DATA_WIDTH = 32;
+  localparam int unsigned WIN_ADDR_WIDTH = 14;
+
+  // register byte offsets
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_ID = 16'h0000;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_PARAMS = 16'h0004;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CTRL = 16'h0008;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_STATUS = 16'h000C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_IRQ_STATUS = 16'h0010;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_IRQ_ENABLE = 16'h0014;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SAMPLE_COUNT = 16'h0018;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_COMMIT_TS = 16'h001C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SWAP_TS = 16'h0020;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CAPTURE_TS = 16'h0024;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_UNDERFLOW0 = 16'h0028;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_UNDERFLOW1 = 16'h002C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_RESTART_COUNT = 16'h0030;
+
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CAR_ENABLE = 16'h0040;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CAR0_FREQ = 16'h0044;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CAR1_FREQ = 16'h0048;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CAR0_GAIN = 16'h004C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CAR1_GAIN = 16'h0050;
+
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CFR_CTRL = 16'h0060;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CFR1_THRESH = 16'h0064;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CFR2_THRESH = 16'h0068;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CFR1_CLIP_COUNT = 16'h006C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CFR2_CLIP_COUNT = 16'h0070;
+
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_DPD_CTRL = 16'h0080;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_DPD_GOUT = 16'h0084;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_DPD_STATUS = 16'h0088;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_DAC_SAT_COUNT = 16'h008C;
+
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_GUARD_CTRL = 16'h0100;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_GUARD_POWER_LIMIT = 16'h0104;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_GUARD_PEAK_LIMIT = 16'h0108;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_GUARD_PEAK_COUNT = 16'h010C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_GUARD_RAMP_STEP = 16'h0110;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_GUARD_STATUS = 16'h0114;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_GUARD_TRIP_COUNT = 16'h0118;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_HIST_CTRL = 16'h0120;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_HIST_LEN = 16'h0124;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_HIST_STATUS = 16'h0128;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_HIST_TS = 16'h012C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_HIST_BIN0 = 16'h0180;
+
+  // ram windows
+  localparam logic [APB_ADDR_WIDTH-1:0] WIN_LUT_BASE = 16'h1000;
+  localparam logic [APB_ADDR_WIDTH-1:0] WIN_PULSE1_BASE = 16'h2000;
+  localparam logic [APB_ADDR_WIDTH-1:0] WIN_PULSE2_BASE = 16'h2400;
+
+  // register fields
+  localparam int unsigned CTRL_COMMIT_BIT = 0;
+  localparam int unsigned CTRL_CLEAR_COUNTERS_BIT = 1;
+
+  localparam int unsigned DPD_ENABLE_BIT = 0;
+  localparam int unsigned DPD_LUT_SWAP_BIT = 1;
+  localparam int unsigned DPD_BUILD_BIT = 2;
+  localparam int unsigned DPD_ADAPT_BIT = 3;
+  localparam int unsigned DPD_ABORT_BIT = 4;
+  localparam int unsigned HIST_SRC_BIT = 8;
+
+  localparam int unsigned GUARD_ENABLE_BIT = 0;
+  localparam int unsigned GUARD_MUTE_BIT = 1;
+  localparam int unsigned GUARD_RELEASE_BIT = 2;
+  localparam int unsigned GUARD_HIST_START_BIT = 4;
+
+  // interrupt bits
+  typedef enum int unsigned {
+    IRQ_COMMIT_DONE = 0,
+    IRQ_UNDERFLOW = 1,
+    IRQ_CFR_CLIP = 2,
+    IRQ_DAC_SAT = 3,
+    IRQ_GUARD_TRIP = 4,
+    IRQ_HIST_DONE = 5,
+    IRQ_TABLE_ERR = 6,
+    IRQ_SWAP_DONE = 7,
+    IRQ_ADAPT_DONE = 8,
+    IRQ_ADAPT_REJECT = 9
+  } irq_bit_e;
+  localparam int unsigned IRQ_COUNT = 10;
+
+  // reject reasons of the adaptation path
+  typedef enum logic [3:0] {
+    REJECT_NONE = 4'd0,
+    REJECT_SATURATED = 4'd1,
+    REJECT_SILENT = 4'd2,
+    REJECT_RESTART_LIMIT = 4'd3,
+    REJECT_ALIGN_RANGE = 4'd4,
+    REJECT_PIVOT = 4'd5,
+    REJECT_GAIN_BOUND = 4'd6,
+    REJECT_GUARD = 4'd7,
+    REJECT_ABORTED = 4'd8,
+    REJECT_LUT_OVERFLOW = 4'd9
+  } reject_e;
+
+  localparam logic [31:0] ID_VALUE = 32'h484D_5031;
+
+  typedef logic signed [SAMPLE_WIDTH-1:0] sample_t;
+
+  typedef struct packed {
+    sample_t q;
+    sample_t i;
+  } iq_t;
+
+  function automatic int unsigned log2_ceil(int unsigned value);
+    int unsigned bits = 0;
+    while ((1 << bits) < value) begin
+      bits++;
+    end
+    return bits;
+  endfunction
+
+  // round half up, then an arithmetic shift
+  function automatic logic signed [63:0] round_shift(logic signed [63:0] value, int unsigned shift);
+    if (shift == 0) begin
+      return value;
+    end
+    return (value + (64'sd1 <<< (shift - 1))) >>> shift;
+  endfunction
+
+  // symmetric saturation to a 16-bit sample
+  function automatic sample_t saturate(logic signed [63:0] value);
+    if (value > 64'sd32767) begin
+      return 16'sd32767;
+    end
+    if (value < -64'sd32767) begin
+      return -16'sd32767;
+    end
+    return value[SAMPLE_WIDTH-1:0];
+  endfunction
+
+  function automatic logic saturates(logic signed [63:0] value);
+    return (value > 64'sd32767) || (value < -64'sd32767);
+  endfunction
+
+endpackage
