@@ -506,3 +506,45 @@ MUTE and RELEASE in one write                              PSLVERR
 HIST_START while busy                                      restart with cleared bins
 two trips in one window (power and peak)                   one trip, both causes
 =========================================================  ==================================================
+
+Adaptation rules
+----------------
+
+The adaptation units are not built yet. The rules below are fixed now,
+because firmware, the reference solution and the tests depend on them.
+
+* A LUT build evaluates every branch entry at full precision before storing
+  it. If the real or imaginary part of any branch entry lies outside the LUT
+  format (-2 to 2 - 2^-14) before saturation, the build is rejected with
+  reason LUT_OVERFLOW, the shadow bank is marked stale and ``c_cur`` is
+  unchanged. The gain check of ``|sum_b L_b[i]|`` against GAIN_BOUND is made
+  on the unsaturated sum and remains.
+* Alignment reports the first and last aligned sample that holds captured
+  data (``n_first`` and ``n_last``). Accumulation uses row *n* only when
+  ``n - M >= n_first`` and ``n <= n_last``, so every delayed sample of the
+  basis is valid. The double-precision reference solution uses the same rows.
+* The diagonally loaded pivot of a positive semidefinite Gram matrix is never
+  below ``2^-LAMBDA G_ii``, so a limit on the pivot relative to ``G_ii`` alone
+  can never trip once LAMBDA is small enough. A pivot ``d_i`` rejects the
+  iteration with reason PIVOT when ``d_i < PIVOT_FACTOR 2^-LAMBDA G_ii``, with
+  PIVOT_FACTOR a power of two from 2 to 256. Its default is set from
+  measured healthy and degenerate captures when the solve is built.
+* DPD_CTRL.BUILD builds the LUT from ``c_new``, which firmware writes through
+  the coefficient window. ``c_cur`` takes ``c_new`` only when the swap is
+  acknowledged, as after an adaptation build, so a rejected BUILD leaves
+  ``c_cur`` unchanged and never reaches a later damped update.
+
+=====  ===============  ======================================================
+code   reason           cause
+=====  ===============  ======================================================
+0      NONE             no reject
+1      SATURATED        the capture saturated
+2      SILENT           the capture was near silent
+3      RESTART_LIMIT    ``tdd_tx_on`` fell during RESTART_LIMIT captures
+4      ALIGN_RANGE      the correlation peak lay at the end of the lag range
+5      PIVOT            an ill-conditioned pivot
+6      GAIN_BOUND       the LUT gain bound was exceeded
+7      GUARD            a guard trip or mute during the iteration
+8      ABORTED          DPD_CTRL.ABORT
+9      LUT_OVERFLOW     a branch entry exceeded the LUT format
+=====  ===============  ======================================================

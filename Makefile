@@ -1,0 +1,52 @@
+SHELL := /bin/bash
+.DEFAULT_GOAL := all
+export TMPDIR := /tmp
+
+BUILD := build
+JOBS ?= $(shell nproc)
+
+RTL_LIST := rtl/hmp.f
+SVA_LIST := dv/sva/sva.f
+TOP := hmp_top
+
+# shipped builds: default, smallest and largest parameter sets
+CONFIGS := default min max
+PARAMS_default :=
+PARAMS_min := NUM_CARRIERS=1 MEM_DEPTH=2 LUT_ENTRIES=16 NUM_CPG=2 CAPTURE_LEN=1024
+PARAMS_max := NUM_CARRIERS=2 MEM_DEPTH=4 LUT_ENTRIES=64 NUM_CPG=8 CAPTURE_LEN=4096
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+.PHONY: all lint lint-verilator lint-slang elab test
+
+all: lint test elab
+
+-include dv/model/model.mk
+-include dv/model/signal.mk
+-include dv/sim.mk
+-include dv/unit/unit.mk
+-include dv/mutants.mk
+-include syn/synth.mk
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; $(foreach config,$(CONFIGS),\
+	  echo "verilator -Wall: $(config)"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -F $(RTL_LIST) --top-module $(TOP) \
+	    $(addprefix -G,$(PARAMS_$(config)));)
+
+lint-slang:
+	@set -e; $(foreach config,$(CONFIGS),\
+	  echo "slang: $(config)"; \
+	  $(SLANG) --quiet -F $(RTL_LIST) --top $(TOP) $(foreach param,$(PARAMS_$(config)),-G $(param));)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+test: model-check signal-check unit-test sim
+	$(PYTHON) dv/tests/run_tests.py --jobs $(JOBS)

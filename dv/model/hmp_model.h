@@ -1,0 +1,177 @@
+#ifndef HMP_MODEL_H
+#define HMP_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+namespace hmp {
+
+struct Iq {
+  int32_t i = 0;
+  int32_t q = 0;
+  bool operator==(const Iq& other) const { return i == other.i && q == other.q; }
+  bool operator!=(const Iq& other) const { return !(*this == other); }
+};
+
+struct Params {
+  int num_carriers = 2;
+  int mem_depth = 4;
+  int lut_entries = 32;
+  int num_cpg = 4;
+  int capture_len = 4096;
+};
+
+constexpr int kPulseTaps = 255;
+constexpr int kPulseCenter = 127;
+constexpr int kUnityGain = 16384;
+
+using PulseTable = std::array<Iq, kPulseTaps>;
+
+// one branch-major LUT bank, entry [branch][index]
+using LutBank = std::vector<std::vector<Iq>>;
+
+// rounding and saturation of the specification
+int64_t round_shift(int64_t value, int shift);
+int32_t saturate(int64_t value);
+bool saturates(int64_t value);
+
+// carrier input of one accept slot
+struct SlotInput {
+  std::array<Iq, 2> sample;
+  std::array<bool, 2> present{};  // enabled and tvalid high in the slot
+};
+
+struct CarrierConfig {
+  std::array<bool, 2> enable{};
+  std::array<uint32_t, 2> freq{};
+  std::array<int32_t, 2> gain{kUnityGain, kUnityGain};
+};
+
+struct CfrConfig {
+  bool enable = false;
+  uint32_t thresh = 0xFFFF;
+};
+
+// committed values, in force from composite sample `composite_index` (even)
+// and fast sample 5 * composite_index
+struct Commit {
+  uint64_t composite_index = 0;
+  CarrierConfig carrier;
+  std::array<CfrConfig, 2> cfr;
+  std::array<bool, 2> table_flip{};  // whole table written, flips at the mark
+  std::array<PulseTable, 2> table;   // the new table where table_flip is set
+  int32_t gain_out = kUnityGain;
+};
+
+// carrier path and composite sum at 30.72 Msample/s
+class CarrierModel {
+ public:
+  explicit CarrierModel(const Params& params);
+  void commit(const CarrierConfig& config);  // applies from the next step on
+  Iq step(const SlotInput& input);           // composite sample of one slot
+
+ private:
+  Params params_;
+  CarrierConfig config_;
+  std::array<std::vector<Iq>, 2> history_;
+  std::array<uint32_t, 2> phase_{};
+};
+
+// 5x interpolator
+class InterpModel {
+ public:
+  InterpModel();
+  std::array<Iq, 5> step(const Iq& composite);
+
+ private:
+  std::vector<Iq> history_;
+};
+
+// one CFR stage over a whole stream
+struct CfrEvent {
+  uint64_t sample_index = 0;  // first sample with the new values
+  CfrConfig config;
+  bool table_flip = false;
+  PulseTable table{};
+};
+
+struct CfrResult {
+  std::vector<Iq> out;
+  uint64_t clips = 0;
+  std::vector<uint64_t> peaks;      // sample index of every allocated peak
+  std::vector<uint64_t> clipped;    // sample index of every hard-clipped peak
+  std::vector<int> generator;       // generator of each allocated peak
+};
+
+CfrResult run_cfr_stage(const Params& params, const std::vector<Iq>& in, const std::vector<CfrEvent>& events);
+
+// exact scale computation of a CFR peak: q = T / |x| in 16 fractional bits
+uint32_t cfr_scale(uint32_t power, uint32_t thresh);
+
+// predistorter over a whole stream
+struct ActEvent {
+  uint64_t sample_index = 0;  // first sample affected, always even
+  enum Kind { kSwap, kEnable, kGainOut } kind = kSwap;
+  LutBank bank;  // kSwap: new active bank
+  bool enable = false;
+  int32_t gain_out = kUnityGain;
+};
+
+struct ActResult {
+  std::vector<Iq> v;
+  std::vector<Iq> z;
+  uint64_t saturated = 0;  // samples with any saturation
+};
+
+uint32_t magnitude(const Iq& x);
+Iq lut_interpolate(const Params& params, const std::vector<Iq>& lut, uint32_t r);
+ActResult run_actuator(const Params& params, const std::vector<Iq>& in, const LutBank& initial_bank,
+                       bool initial_enable, int32_t initial_gain_out, const std::vector<ActEvent>& events);
+
+// guard gain, given the pair at which each gain change starts
+struct GuardEvent {
+  uint64_t pair_index = 0;
+  enum Kind { kRampDown, kRampUp } kind = kRampDown;
+};
+
+struct GuardResult {
+  std::vector<Iq> dac;
+  std::vector<int32_t> gain;  // per pair
+  std::vector<bool> mute;     // per pair, pa_mute while that pair is on dac_data
+};
+
+GuardResult run_guard(const std::vector<Iq>& z, uint32_t ramp_step, const std::vector<GuardEvent>& events);
+
+// first pair at which each trip rule fires for a stream, windows from pair `start`
+struct GuardLimits {
+  int window_log2 = 10;
+  uint32_t power_limit = 0x7FFFFFFF;
+  uint32_t peak_limit = 0x7FFFFFFF;
+  uint32_t peak_count = 0;
+};
+int64_t guard_first_trip(const std::vector<Iq>& z, uint64_t start_pair, const GuardLimits& limits);
+
+// power histogram of samples [first, first + count)
+std::array<uint32_t, 32> histogram(const std::vector<Iq>& stream, uint64_t first, uint64_t count, int shift);
+
+// whole transmit chain from slot inputs to the predistorter output
+struct ChainResult {
+  std::vector<Iq> composite;
+  std::vector<Iq> interp;
+  std::vector<Iq> cfr1;
+  std::vector<Iq> cfr2;
+  std::vector<Iq> v;
+  std::vector<Iq> z;
+  uint64_t clips[2] = {0, 0};
+  uint64_t saturated = 0;
+};
+
+ChainResult run_chain(const Params& params, const std::vector<SlotInput>& slots, const std::vector<Commit>& commits,
+                      const LutBank& initial_bank, const std::vector<ActEvent>& act_events);
+
+LutBank identity_bank(const Params& params);
+
+}  // namespace hmp
+
+#endif
