@@ -1,0 +1,2 @@
+hmp_carrier_chk.sv
+hmp_interp_chk.sv

@@ -1,0 +1,326 @@
+module hmp_carrier
+  import hmp_pkg::*;
+  import hmp_coef_pkg::*;
+#(
+    parameter int unsigned NUM_CARRIERS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] s_axis_tvalid,
+    output logic [1:0] s_axis_tready,
+    input logic [1:0][IQ_WIDTH-1:0] s_axis_tdata,
+    hmp_car_cfg_if.unit cfg,
+    hmp_iq_if.source out
+);
+
+  localparam int unsigned CADENCE_WIDTH = $clog2(CADENCE);
+  localparam int unsigned ANGLE_WIDTH = SINE_INDEX_WIDTH + 2;
+  localparam int unsigned FOLD_WIDTH = SAMPLE_WIDTH + 1;
+  localparam int unsigned MIX_PRODUCT_WIDTH = SAMPLE_WIDTH + FOLD_WIDTH;
+  localparam int unsigned MIX_SUM_WIDTH = MIX_PRODUCT_WIDTH + 1;
+  localparam logic signed [MIX_SUM_WIDTH-1:0] MIX_ROUND = MIX_SUM_WIDTH'(1) <<< (TRIG_FRAC - 1);
+  localparam int unsigned GAIN_PRODUCT_WIDTH = 2 * SAMPLE_WIDTH;
+  localparam int unsigned GAIN_SUM_WIDTH = GAIN_PRODUCT_WIDTH + 1;
+
+  function automatic int unsigned sum_levels(int unsigned count);
+    int unsigned levels = 1;
+    int unsigned reach = 4;
+    while (reach < count) begin
+      reach = reach * 4;
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  // pipeline stages, counted in cycles after the filter engine reads a carrier
+  localparam int unsigned FIR_LEVELS = sum_levels((CHAN_TAPS + 1) / 2);
+  localparam int unsigned FIR_STAGE = FIR_LEVELS + 3;
+  localparam int unsigned MIX_STAGE = FIR_STAGE + 1;
+  localparam int unsigned GAIN_STAGE = MIX_STAGE + 4;
+  localparam int unsigned ACC_STAGE = GAIN_STAGE + 1;
+  localparam int unsigned SUM_STAGE = ACC_STAGE + 1;
+
+  typedef struct packed {
+    logic valid;
+    logic carrier;
+    logic mark;
+  } tag_t;
+
+  logic [CADENCE_WIDTH-1:0] cadence;
+  logic [CADENCE_WIDTH-1:0] cadence_next;
+  logic slot;
+  logic slot_next;
+
+  logic commit_pending;
+  logic mark_next;
+  logic mark_slot;
+  logic slot_mark;
+
+  logic [NUM_CARRIERS-1:0] enable;
+  logic [NUM_CARRIERS-1:0] enable_next;
+  logic [NUM_CARRIERS-1:0] tready;
+  logic [NUM_CARRIERS-1:0][PHASE_WIDTH-1:0] freq;
+  logic [NUM_CARRIERS-1:0][PHASE_WIDTH-1:0] phase;
+  logic [NUM_CARRIERS-1:0] underflow;
+  iq_t line[NUM_CARRIERS][CHAN_TAPS];
+
+  logic engine_carrier;
+  tag_t engine_tag;
+  tag_t tag_pipe[SUM_STAGE];
+  logic [ANGLE_WIDTH-1:0] engine_angle;
+  logic [ANGLE_WIDTH-1:0] angle_pipe[FIR_STAGE];
+
+  iq_t filtered;
+  iq_t filtered_delayed;
+  sample_t sine;
+  sample_t cosine;
+
+  sample_t mix_a_i;
+  sample_t mix_a_q;
+  sample_t mix_cosine;
+  logic signed [FOLD_WIDTH-1:0] mix_a_sum;
+  logic signed [FOLD_WIDTH-1:0] mix_trig_diff;
+  logic signed [FOLD_WIDTH-1:0] mix_trig_sum;
+  logic signed [MIX_PRODUCT_WIDTH-1:0] mix_k1;
+  logic signed [MIX_PRODUCT_WIDTH-1:0] mix_k2;
+  logic signed [MIX_PRODUCT_WIDTH-1:0] mix_k3;
+  logic signed [MIX_SUM_WIDTH-1:0] mix_i;
+  logic signed [MIX_SUM_WIDTH-1:0] mix_q;
+  iq_t mixed;
+
+  tag_t gain_tag;
+  logic acc_carrier;
+  tag_t sum_tag;
+  logic signed [NUM_CARRIERS-1:0][SAMPLE_WIDTH-1:0] gain;
+  logic signed [NUM_CARRIERS-1:0][SAMPLE_WIDTH-1:0] gain_now;
+  sample_t gain_selected;
+  logic gain_zero;
+  logic signed [GAIN_PRODUCT_WIDTH-1:0] weighted_i;
+  logic signed [GAIN_PRODUCT_WIDTH-1:0] weighted_q;
+  logic signed [GAIN_SUM_WIDTH-1:0] acc_i;
+  logic signed [GAIN_SUM_WIDTH-1:0] acc_q;
+
+  // cadence
+  assign cadence_next = (cadence == CADENCE_WIDTH'(CADENCE - 1)) ? '0 : cadence + 1'b1;
+  assign slot = (cadence == CADENCE_WIDTH'(0)) || (cadence == CADENCE_WIDTH'(2));
+  assign slot_next = (cadence_next == CADENCE_WIDTH'(0)) || (cadence_next == CADENCE_WIDTH'(2));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cadence <= '0;
+    end else begin
+      cadence <= cadence_next;
+    end
+  end
+
+  // commit, applied from the first even slot at least one cycle after commit_start
+  assign mark_next   = (cadence_next == CADENCE_WIDTH'(0)) && (commit_pending || cfg.commit_start);
+  assign enable_next = mark_next ? cfg.enable : enable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_pending <= 1'b0;
+      mark_slot <= 1'b0;
+      slot_mark <= 1'b0;
+      enable <= '0;
+      tready <= '0;
+      freq <= '0;
+    end else begin
+      commit_pending <= (commit_pending || cfg.commit_start) && !mark_next;
+      mark_slot <= mark_next;
+      if (slot) begin
+        slot_mark <= mark_slot;
+      end
+      enable <= enable_next;
+      tready <= slot_next ? enable_next : '0;
+      if (mark_next) begin
+        freq <= cfg.freq;
+      end
+    end
+  end
+
+  // carrier inputs, delay lines and phase accumulators
+  for (genvar q = 0; q < NUM_CARRIERS; q++) begin : g_input
+    iq_t accepted;
+
+    assign accepted = (tready[q] && s_axis_tvalid[q]) ? s_axis_tdata[q] : '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int k = 0; k < CHAN_TAPS; k++) begin
+          line[q][k] <= '0;
+        end
+        phase[q] <= '0;
+        underflow[q] <= 1'b0;
+      end else begin
+        if (slot) begin
+          line[q][0] <= accepted;
+          for (int k = 1; k < CHAN_TAPS; k++) begin
+            line[q][k] <= line[q][k-1];
+          end
+          phase[q] <= phase[q] + freq[q];
+        end
+        underflow[q] <= slot && tready[q] && !s_axis_tvalid[q];
+      end
+    end
+  end
+
+  assign cfg.underflow = underflow;
+
+  if (NUM_CARRIERS > 1) begin : g_two_ready
+    assign s_axis_tready = tready;
+  end else begin : g_one_ready
+    logic unused_carrier1;
+
+    assign s_axis_tready   = {1'b0, tready};
+    assign unused_carrier1 = ^{s_axis_tvalid[1], s_axis_tdata[1]};
+  end
+
+  // filter engine, carrier 0 in the cycle after a slot and carrier 1 in the next
+  assign engine_carrier = (cadence == CADENCE_WIDTH'(2)) || (cadence == CADENCE_WIDTH'(4));
+  assign engine_tag = '{valid: (cadence != '0), carrier: engine_carrier, mark: slot_mark};
+
+  if (NUM_CARRIERS > 1) begin : g_two_engine
+    iq_t engine_taps[CHAN_TAPS];
+
+    always_comb begin
+      for (int k = 0; k < CHAN_TAPS; k++) begin
+        engine_taps[k] = engine_carrier ? line[1][k] : line[0][k];
+      end
+    end
+    assign engine_angle = engine_carrier ? phase[1][PHASE_WIDTH-1-:ANGLE_WIDTH]
+        : phase[0][PHASE_WIDTH-1-:ANGLE_WIDTH];
+
+    hmp_chan_fir #(
+        .LEVELS(FIR_LEVELS)
+    ) u_fir (
+        .clk(clk),
+        .taps(engine_taps),
+        .filtered(filtered)
+    );
+  end else begin : g_one_engine
+    assign engine_angle = phase[0][PHASE_WIDTH-1-:ANGLE_WIDTH];
+
+    hmp_chan_fir #(
+        .LEVELS(FIR_LEVELS)
+    ) u_fir (
+        .clk(clk),
+        .taps(line[0]),
+        .filtered(filtered)
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < SUM_STAGE; k++) begin
+        tag_pipe[k] <= '0;
+      end
+    end else begin
+      tag_pipe[0] <= engine_tag;
+      for (int k = 1; k < SUM_STAGE; k++) begin
+        tag_pipe[k] <= tag_pipe[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    angle_pipe[0] <= engine_angle;
+    for (int k = 1; k < FIR_STAGE; k++) begin
+      angle_pipe[k] <= angle_pipe[k-1];
+    end
+  end
+
+  // sine and cosine
+  hmp_nco u_nco (
+      .clk(clk),
+      .angle(angle_pipe[FIR_STAGE-1]),
+      .sine(sine),
+      .cosine(cosine)
+  );
+
+  always_ff @(posedge clk) begin
+    filtered_delayed <= filtered;
+  end
+
+  // mixer, three products
+  always_ff @(posedge clk) begin
+    mix_a_i <= filtered_delayed.i;
+    mix_a_q <= filtered_delayed.q;
+    mix_cosine <= cosine;
+    mix_a_sum <= FOLD_WIDTH'(filtered_delayed.i) + FOLD_WIDTH'(filtered_delayed.q);
+    mix_trig_diff <= FOLD_WIDTH'(sine) - FOLD_WIDTH'(cosine);
+    mix_trig_sum <= FOLD_WIDTH'(sine) + FOLD_WIDTH'(cosine);
+
+    mix_k1 <= MIX_PRODUCT_WIDTH'(mix_cosine) * MIX_PRODUCT_WIDTH'(mix_a_sum);
+    mix_k2 <= MIX_PRODUCT_WIDTH'(mix_a_i) * MIX_PRODUCT_WIDTH'(mix_trig_diff);
+    mix_k3 <= MIX_PRODUCT_WIDTH'(mix_a_q) * MIX_PRODUCT_WIDTH'(mix_trig_sum);
+
+    mix_i <= MIX_SUM_WIDTH'(mix_k1) - MIX_SUM_WIDTH'(mix_k3) + MIX_ROUND;
+    mix_q <= MIX_SUM_WIDTH'(mix_k1) + MIX_SUM_WIDTH'(mix_k2) + MIX_ROUND;
+
+    mixed.i <= saturate(64'(mix_i >>> TRIG_FRAC));
+    mixed.q <= saturate(64'(mix_q >>> TRIG_FRAC));
+  end
+
+  // gains, switched by the mark as it passes
+  assign gain_tag = tag_pipe[GAIN_STAGE-1];
+  assign acc_carrier = tag_pipe[ACC_STAGE-1].carrier;
+  assign sum_tag = tag_pipe[SUM_STAGE-1];
+
+  for (genvar q = 0; q < NUM_CARRIERS; q++) begin : g_gain
+    assign gain_now[q] = gain_tag.mark ? cfg.gain[q] : gain[q];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        gain[q] <= SAMPLE_WIDTH'(UNITY_GAIN);
+      end else if (gain_tag.valid && gain_tag.mark && (gain_tag.carrier == q[0])) begin
+        gain[q] <= cfg.gain[q];
+      end
+    end
+  end
+
+  if (NUM_CARRIERS > 1) begin : g_two_gain
+    assign gain_selected = gain_tag.carrier ? gain_now[1] : gain_now[0];
+    assign gain_zero = 1'b0;
+  end else begin : g_one_gain
+    assign gain_selected = gain_now[0];
+    assign gain_zero = gain_tag.carrier;
+  end
+
+  always_ff @(posedge clk) begin
+    if (gain_zero) begin
+      weighted_i <= '0;
+      weighted_q <= '0;
+    end else begin
+      weighted_i <= gain_selected * mixed.i;
+      weighted_q <= gain_selected * mixed.q;
+    end
+  end
+
+  // carrier sum
+  always_ff @(posedge clk) begin
+    if (!acc_carrier) begin
+      acc_i <= GAIN_SUM_WIDTH'(weighted_i) + (GAIN_SUM_WIDTH'(1) <<< (GAIN_FRAC - 1));
+      acc_q <= GAIN_SUM_WIDTH'(weighted_q) + (GAIN_SUM_WIDTH'(1) <<< (GAIN_FRAC - 1));
+    end else begin
+      acc_i <= acc_i + GAIN_SUM_WIDTH'(weighted_i);
+      acc_q <= acc_q + GAIN_SUM_WIDTH'(weighted_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out.valid <= 1'b0;
+      out.mark  <= 1'b0;
+      out.data  <= '0;
+    end else begin
+      out.valid <= sum_tag.valid && sum_tag.carrier;
+      out.mark  <= sum_tag.valid && sum_tag.carrier && sum_tag.mark;
+      if (sum_tag.valid && sum_tag.carrier) begin
+        out.data[0].i <= saturate(64'(acc_i >>> GAIN_FRAC));
+        out.data[0].q <= saturate(64'(acc_q >>> GAIN_FRAC));
+      end
+    end
+  end
+
+endmodule
