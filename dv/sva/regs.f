@@ -1,0 +1,2 @@
+hmp_regs_chk.sv
+hmp_guard_chk.sv

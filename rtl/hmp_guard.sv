@@ -1,0 +1,461 @@
+module hmp_guard (
+    input logic clk,
+    input logic rst_n,
+
+    hmp_iq_if.sink in,
+    hmp_iq_if.monitor cfr_out,
+    hmp_guard_cfg_if.unit cfg,
+    hmp_cfr_cfg_if.monitor cfr1_cfg,
+    hmp_cfr_cfg_if.monitor cfr2_cfg,
+    hmp_dpd_cfg_if.monitor dpd_cfg,
+
+    output logic [2*hmp_pkg::IQ_WIDTH-1:0] dac_data,
+    output logic dac_valid,
+    output logic pa_mute
+);
+
+  import hmp_pkg::*;
+
+  // measurement stages ahead of the gain stage, so that the trip decision of
+  // a pair is known when that pair takes its gain
+  localparam int unsigned DECISION_DEPTH = 6;
+  localparam int unsigned GUARD_LATENCY = DECISION_DEPTH + 2;
+  localparam int unsigned GAIN_WIDTH = GAIN_FRAC + 1;
+  localparam int unsigned SQUARE_WIDTH = 2 * SAMPLE_WIDTH;
+  localparam int unsigned SAMPLE_POWER_WIDTH = POWER_WIDTH + 1;
+  localparam int unsigned PAIR_POWER_WIDTH = SAMPLE_POWER_WIDTH + 1;
+  localparam int unsigned MAX_WINDOW_LOG2 = 20;
+  localparam int unsigned POSITION_WIDTH = MAX_WINDOW_LOG2 - 1;
+  localparam int unsigned SUM_LOW_WIDTH = 32;
+  localparam int unsigned SUM_HIGH_WIDTH = 20;
+  localparam int unsigned LIMIT_WIDTH = SUM_LOW_WIDTH + SUM_HIGH_WIDTH;
+  localparam int unsigned PEAK_TOTAL_WIDTH = MAX_WINDOW_LOG2 + 1;
+  localparam int unsigned BIN_WIDTH = 5;
+  localparam int unsigned CAUSE_POWER = 0;
+  localparam int unsigned CAUSE_PEAK = 1;
+  localparam int unsigned CAUSE_FIRMWARE = 2;
+  localparam logic [GAIN_WIDTH-1:0] GAIN_UNITY = GAIN_WIDTH'(UNITY_GAIN);
+  localparam logic [HIST_COUNT_WIDTH-1:0] BIN_MAX = '1;
+  localparam logic [STAMP_WIDTH-1:0] CFR_STAMP_OFFSET = STAMP_WIDTH'(LANES * ACT_LATENCY);
+  localparam logic [STAMP_WIDTH-1:0] DAC_STAMP_OFFSET = STAMP_WIDTH'(LANES * GUARD_LATENCY);
+
+  typedef logic [SQUARE_WIDTH-1:0] square_t;
+  typedef logic [SAMPLE_POWER_WIDTH-1:0] power_t;
+
+  function automatic square_t square(sample_t value);
+    return square_t'(value * value);
+  endfunction
+
+  function automatic sample_t gain_round(logic [2*SAMPLE_WIDTH-1:0] product);
+    logic signed [2*SAMPLE_WIDTH:0] rounded;
+    rounded = ($signed({product[2*SAMPLE_WIDTH-1], product}) +
+               (2 * SAMPLE_WIDTH + 1)'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC;
+    return saturate(64'(rounded));
+  endfunction
+
+  function automatic logic [COUNT_WIDTH-1:0] count_add(logic [COUNT_WIDTH-1:0] count,
+                                                       logic [1:0] increment);
+    logic [COUNT_WIDTH:0] sum;
+    sum = {1'b0, count} + (COUNT_WIDTH + 1)'(increment);
+    return sum[COUNT_WIDTH] ? '1 : sum[COUNT_WIDTH-1:0];
+  endfunction
+
+  // configuration, registered once
+  logic [4:0] window_log2;
+  logic [POSITION_WIDTH-1:0] last_position_q;
+  logic [LIMIT_WIDTH-1:0] power_threshold_q;
+
+  // stream delay to the gain stage
+  logic [DECISION_DEPTH:1] stage_valid_q;
+  iq_t [DECISION_DEPTH:1][LANES-1:0] stage_data_q;
+  logic [DECISION_DEPTH:1] stage_tag_q;
+  logic flush;
+  logic release_now;
+
+  // measurement
+  square_t [LANES-1:0][1:0] square_q;
+  power_t [LANES-1:0] sample_power_q;
+  logic [PAIR_POWER_WIDTH-1:0] pair_sum;
+  logic [PAIR_POWER_WIDTH-1:0] pair_power_q;
+  logic [1:0] pair_peaks;
+  logic [1:0] pair_peaks_q;
+  logic [POSITION_WIDTH-1:0] position_q;
+  logic window_first;
+  logic window_last;
+  logic window_start_q;
+  logic window_end_q;
+  logic [SUM_LOW_WIDTH-1:0] sum_low_q;
+  logic [1:0] sum_carry_q;
+  logic [SUM_LOW_WIDTH:0] sum_low_next;
+  logic [PEAK_TOTAL_WIDTH-1:0] peak_total_q;
+  logic [SUM_HIGH_WIDTH-1:0] sum_high_q;
+  logic [SUM_HIGH_WIDTH-1:0] sum_high_next;
+  logic [SUM_LOW_WIDTH-1:0] final_low_q;
+  logic [SUM_HIGH_WIDTH-1:0] final_high_q;
+  logic final_end_q;
+  logic peak_over;
+  logic peak_exceeded_q;
+  logic peak_first_q;
+  logic power_trip_q;
+  logic peak_trip_q;
+
+  // trip state and gain
+  logic power_hit;
+  logic peak_hit;
+  logic [2:0] new_cause;
+  logic tripped_q;
+  logic tripped_next;
+  logic [2:0] cause_q;
+  logic trip_now;
+  logic counted_trip;
+  logic trip_q;
+  logic [GAIN_WIDTH-1:0] gain_q;
+  logic [GAIN_WIDTH-1:0] gain_down;
+  logic [GAIN_WIDTH:0] gain_up_sum;
+  logic [GAIN_WIDTH-1:0] gain_up;
+  logic product_valid_q;
+  logic product_zero_q;
+  logic [LANES-1:0][1:0][2*SAMPLE_WIDTH-1:0] product_q;
+  logic pa_mute_q;
+  iq_t [LANES-1:0] dac_q;
+  logic dac_valid_q;
+
+  // histogram
+  logic hist_valid;
+  iq_t [LANES-1:0] hist_data;
+  logic hist_busy_q;
+  logic hist_first_q;
+  logic [HIST_COUNT_WIDTH-1:0] hist_remaining_q;
+  logic [STAMP_WIDTH-1:0] hist_stamp_q;
+  logic hist_take;
+  logic [3:1] hist_tag_q;
+  logic [3:1] hist_last_q;
+  square_t [LANES-1:0][1:0] hist_square_q;
+  power_t [LANES-1:0] hist_power_q;
+  logic [LANES-1:0][BIN_WIDTH-1:0] hist_bin_q;
+  logic [HIST_BINS-1:0][HIST_COUNT_WIDTH-1:0] bins_q;
+  logic hist_done_q;
+
+  // counters
+  logic [COUNT_WIDTH-1:0] trip_count_q;
+  logic [COUNT_WIDTH-1:0] sat_count_q;
+  logic [CFR_STAGES-1:0][COUNT_WIDTH-1:0] clip_count_q;
+  logic [CFR_STAGES-1:0] clip;
+
+  logic unused_marks;
+  assign unused_marks = in.mark ^ cfr_out.mark;
+
+  // window size and power threshold, (sum >> W) > L is sum >= (L + 1) << W
+  always_comb begin
+    window_log2 = cfg.window_log2;
+    if (window_log2 == 5'd0) begin
+      window_log2 = 5'd1;
+    end else if (window_log2 > 5'(MAX_WINDOW_LOG2)) begin
+      window_log2 = 5'(MAX_WINDOW_LOG2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_position_q   <= '0;
+      power_threshold_q <= '1;
+    end else begin
+      last_position_q   <= POSITION_WIDTH'((1 << (window_log2 - 5'd1)) - 1);
+      power_threshold_q <= (LIMIT_WIDTH'(cfg.power_limit) + 1'b1) << window_log2;
+    end
+  end
+
+  // release restarts the windows with the next pair
+  assign release_now = cfg.release_mute && tripped_q;
+  assign flush = !cfg.enable || release_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+      stage_tag_q   <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[DECISION_DEPTH-1:1], in.valid};
+      stage_tag_q   <= flush ? '0 : {stage_tag_q[DECISION_DEPTH-1:1], in.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_data_q <= {stage_data_q[DECISION_DEPTH-1:1], in.data};
+  end
+
+  // stage 1 squares, stage 2 sample power
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      square_q[lane][0] <= square(in.data[lane].i);
+      square_q[lane][1] <= square(in.data[lane].q);
+      sample_power_q[lane] <= power_t'(square_q[lane][0]) + power_t'(square_q[lane][1]);
+    end
+  end
+
+  // stage 3 pair power and peaks
+  assign pair_sum = PAIR_POWER_WIDTH'(sample_power_q[0]) + PAIR_POWER_WIDTH'(sample_power_q[1]);
+
+  always_comb begin
+    pair_peaks = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      pair_peaks = pair_peaks + 2'(sample_power_q[lane] > power_t'(cfg.peak_limit));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pair_power_q <= pair_sum;
+    pair_peaks_q <= pair_peaks;
+  end
+
+  // stage 4 window position and low sum
+  assign window_first = position_q == '0;
+  assign window_last = position_q == last_position_q;
+  assign sum_low_next = (window_first ? '0 : {1'b0, sum_low_q}) + (SUM_LOW_WIDTH + 1)'(pair_power_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      position_q <= '0;
+      window_start_q <= 1'b0;
+      window_end_q <= 1'b0;
+      sum_low_q <= '0;
+      sum_carry_q <= '0;
+      peak_total_q <= '0;
+    end else if (stage_tag_q[3]) begin
+      position_q <= window_last ? '0 : position_q + 1'b1;
+      window_start_q <= window_first;
+      window_end_q <= window_last;
+      sum_low_q <= sum_low_next[SUM_LOW_WIDTH-1:0];
+      sum_carry_q <= 2'(sum_low_next[SUM_LOW_WIDTH]) + 2'(pair_power_q[PAIR_POWER_WIDTH-1]);
+      peak_total_q <= (window_first ? '0 : peak_total_q) + PEAK_TOTAL_WIDTH'(pair_peaks_q);
+    end else begin
+      window_start_q <= 1'b0;
+      window_end_q <= 1'b0;
+      sum_carry_q <= '0;
+    end
+  end
+
+  // stage 5 high sum and first peak excess
+  assign sum_high_next = (window_start_q ? '0 : sum_high_q) + SUM_HIGH_WIDTH'(sum_carry_q);
+  assign peak_over = peak_total_q > PEAK_TOTAL_WIDTH'(cfg.peak_count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      sum_high_q <= '0;
+      final_low_q <= '0;
+      final_high_q <= '0;
+      final_end_q <= 1'b0;
+      peak_exceeded_q <= 1'b0;
+      peak_first_q <= 1'b0;
+    end else if (stage_tag_q[4]) begin
+      sum_high_q <= sum_high_next;
+      final_low_q <= sum_low_q;
+      final_high_q <= sum_high_next;
+      final_end_q <= window_end_q;
+      peak_exceeded_q <= peak_over;
+      peak_first_q <= peak_over && (window_start_q || !peak_exceeded_q);
+    end else begin
+      final_end_q  <= 1'b0;
+      peak_first_q <= 1'b0;
+    end
+  end
+
+  // stage 6 trip flags
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      power_trip_q <= 1'b0;
+      peak_trip_q  <= 1'b0;
+    end else begin
+      power_trip_q <= final_end_q && ({final_high_q, final_low_q} >= power_threshold_q);
+      peak_trip_q  <= peak_first_q;
+    end
+  end
+
+  // trip state, decided on the pair that takes its gain in this cycle
+  assign power_hit = stage_tag_q[DECISION_DEPTH] && power_trip_q;
+  assign peak_hit  = stage_tag_q[DECISION_DEPTH] && peak_trip_q;
+
+  always_comb begin
+    new_cause = '0;
+    new_cause[CAUSE_POWER] = power_hit;
+    new_cause[CAUSE_PEAK] = peak_hit;
+    new_cause[CAUSE_FIRMWARE] = cfg.mute;
+  end
+
+  assign trip_now = !tripped_q && !release_now && (|new_cause);
+  assign counted_trip = trip_now && (power_hit || peak_hit);
+  assign tripped_next = release_now ? 1'b0 : (tripped_q || (|new_cause));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tripped_q <= 1'b0;
+      cause_q <= '0;
+      trip_q <= 1'b0;
+    end else begin
+      tripped_q <= tripped_next;
+      trip_q <= trip_now;
+      if (release_now) begin
+        cause_q <= '0;
+      end else begin
+        cause_q <= cause_q | new_cause;
+      end
+    end
+  end
+
+  // gain ramp, one step per pair
+  assign gain_down = (gain_q > GAIN_WIDTH'(cfg.ramp_step)) ? gain_q - GAIN_WIDTH'(cfg.ramp_step) : '0;
+  assign gain_up_sum = (GAIN_WIDTH + 1)'(gain_q) + (GAIN_WIDTH + 1)'(cfg.ramp_step);
+  assign gain_up = (gain_up_sum >= (GAIN_WIDTH + 1)'(GAIN_UNITY)) ? GAIN_UNITY : gain_up_sum[GAIN_WIDTH-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_q <= GAIN_UNITY;
+    end else if (stage_valid_q[DECISION_DEPTH]) begin
+      gain_q <= tripped_next ? gain_down : gain_up;
+    end
+  end
+
+  // gain product
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      product_valid_q <= 1'b0;
+      product_zero_q  <= 1'b0;
+    end else begin
+      product_valid_q <= stage_valid_q[DECISION_DEPTH];
+      product_zero_q  <= tripped_next && (gain_q == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      product_q[lane][0] <= stage_data_q[DECISION_DEPTH][lane].i * $signed({1'b0, gain_q});
+      product_q[lane][1] <= stage_data_q[DECISION_DEPTH][lane].q * $signed({1'b0, gain_q});
+    end
+  end
+
+  // rounding, saturation and mute
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dac_q <= '0;
+      dac_valid_q <= 1'b0;
+      pa_mute_q <= 1'b0;
+    end else begin
+      dac_valid_q <= product_valid_q;
+      for (int lane = 0; lane < LANES; lane++) begin
+        dac_q[lane].i <= product_valid_q ? gain_round(product_q[lane][0]) : '0;
+        dac_q[lane].q <= product_valid_q ? gain_round(product_q[lane][1]) : '0;
+      end
+      if (release_now) begin
+        pa_mute_q <= 1'b0;
+      end else if (product_valid_q && product_zero_q && tripped_q) begin
+        pa_mute_q <= 1'b1;
+      end
+    end
+  end
+
+  assign dac_data = dac_q;
+  assign dac_valid = dac_valid_q;
+  assign pa_mute = !rst_n || pa_mute_q;
+
+  assign cfg.tripped = tripped_q;
+  assign cfg.cause = cause_q;
+  assign cfg.muted = pa_mute_q;
+  assign cfg.ramping = tripped_q ? gain_q != '0 : gain_q != GAIN_UNITY;
+  assign cfg.unity = !tripped_q && gain_q == GAIN_UNITY;
+  assign cfg.trip = trip_q;
+
+  // histogram source and sample selection
+  assign hist_valid = cfg.hist_source ? dac_valid_q : cfr_out.valid;
+  assign hist_data = cfg.hist_source ? dac_q : cfr_out.data;
+  assign hist_take = hist_busy_q && !cfg.hist_start && hist_valid && hist_remaining_q != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hist_busy_q <= 1'b0;
+      hist_first_q <= 1'b0;
+      hist_remaining_q <= '0;
+      hist_stamp_q <= '0;
+      hist_tag_q <= '0;
+      hist_last_q <= '0;
+      hist_done_q <= 1'b0;
+    end else begin
+      hist_tag_q  <= {hist_tag_q[2:1], hist_take};
+      hist_last_q <= {hist_last_q[2:1], hist_take && hist_remaining_q == 1};
+      hist_done_q <= 1'b0;
+      if (cfg.hist_start) begin
+        hist_busy_q <= 1'b1;
+        hist_first_q <= 1'b1;
+        hist_remaining_q <= cfg.hist_len;
+        hist_tag_q <= '0;
+        hist_last_q <= '0;
+      end else begin
+        if (hist_take) begin
+          hist_remaining_q <= hist_remaining_q - 1'b1;
+          hist_first_q <= 1'b0;
+          if (hist_first_q) begin
+            hist_stamp_q <= cfg.hist_source ? cfg.sample_index - DAC_STAMP_OFFSET
+                                            : cfg.sample_index + CFR_STAMP_OFFSET;
+          end
+        end
+        if (hist_busy_q && (hist_last_q[3] || hist_remaining_q == '0 && hist_tag_q == '0)) begin
+          hist_busy_q <= 1'b0;
+          hist_done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // histogram power and bin
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      hist_square_q[lane][0] <= square(hist_data[lane].i);
+      hist_square_q[lane][1] <= square(hist_data[lane].q);
+      hist_power_q[lane] <= power_t'(hist_square_q[lane][0]) + power_t'(hist_square_q[lane][1]);
+      hist_bin_q[lane] <= (hist_power_q[lane] >> cfg.hist_shift) > power_t'(HIST_BINS - 1)
+          ? BIN_WIDTH'(HIST_BINS - 1) : BIN_WIDTH'(hist_power_q[lane] >> cfg.hist_shift);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.hist_start) begin
+      bins_q <= '0;
+    end else if (hist_tag_q[3]) begin
+      for (int bin = 0; bin < HIST_BINS; bin++) begin
+        logic [1:0] increment;
+        logic [HIST_COUNT_WIDTH:0] total;
+        increment = 2'(hist_bin_q[0] == BIN_WIDTH'(bin)) + 2'(hist_bin_q[1] == BIN_WIDTH'(bin));
+        total = {1'b0, bins_q[bin]} + (HIST_COUNT_WIDTH + 1)'(increment);
+        bins_q[bin] <= total[HIST_COUNT_WIDTH] ? BIN_MAX : total[HIST_COUNT_WIDTH-1:0];
+      end
+    end
+  end
+
+  assign cfg.hist_done = hist_done_q;
+  assign cfg.hist_busy = hist_busy_q;
+  assign cfg.hist_stamp = hist_stamp_q;
+  assign cfg.hist_bins = bins_q;
+
+  // event counters
+  assign clip = {cfr2_cfg.clip, cfr1_cfg.clip};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trip_count_q <= '0;
+      sat_count_q  <= '0;
+      clip_count_q <= '0;
+    end else begin
+      trip_count_q <= count_add(cfg.clear_counters ? '0 : trip_count_q, {1'b0, counted_trip});
+      sat_count_q <= count_add(
+          cfg.clear_counters ? '0 : sat_count_q, 2'(dpd_cfg.saturated[0]) + 2'(dpd_cfg.saturated[1])
+      );
+      for (int stage = 0; stage < CFR_STAGES; stage++) begin
+        clip_count_q[stage] <=
+            count_add(cfg.clear_counters ? '0 : clip_count_q[stage], {1'b0, clip[stage]});
+      end
+    end
+  end
+
+  assign cfg.trip_count = trip_count_q;
+  assign cfg.sat_count  = sat_count_q;
+  assign cfg.clip_count = clip_count_q;
+
+endmodule

@@ -1,0 +1,694 @@
+module hmp_regs #(
+    parameter int unsigned NUM_CARRIERS = 2,
+    parameter int unsigned MEM_DEPTH = 4,
+    parameter int unsigned LUT_ENTRIES = 32,
+    parameter int unsigned NUM_CPG = 4,
+    parameter int unsigned CAPTURE_LEN = 4096
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // apb4
+    input logic [hmp_pkg::APB_ADDR_WIDTH-1:0] paddr,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [hmp_pkg::APB_DATA_WIDTH-1:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic [2:0] pprot,
+    output logic [hmp_pkg::APB_DATA_WIDTH-1:0] prdata,
+    output logic pready,
+    output logic pslverr,
+    output logic irq,
+
+    input logic frame_strobe,
+
+    hmp_car_cfg_if.regs car_cfg,
+    hmp_cfr_cfg_if.regs cfr1_cfg,
+    hmp_cfr_cfg_if.regs cfr2_cfg,
+    hmp_dpd_cfg_if.regs dpd_cfg,
+    hmp_guard_cfg_if.regs guard_cfg,
+    hmp_win_if.master lut_win,
+    hmp_win_if.master pulse1_win,
+    hmp_win_if.master pulse2_win
+);
+
+  import hmp_pkg::*;
+
+  localparam int unsigned BRANCHES = 2 * MEM_DEPTH;
+  localparam int unsigned CAPTURE_LOG2 = log2_ceil(CAPTURE_LEN);
+  localparam int unsigned DATA_WIDTH = APB_DATA_WIDTH;
+  localparam int unsigned TAP_WIDTH = 8;
+  localparam int unsigned BIN_INDEX_WIDTH = 5;
+  localparam logic [3:0] FULL_STROBE = 4'b1111;
+  localparam logic [COUNT_WIDTH-1:0] COUNT_MAX = '1;
+
+  localparam logic [DATA_WIDTH-1:0] PARAMS_VALUE = {
+    3'd0, 5'(CAPTURE_LOG2), 4'd0, 4'(NUM_CPG), 8'(LUT_ENTRIES), 4'(MEM_DEPTH), 4'(NUM_CARRIERS)
+  };
+
+  typedef enum logic [1:0] {
+    COMMIT_IDLE,
+    COMMIT_ARMED,
+    COMMIT_IN_FLIGHT
+  } commit_state_e;
+
+  // access phase
+  logic live_q;
+  logic access;
+  logic aligned;
+  logic strobe_ok;
+  logic reg_space;
+  logic lut_space;
+  logic pulse_space;
+  logic pulse_stage;
+  logic [TAP_WIDTH-1:0] pulse_tap;
+  logic [3:0] lut_branch;
+  logic [5:0] lut_entry;
+  logic lut_mapped;
+  logic [APB_ADDR_WIDTH-1:0] reg_offset;
+  logic bin_space;
+  logic [BIN_INDEX_WIDTH-1:0] bin_index;
+
+  // register decode
+  logic reg_mapped;
+  logic reg_writable;
+  logic reg_committed;
+  logic [DATA_WIDTH-1:0] reg_rdata;
+  logic sel_ctrl;
+  logic sel_irq_status;
+  logic sel_irq_enable;
+  logic sel_car_enable;
+  logic sel_car0_freq;
+  logic sel_car1_freq;
+  logic sel_car0_gain;
+  logic sel_car1_gain;
+  logic sel_cfr_ctrl;
+  logic sel_cfr1_thresh;
+  logic sel_cfr2_thresh;
+  logic sel_dpd_ctrl;
+  logic sel_dpd_gout;
+  logic sel_guard_ctrl;
+  logic sel_power_limit;
+  logic sel_peak_limit;
+  logic sel_peak_count;
+  logic sel_ramp_step;
+  logic sel_hist_ctrl;
+  logic sel_hist_len;
+
+  // response
+  logic commit_busy;
+  logic ctrl_refused;
+  logic dpd_ctrl_refused;
+  logic guard_ctrl_refused;
+  logic reg_refused;
+  logic local_error;
+  logic lut_request;
+  logic pulse1_request;
+  logic pulse2_request;
+  logic swap_request;
+  logic held_access;
+  logic held_ack;
+  logic held_error;
+  logic [DATA_WIDTH-1:0] held_rdata;
+  logic complete;
+  logic reg_write;
+
+  // commit
+  commit_state_e commit_state_q;
+  logic frame_strobe_q;
+  logic frame_edge;
+  logic commit_write;
+  logic commit_start_q;
+
+  // committed shadows
+  logic [1:0] car_enable_q;
+  logic [1:0][PHASE_WIDTH-1:0] car_freq_q;
+  logic [1:0][SAMPLE_WIDTH-1:0] car_gain_q;
+  logic [CFR_STAGES-1:0] cfr_enable_q;
+  logic [CFR_STAGES-1:0][THRESH_WIDTH-1:0] cfr_thresh_q;
+  logic [SAMPLE_WIDTH-1:0] gain_out_q;
+  logic [1:0] car_enable_mask;
+
+  // direct registers
+  logic dpd_enable_q;
+  logic [7:0] iter_count_q;
+  logic [15:0] mu_q;
+  logic guard_enable_q;
+  logic [4:0] window_log2_q;
+  logic [POWER_WIDTH-1:0] power_limit_q;
+  logic [POWER_WIDTH-1:0] peak_limit_q;
+  logic [15:0] peak_count_q;
+  logic [14:0] ramp_step_q;
+  logic [4:0] hist_shift_q;
+  logic hist_source_q;
+  logic [HIST_COUNT_WIDTH-1:0] hist_len_q;
+  logic hist_done_q;
+
+  // status, interrupts and counters
+  logic [CFR_STAGES-1:0] table_error;
+  logic [CFR_STAGES-1:0] table_error_q;
+  logic [CFR_STAGES-1:0] table_error_status_q;
+  logic [CFR_STAGES-1:0] table_valid;
+  logic [IRQ_COUNT-1:0] irq_event;
+  logic [IRQ_COUNT-1:0] irq_clear;
+  logic [IRQ_COUNT-1:0] irq_status_q;
+  logic [IRQ_COUNT-1:0] irq_enable_q;
+  logic clear_counters;
+  logic [1:0] underflow;
+  logic [1:0][COUNT_WIDTH-1:0] underflow_count_q;
+  logic [STAMP_WIDTH-1:0] sample_count_q;
+  logic [STAMP_WIDTH-1:0] commit_stamp_q;
+  logic [STAMP_WIDTH-1:0] swap_stamp_q;
+  logic [DATA_WIDTH-1:0] status_value;
+  logic [DATA_WIDTH-1:0] dpd_status_value;
+  logic [DATA_WIDTH-1:0] guard_status_value;
+
+  logic unused_pprot;
+  assign unused_pprot = ^pprot;
+
+  // first cycle after reset refuses to complete an access
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // address regions
+  assign access = rst_n && live_q && psel && penable;
+  assign aligned = paddr[1:0] == 2'b00;
+  assign strobe_ok = pstrb == FULL_STROBE;
+  assign reg_space = paddr[15:12] == 4'h0;
+  assign lut_space = paddr[15:12] == 4'h1;
+  assign pulse_space = paddr[15:11] == 5'b00100;
+  assign pulse_stage = paddr[10];
+  assign pulse_tap = paddr[9:2];
+  assign lut_branch = paddr[11:8];
+  assign lut_entry = paddr[7:2];
+  assign lut_mapped = (32'(lut_branch) < BRANCHES) && (32'(lut_entry) < LUT_ENTRIES);
+  assign reg_offset = {4'h0, paddr[11:2], 2'b00};
+  assign bin_space = paddr[11:7] == 5'b00011;
+  assign bin_index = paddr[6:2];
+
+  // status words
+  assign table_error = {cfr2_cfg.table_error, cfr1_cfg.table_error};
+  assign table_valid = {cfr2_cfg.table_valid, cfr1_cfg.table_valid};
+  assign status_value = {
+    22'd0,
+    1'b0,
+    1'b0,
+    table_valid,
+    table_error_status_q,
+    dpd_cfg.active_valid,
+    dpd_cfg.stale,
+    commit_state_q == COMMIT_IN_FLIGHT,
+    commit_state_q == COMMIT_ARMED
+  };
+  assign dpd_status_value = {
+    24'd0, REJECT_NONE, 1'b0, dpd_enable_q, dpd_cfg.active_valid, dpd_cfg.stale
+  };
+  assign guard_status_value = {
+    25'd0, guard_cfg.cause, guard_cfg.unity, guard_cfg.ramping, guard_cfg.muted, guard_cfg.tripped
+  };
+
+  // register decode and read data
+  always_comb begin
+    reg_mapped = 1'b1;
+    reg_writable = 1'b0;
+    reg_committed = 1'b0;
+    reg_rdata = '0;
+    sel_ctrl = 1'b0;
+    sel_irq_status = 1'b0;
+    sel_irq_enable = 1'b0;
+    sel_car_enable = 1'b0;
+    sel_car0_freq = 1'b0;
+    sel_car1_freq = 1'b0;
+    sel_car0_gain = 1'b0;
+    sel_car1_gain = 1'b0;
+    sel_cfr_ctrl = 1'b0;
+    sel_cfr1_thresh = 1'b0;
+    sel_cfr2_thresh = 1'b0;
+    sel_dpd_ctrl = 1'b0;
+    sel_dpd_gout = 1'b0;
+    sel_guard_ctrl = 1'b0;
+    sel_power_limit = 1'b0;
+    sel_peak_limit = 1'b0;
+    sel_peak_count = 1'b0;
+    sel_ramp_step = 1'b0;
+    sel_hist_ctrl = 1'b0;
+    sel_hist_len = 1'b0;
+    if (bin_space) begin
+      reg_rdata = 32'(guard_cfg.hist_bins[bin_index]);
+    end else begin
+      case (reg_offset)
+        REG_ID: reg_rdata = ID_VALUE;
+        REG_PARAMS: reg_rdata = PARAMS_VALUE;
+        REG_CTRL: begin
+          sel_ctrl = 1'b1;
+          reg_writable = 1'b1;
+        end
+        REG_STATUS: reg_rdata = status_value;
+        REG_IRQ_STATUS: begin
+          sel_irq_status = 1'b1;
+          reg_writable = 1'b1;
+          reg_rdata = 32'(irq_status_q);
+        end
+        REG_IRQ_ENABLE: begin
+          sel_irq_enable = 1'b1;
+          reg_writable = 1'b1;
+          reg_rdata = 32'(irq_enable_q);
+        end
+        REG_SAMPLE_COUNT: reg_rdata = sample_count_q;
+        REG_COMMIT_TS: reg_rdata = commit_stamp_q;
+        REG_SWAP_TS: reg_rdata = swap_stamp_q;
+        REG_UNDERFLOW0: reg_rdata = underflow_count_q[0];
+        REG_UNDERFLOW1: reg_rdata = underflow_count_q[1];
+        REG_CAR_ENABLE: begin
+          sel_car_enable = 1'b1;
+          reg_writable = 1'b1;
+          reg_committed = 1'b1;
+          reg_rdata = 32'(car_enable_q);
+        end
+        REG_CAR0_FREQ: begin
+          sel_car0_freq = 1'b1;
+          reg_writable = 1'b1;
+          reg_committed = 1'b1;
+          reg_rdata = car_freq_q[0];
+        end
+        REG_CAR1_FREQ: begin
+          sel_car1_freq = 1'b1;
+          reg_writable = 1'b1;
+          reg_committed = 1'b1;
+          reg_rdata = car_freq_q[1];
+        end
+        REG_CAR0_GAIN: begin
+          sel_car0_gain = 1'b1;
+          reg_writable = 1'b1;
+          reg_committed = 1'b1;
+          reg_rdata = 32'(car_gain_q[0]);
+        end
+        REG_CAR1_GAIN: begin
+          sel_car1_gain = 1'b1;
+          reg_writable = 1'b1;
+          reg_committed = 1'b1;
+          reg_rdata = 32'(car_gain_q[1]);
+        end
+        REG_CFR_CTRL: begin
+          sel_cfr_ctrl = 1'b1;
+          reg_writable = 1'b1;
+          reg_committed = 1'b1;
+          reg_rdata = 32'(cfr_enable_q);
+        end
+        REG_CFR1_THRESH: begin
+          sel_cfr1_thresh = 1'b1;
+          reg_writable = 1'b1;
+          reg_committed = 1'b1;
+          reg_rdata = 32'(cfr_thresh_q[0]);
+        end
+        REG_CFR2_THRESH: begin
+          sel_cfr2_thresh = 1'b1;
+          reg_writable = 1'b1;
+          reg_committed = 1'b1;
+          reg_rdata = 32'(cfr_thresh_q[1]);
+        end
+        REG_CFR1_CLIP_COUNT: reg_rdata = guard_cfg.clip_count[0];
+        REG_CFR2_CLIP_COUNT: reg_rdata = guard_cfg.clip_count[1];
+        REG_DPD_CTRL: begin
+          sel_dpd_ctrl = 1'b1;
+          reg_writable = 1'b1;
+          reg_rdata = {mu_q, iter_count_q, 7'd0, dpd_enable_q};
+        end
+        REG_DPD_GOUT: begin
+          sel_dpd_gout = 1'b1;
+          reg_writable = 1'b1;
+          reg_committed = 1'b1;
+          reg_rdata = 32'(gain_out_q);
+        end
+        REG_DPD_STATUS: reg_rdata = dpd_status_value;
+        REG_DAC_SAT_COUNT: reg_rdata = guard_cfg.sat_count;
+        REG_GUARD_CTRL: begin
+          sel_guard_ctrl = 1'b1;
+          reg_writable = 1'b1;
+          reg_rdata = {19'd0, window_log2_q, 7'd0, guard_enable_q};
+        end
+        REG_GUARD_POWER_LIMIT: begin
+          sel_power_limit = 1'b1;
+          reg_writable = 1'b1;
+          reg_rdata = 32'(power_limit_q);
+        end
+        REG_GUARD_PEAK_LIMIT: begin
+          sel_peak_limit = 1'b1;
+          reg_writable = 1'b1;
+          reg_rdata = 32'(peak_limit_q);
+        end
+        REG_GUARD_PEAK_COUNT: begin
+          sel_peak_count = 1'b1;
+          reg_writable = 1'b1;
+          reg_rdata = 32'(peak_count_q);
+        end
+        REG_GUARD_RAMP_STEP: begin
+          sel_ramp_step = 1'b1;
+          reg_writable = 1'b1;
+          reg_rdata = 32'(ramp_step_q);
+        end
+        REG_GUARD_STATUS: reg_rdata = guard_status_value;
+        REG_GUARD_TRIP_COUNT: reg_rdata = guard_cfg.trip_count;
+        REG_HIST_CTRL: begin
+          sel_hist_ctrl = 1'b1;
+          reg_writable = 1'b1;
+          reg_rdata = {23'd0, hist_source_q, 3'd0, hist_shift_q};
+        end
+        REG_HIST_LEN: begin
+          sel_hist_len = 1'b1;
+          reg_writable = 1'b1;
+          reg_rdata = 32'(hist_len_q);
+        end
+        REG_HIST_STATUS: reg_rdata = {30'd0, guard_cfg.hist_busy, hist_done_q};
+        REG_HIST_TS: reg_rdata = guard_cfg.hist_stamp;
+        default: reg_mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // refusals, none of which has a side effect
+  assign commit_busy = commit_state_q != COMMIT_IDLE;
+  assign ctrl_refused = sel_ctrl && pwdata[CTRL_COMMIT_BIT] && commit_busy;
+  assign dpd_ctrl_refused = sel_dpd_ctrl && (pwdata[DPD_BUILD_BIT] || pwdata[DPD_ADAPT_BIT]
+      || (pwdata[DPD_ENABLE_BIT] && !dpd_cfg.active_valid)
+      || (pwdata[DPD_LUT_SWAP_BIT] && dpd_cfg.stale));
+  assign guard_ctrl_refused = sel_guard_ctrl && pwdata[GUARD_MUTE_BIT] && pwdata[GUARD_RELEASE_BIT];
+  assign reg_refused = !reg_mapped || (pwrite && (!reg_writable || (reg_committed && commit_busy)
+      || ctrl_refused || dpd_ctrl_refused || guard_ctrl_refused));
+
+  always_comb begin
+    local_error = 1'b1;
+    if (!aligned || (pwrite && !strobe_ok)) begin
+      local_error = 1'b1;
+    end else if (reg_space) begin
+      local_error = reg_refused;
+    end else if (lut_space) begin
+      local_error = !pwrite || !lut_mapped;
+    end else if (pulse_space) begin
+      local_error = (pulse_tap == TAP_WIDTH'(PULSE_TAPS)) || (pwrite && commit_busy);
+    end
+  end
+
+  // window and swap requests follow the access phase, so they drop in the
+  // cycle after the acknowledge when the master ends the transfer
+  assign lut_request = access && lut_space && !local_error;
+  assign pulse1_request = access && pulse_space && !pulse_stage && !local_error;
+  assign pulse2_request = access && pulse_space && pulse_stage && !local_error;
+  assign swap_request = access && reg_space && sel_dpd_ctrl && pwrite && pwdata[DPD_LUT_SWAP_BIT]
+      && !local_error;
+
+  assign lut_win.req = lut_request;
+  assign lut_win.write = pwrite;
+  assign lut_win.addr = WIN_ADDR_WIDTH'({lut_branch, lut_entry});
+  assign lut_win.wdata = pwdata;
+  assign pulse1_win.req = pulse1_request;
+  assign pulse1_win.write = pwrite;
+  assign pulse1_win.addr = WIN_ADDR_WIDTH'(pulse_tap);
+  assign pulse1_win.wdata = pwdata;
+  assign pulse2_win.req = pulse2_request;
+  assign pulse2_win.write = pwrite;
+  assign pulse2_win.addr = WIN_ADDR_WIDTH'(pulse_tap);
+  assign pulse2_win.wdata = pwdata;
+  assign dpd_cfg.swap_req = swap_request;
+
+  // held accesses answer with the owner's acknowledge
+  always_comb begin
+    held_access = 1'b1;
+    held_ack = 1'b0;
+    held_error = 1'b0;
+    held_rdata = '0;
+    if (lut_request) begin
+      held_ack   = lut_win.ack;
+      held_error = lut_win.err;
+      held_rdata = lut_win.rdata;
+    end else if (pulse1_request) begin
+      held_ack   = pulse1_win.ack;
+      held_error = pulse1_win.err;
+      held_rdata = pulse1_win.rdata;
+    end else if (pulse2_request) begin
+      held_ack   = pulse2_win.ack;
+      held_error = pulse2_win.err;
+      held_rdata = pulse2_win.rdata;
+    end else if (swap_request) begin
+      held_ack = dpd_cfg.swap_ack;
+    end else begin
+      held_access = 1'b0;
+    end
+  end
+
+  assign pready = access && (local_error || !held_access || held_ack);
+  assign pslverr = access && (local_error || (held_access && held_ack && held_error));
+  assign complete = pready && !pslverr;
+  assign reg_write = complete && pwrite && reg_space;
+
+  always_comb begin
+    prdata = '0;
+    if (complete && !pwrite) begin
+      prdata = held_access ? held_rdata : reg_rdata;
+    end
+  end
+
+  // commit sequence
+  assign frame_edge   = frame_strobe && !frame_strobe_q;
+  assign commit_write = reg_write && sel_ctrl && pwdata[CTRL_COMMIT_BIT];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_state_q <= COMMIT_IDLE;
+      frame_strobe_q <= 1'b0;
+      commit_start_q <= 1'b0;
+    end else begin
+      frame_strobe_q <= frame_strobe;
+      commit_start_q <= 1'b0;
+      unique case (commit_state_q)
+        COMMIT_IDLE: begin
+          if (commit_write) begin
+            commit_state_q <= COMMIT_ARMED;
+          end
+        end
+        COMMIT_ARMED: begin
+          if (frame_edge) begin
+            commit_state_q <= COMMIT_IN_FLIGHT;
+            commit_start_q <= 1'b1;
+          end
+        end
+        COMMIT_IN_FLIGHT: begin
+          if (dpd_cfg.commit_done) begin
+            commit_state_q <= COMMIT_IDLE;
+          end
+        end
+        default: commit_state_q <= COMMIT_IDLE;
+      endcase
+    end
+  end
+
+  // committed shadows
+  assign car_enable_mask = NUM_CARRIERS > 1 ? 2'b11 : 2'b01;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      car_enable_q <= '0;
+      car_freq_q   <= '0;
+      car_gain_q   <= {2{SAMPLE_WIDTH'(UNITY_GAIN)}};
+      cfr_enable_q <= '0;
+      cfr_thresh_q <= '1;
+      gain_out_q   <= SAMPLE_WIDTH'(UNITY_GAIN);
+    end else if (reg_write) begin
+      if (sel_car_enable) begin
+        car_enable_q <= pwdata[1:0] & car_enable_mask;
+      end
+      if (sel_car0_freq) begin
+        car_freq_q[0] <= pwdata;
+      end
+      if (sel_car1_freq) begin
+        car_freq_q[1] <= pwdata;
+      end
+      if (sel_car0_gain) begin
+        car_gain_q[0] <= pwdata[SAMPLE_WIDTH-1:0];
+      end
+      if (sel_car1_gain) begin
+        car_gain_q[1] <= pwdata[SAMPLE_WIDTH-1:0];
+      end
+      if (sel_cfr_ctrl) begin
+        cfr_enable_q <= pwdata[CFR_STAGES-1:0];
+      end
+      if (sel_cfr1_thresh) begin
+        cfr_thresh_q[0] <= pwdata[THRESH_WIDTH-1:0];
+      end
+      if (sel_cfr2_thresh) begin
+        cfr_thresh_q[1] <= pwdata[THRESH_WIDTH-1:0];
+      end
+      if (sel_dpd_gout) begin
+        gain_out_q <= pwdata[SAMPLE_WIDTH-1:0];
+      end
+    end
+  end
+
+  assign car_cfg.commit_start = commit_start_q;
+  assign car_cfg.enable = car_enable_q[NUM_CARRIERS-1:0];
+  assign car_cfg.freq = car_freq_q[NUM_CARRIERS-1:0];
+  assign car_cfg.gain = car_gain_q[NUM_CARRIERS-1:0];
+  assign cfr1_cfg.enable = cfr_enable_q[0];
+  assign cfr1_cfg.thresh = cfr_thresh_q[0];
+  assign cfr2_cfg.enable = cfr_enable_q[1];
+  assign cfr2_cfg.thresh = cfr_thresh_q[1];
+  assign dpd_cfg.gain_out = gain_out_q;
+
+  // dpd and guard controls
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dpd_enable_q <= 1'b0;
+      iter_count_q <= '0;
+      mu_q <= '0;
+      guard_enable_q <= 1'b0;
+      window_log2_q <= '0;
+      power_limit_q <= '1;
+      peak_limit_q <= '1;
+      peak_count_q <= '0;
+      ramp_step_q <= 15'h100;
+      hist_shift_q <= '0;
+      hist_source_q <= 1'b0;
+      hist_len_q <= '0;
+    end else if (reg_write) begin
+      if (sel_dpd_ctrl) begin
+        dpd_enable_q <= pwdata[DPD_ENABLE_BIT];
+        iter_count_q <= pwdata[15:8];
+        mu_q <= pwdata[31:16];
+      end
+      if (sel_guard_ctrl) begin
+        guard_enable_q <= pwdata[GUARD_ENABLE_BIT];
+        window_log2_q  <= pwdata[12:8];
+      end
+      if (sel_power_limit) begin
+        power_limit_q <= pwdata[POWER_WIDTH-1:0];
+      end
+      if (sel_peak_limit) begin
+        peak_limit_q <= pwdata[POWER_WIDTH-1:0];
+      end
+      if (sel_peak_count) begin
+        peak_count_q <= pwdata[15:0];
+      end
+      if (sel_ramp_step) begin
+        ramp_step_q <= pwdata[14:0];
+      end
+      if (sel_hist_ctrl) begin
+        hist_shift_q  <= pwdata[4:0];
+        hist_source_q <= pwdata[HIST_SRC_BIT];
+      end
+      if (sel_hist_len) begin
+        hist_len_q <= pwdata[HIST_COUNT_WIDTH-1:0];
+      end
+    end
+  end
+
+  assign dpd_cfg.enable = dpd_enable_q;
+
+  // action bits act in the completing cycle
+  assign clear_counters = reg_write && sel_ctrl && pwdata[CTRL_CLEAR_COUNTERS_BIT];
+  assign guard_cfg.clear_counters = clear_counters;
+  assign guard_cfg.mute = reg_write && sel_guard_ctrl && pwdata[GUARD_MUTE_BIT];
+  assign guard_cfg.release_mute = reg_write && sel_guard_ctrl && pwdata[GUARD_RELEASE_BIT];
+  assign guard_cfg.hist_start = reg_write && sel_guard_ctrl && pwdata[GUARD_HIST_START_BIT];
+  assign guard_cfg.enable = guard_enable_q;
+  assign guard_cfg.window_log2 = window_log2_q;
+  assign guard_cfg.power_limit = power_limit_q;
+  assign guard_cfg.peak_limit = peak_limit_q;
+  assign guard_cfg.peak_count = peak_count_q;
+  assign guard_cfg.ramp_step = ramp_step_q;
+  assign guard_cfg.hist_source = hist_source_q;
+  assign guard_cfg.hist_shift = hist_shift_q;
+  assign guard_cfg.hist_len = hist_len_q;
+  assign guard_cfg.sample_index = sample_count_q;
+
+  // sample counter and stamps
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sample_count_q <= '0;
+      commit_stamp_q <= '0;
+      swap_stamp_q <= '0;
+      hist_done_q <= 1'b0;
+    end else begin
+      if (dpd_cfg.out_valid) begin
+        sample_count_q <= sample_count_q + STAMP_WIDTH'(LANES);
+      end
+      if (dpd_cfg.commit_done) begin
+        commit_stamp_q <= sample_count_q;
+      end
+      if (dpd_cfg.swap_mark) begin
+        swap_stamp_q <= sample_count_q;
+      end
+      if (guard_cfg.hist_start) begin
+        hist_done_q <= 1'b0;
+      end else if (guard_cfg.hist_done) begin
+        hist_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // table errors hold until the next commit starts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_error_q <= '0;
+      table_error_status_q <= '0;
+    end else begin
+      table_error_q <= table_error;
+      table_error_status_q <= table_error | (table_error_status_q & {CFR_STAGES{!commit_start_q}});
+    end
+  end
+
+  // interrupts
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_COMMIT_DONE] = dpd_cfg.commit_done;
+    irq_event[IRQ_UNDERFLOW] = |car_cfg.underflow;
+    irq_event[IRQ_CFR_CLIP] = cfr1_cfg.clip || cfr2_cfg.clip;
+    irq_event[IRQ_DAC_SAT] = |dpd_cfg.saturated;
+    irq_event[IRQ_GUARD_TRIP] = guard_cfg.trip;
+    irq_event[IRQ_HIST_DONE] = guard_cfg.hist_done;
+    irq_event[IRQ_TABLE_ERR] = |(table_error & ~table_error_q);
+    irq_event[IRQ_SWAP_DONE] = dpd_cfg.swap_mark;
+  end
+
+  assign irq_clear = (reg_write && sel_irq_status) ? pwdata[IRQ_COUNT-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+      if (reg_write && sel_irq_enable) begin
+        irq_enable_q <= pwdata[IRQ_COUNT-1:0];
+      end
+    end
+  end
+
+  assign irq = rst_n && |(irq_status_q & irq_enable_q);
+
+  // underflow counters
+  always_comb begin
+    underflow = '0;
+    underflow[NUM_CARRIERS-1:0] = car_cfg.underflow;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      underflow_count_q <= '0;
+    end else begin
+      for (int carrier = 0; carrier < 2; carrier++) begin
+        if (clear_counters) begin
+          underflow_count_q[carrier] <= COUNT_WIDTH'(underflow[carrier]);
+        end else if (underflow[carrier] && underflow_count_q[carrier] != COUNT_MAX) begin
+          underflow_count_q[carrier] <= underflow_count_q[carrier] + 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+hmp_regs.sv
+hmp_guard.sv
