@@ -36,6 +36,10 @@ int64_t round_shift(int64_t value, int shift);
 int32_t saturate(int64_t value);
 bool saturates(int64_t value);
 
+// nco sine and cosine of the 12-bit angle ph[31:20]
+int32_t nco_sine(uint32_t angle);
+int32_t nco_cosine(uint32_t angle);
+
 // carrier input of one accept slot
 struct SlotInput {
   std::array<Iq, 2> sample;
@@ -104,10 +108,14 @@ struct CfrResult {
   std::vector<int> generator;       // generator of each allocated peak
 };
 
+// p after the last input sample counts as zero, so the last 128 outputs can still change
 CfrResult run_cfr_stage(const Params& params, const std::vector<Iq>& in, const std::vector<CfrEvent>& events);
 
 // exact scale computation of a CFR peak: q = T / |x| in 16 fractional bits
 uint32_t cfr_scale(uint32_t power, uint32_t thresh);
+
+// clip value round(x q, 16) of a peak for the scale q
+Iq cfr_clip(const Iq& x, uint32_t scale);
 
 // predistorter over a whole stream
 struct ActEvent {
@@ -129,7 +137,8 @@ Iq lut_interpolate(const Params& params, const std::vector<Iq>& lut, uint32_t r)
 ActResult run_actuator(const Params& params, const std::vector<Iq>& in, const LutBank& initial_bank,
                        bool initial_enable, int32_t initial_gain_out, const std::vector<ActEvent>& events);
 
-// guard gain, given the pair at which each gain change starts
+// guard gain, given the pair at which each gain change starts: the first pair whose gain moves by one
+// step, so a trip in pair j is an event at j + 1; mute drops at the first pair of a ramp up
 struct GuardEvent {
   uint64_t pair_index = 0;
   enum Kind { kRampDown, kRampUp } kind = kRampDown;
