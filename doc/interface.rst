@@ -170,7 +170,9 @@ underflowed):
   component, where ``g_q`` is the signed 16-bit carrier gain (16384 is unity).
   With NUM_CARRIERS set to 1 the second term is absent.
 
-The phase accumulators step in every slot whether the carrier is enabled or
+The table is sampled at half-step offsets, so even frequency word 0 applies a
+constant rotation of half a table step (0.044 degrees). The phase accumulators
+step in every slot whether the carrier is enabled or
 not, so a carrier that is re-enabled keeps its phase. A disabled carrier feeds
 zeros into its channel filter, so its contribution decays over the filter
 length rather than stopping at once.
