@@ -13,6 +13,7 @@ interface hmp_cfr_cfg_if (
   logic table_valid;
 
   modport regs(output enable, output thresh, input clip, input table_error, input table_valid);
+  modport stage(input enable, input thresh, output clip, output table_error, output table_valid);
   modport peak(input enable, input thresh, output clip);
   modport cpg(output table_error, output table_valid);
   modport monitor(

@@ -1,0 +1,94 @@
+module hmp_cfr_cpg_chk #(
+    parameter int unsigned NUM_CPG   = 4,
+    parameter int unsigned ACK_LIMIT = 130
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic req,
+    input logic write,
+    input logic [hmp_pkg::WIN_ADDR_WIDTH-1:0] addr,
+    input logic [31:0] wdata,
+    input logic ack,
+    input logic accept,
+    input logic [NUM_CPG-1:0] reading,
+    input logic [NUM_CPG-1:0] write_grant,
+    input logic access_write,
+    input logic [NUM_CPG-1:0] read_grant,
+    input logic out_valid,
+    input logic out_mark
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // copies that took the current write, kept apart from the design
+  logic [NUM_CPG-1:0] taken;
+  logic [NUM_CPG-1:0] taken_now;
+  localparam int unsigned WAIT_WIDTH = $clog2(ACK_LIMIT) + 1;
+
+  logic [WAIT_WIDTH-1:0] wait_count;
+
+  assign taken_now = accept ? '0 : taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken <= '0;
+      wait_count <= '0;
+    end else begin
+      taken <= taken_now | (write_grant & {NUM_CPG{access_write}});
+      wait_count <= (req && !ack) ? wait_count + 1'b1 : '0;
+    end
+  end
+
+  // window handshake
+  a_req_held :
+  assert property (req && !ack |=> req && $stable(write) && $stable(addr) && $stable(wdata));
+
+  a_ack_with_req :
+  assert property (ack |-> req);
+
+  a_ack_in_time :
+  assert property (wait_count < WAIT_WIDTH'(ACK_LIMIT));
+
+  // every copy takes a write exactly once before the ack
+  a_write_once :
+  assert property (((write_grant & {NUM_CPG{access_write}}) & taken_now) == '0);
+
+  a_write_complete :
+  assert property (ack && write |-> (taken == '1));
+
+  a_grant_idle :
+  assert property (((write_grant | read_grant) & reading) == '0);
+
+  a_read_single_copy :
+  assert property ($onehot0(read_grant));
+
+  a_no_access_when_idle :
+  assert property (!req |-> (write_grant == '0) && (read_grant == '0));
+
+  // stream
+  a_mark_valid :
+  assert property (out_mark |-> out_valid);
+
+endmodule
+
+bind hmp_cfr_cpg hmp_cfr_cpg_chk #(
+    .NUM_CPG(NUM_CPG)
+) u_cpg_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req(pulse_win.req),
+    .write(pulse_win.write),
+    .addr(pulse_win.addr),
+    .wdata(pulse_win.wdata),
+    .ack(pulse_win.ack),
+    .accept(accept),
+    .reading(reading),
+    .write_grant(write_grant),
+    .access_write(access_write),
+    .read_grant(read_grant),
+    .out_valid(out.valid),
+    .out_mark(out.mark)
+);

@@ -1,0 +1,57 @@
+module hmp_cfr_peak_chk #(
+    parameter int unsigned NUM_CPG = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic peak_even,
+    input logic peak_odd,
+    input logic scaled_peak,
+    input logic [NUM_CPG-1:0] free,
+    input logic [NUM_CPG-1:0] grant,
+    input logic [NUM_CPG-1:0] start,
+    input logic clip
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // qualification
+  a_one_peak_per_pair :
+  assert property (!(peak_even && peak_odd));
+
+  // allocation
+  a_grant_one_hot :
+  assert property ($onehot0(grant));
+
+  a_grant_only_free :
+  assert property ((grant & ~free) == '0);
+
+  a_grant_lowest_free :
+  assert property ((grant != '0) |-> ((free & (grant - 1'b1)) == '0));
+
+  a_peak_allocated_or_clipped :
+  assert property (scaled_peak |=> ((start != '0) != clip));
+
+  a_no_start_without_peak :
+  assert property (!scaled_peak |=> (start == '0) && !clip);
+
+  a_clip_only_when_full :
+  assert property (scaled_peak && (free != '0) |=> !clip);
+
+endmodule
+
+bind hmp_cfr_peak hmp_cfr_peak_chk #(
+    .NUM_CPG(NUM_CPG)
+) u_peak_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .peak_even(peak_even),
+    .peak_odd(peak_odd),
+    .scaled_peak(scaled_peak),
+    .free(free),
+    .grant(grant),
+    .start(pulse.start),
+    .clip(cfg.clip)
+);

@@ -1,0 +1,318 @@
+module hmp_cfr_cpg
+  import hmp_pkg::*;
+#(
+    parameter int unsigned NUM_CPG = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    hmp_cfr_pulse_if.cpg pulse,
+    hmp_iq_if.source out,
+    hmp_cfr_cfg_if.cpg cfg,
+    hmp_win_if.slave pulse_win
+);
+
+  localparam int unsigned WORD_WIDTH = 2 * IQ_WIDTH;
+  localparam int unsigned TABLE_WORDS = 2 * PULSE_WORDS;
+  localparam int unsigned TABLE_ADDR_WIDTH = $clog2(TABLE_WORDS);
+  localparam int unsigned WORD_INDEX_WIDTH = $clog2(PULSE_WORDS);
+  localparam int unsigned TAP_WIDTH = $clog2(PULSE_TAPS);
+  localparam int unsigned TERM_WIDTH = 2 * SAMPLE_WIDTH + 2;
+
+  // main delay: pulse term m of the peak in pair j meets pair j - 64 + m
+  localparam int unsigned GEN_LATENCY = 5;
+  localparam int unsigned MAIN_DELAY = PULSE_WORDS / 2 + GEN_LATENCY;
+  localparam int unsigned DELAY_WORDS = 256;
+  localparam int unsigned DELAY_ADDR_WIDTH = $clog2(DELAY_WORDS);
+  localparam int unsigned READ_LAG = MAIN_DELAY - 2;
+
+  // sum of the main term and the pulse terms
+  localparam int unsigned TREE_LEVELS = 4;
+  localparam int unsigned TREE_TERMS = 1 << TREE_LEVELS;
+  localparam int unsigned ACC_WIDTH = 40;
+  localparam int unsigned CHANNELS = 2 * LANES;
+  localparam int unsigned OUT_SHIFT = PULSE_FRAC;
+  localparam int unsigned OUT_DELAY = MAIN_DELAY + TREE_LEVELS + 2;
+
+  // table banks and write tracking
+  logic active_bank;
+  logic [PULSE_TAPS-1:0] written;
+  logic table_complete;
+  logic table_partial;
+  logic marked;
+  logic flip;
+  logic start_bank;
+
+  // pulse table window: every copy takes the access in a clock without a read
+  logic [NUM_CPG-1:0] reading;
+  logic request_busy;
+  logic request_write;
+  logic [TAP_WIDTH-1:0] request_tap;
+  logic [IQ_WIDTH-1:0] request_wdata;
+  logic [NUM_CPG-1:0] pending;
+  logic read_pending;
+  logic accept;
+  logic access_write;
+  logic [TAP_WIDTH-1:0] access_tap;
+  logic [IQ_WIDTH-1:0] access_wdata;
+  logic [NUM_CPG-1:0] pending_now;
+  logic [NUM_CPG-1:0] write_grant;
+  logic read_now;
+  logic [NUM_CPG-1:0] read_grant;
+  logic write_last;
+  logic read_issued;
+  logic [NUM_CPG-1:0] read_source;
+  logic read_high;
+
+  assign accept = pulse_win.req & ~request_busy & ~pulse_win.ack;
+  assign access_write = accept ? pulse_win.write : request_write;
+  assign access_tap = accept ? pulse_win.addr[TAP_WIDTH-1:0] : request_tap;
+  assign access_wdata = accept ? pulse_win.wdata : request_wdata;
+
+  always_comb begin
+    pending_now = pending;
+    read_now = read_pending;
+    if (accept) begin
+      pending_now = pulse_win.write ? '1 : '0;
+      read_now = ~pulse_win.write;
+    end
+    write_grant = pending_now & ~reading;
+    read_grant  = '0;
+    for (int index = NUM_CPG - 1; index >= 0; index--) begin
+      if (read_now && !reading[index]) begin
+        read_grant = '0;
+        read_grant[index] = 1'b1;
+      end
+    end
+  end
+
+  assign write_last = (pending_now != '0) && ((pending_now & reading) == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_busy <= 1'b0;
+      request_write <= 1'b0;
+      pending <= '0;
+      read_pending <= 1'b0;
+      read_issued <= 1'b0;
+      pulse_win.ack <= 1'b0;
+    end else begin
+      if (accept) begin
+        request_busy  <= 1'b1;
+        request_write <= pulse_win.write;
+      end else if (pulse_win.ack) begin
+        request_busy <= 1'b0;
+      end
+      pending <= pending_now & ~write_grant;
+      read_pending <= read_now & (read_grant == '0);
+      read_issued <= read_grant != '0;
+      pulse_win.ack <= write_last | read_issued;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      request_tap   <= pulse_win.addr[TAP_WIDTH-1:0];
+      request_wdata <= pulse_win.wdata;
+    end
+    if (read_grant != '0) begin
+      read_source <= read_grant;
+      read_high   <= ~access_tap[0];
+    end
+  end
+
+  assign pulse_win.err = 1'b0;
+
+  // tap t sits in word (t + 1) / 2, even taps in the high half
+  logic [WORD_INDEX_WIDTH-1:0] access_word;
+  logic [TABLE_ADDR_WIDTH-1:0] access_addr;
+  logic [WORD_WIDTH-1:0] access_mask;
+
+  assign access_word = WORD_INDEX_WIDTH'((TAP_WIDTH'(1) + access_tap) >> 1);
+  assign access_addr = {~active_bank, access_word};
+  assign access_mask = access_tap[0] ? {{IQ_WIDTH{1'b0}}, {IQ_WIDTH{1'b1}}} : {{IQ_WIDTH{1'b1}}, {IQ_WIDTH{1'b0}}};
+
+  // table tracking and bank flip at the marker
+  assign marked = pulse.valid & pulse.mark;
+  assign flip = marked & table_complete;
+  assign start_bank = flip ? ~active_bank : active_bank;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_bank <= 1'b0;
+      written <= '0;
+      table_complete <= 1'b0;
+      table_partial <= 1'b0;
+      cfg.table_valid <= 1'b0;
+      cfg.table_error <= 1'b0;
+    end else begin
+      table_complete  <= &written;
+      table_partial   <= |written;
+      cfg.table_error <= marked & ~table_complete & table_partial;
+      if (marked) begin
+        written <= '0;
+      end else if (write_last) begin
+        written[access_tap] <= 1'b1;
+      end
+      if (flip) begin
+        active_bank <= ~active_bank;
+        cfg.table_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pulse.table_ready <= 1'b0;
+    end else begin
+      pulse.table_ready <= cfg.table_valid | (&written);
+    end
+  end
+
+  // generators
+  logic [WORD_WIDTH-1:0] table_word[NUM_CPG];
+  logic signed [TERM_WIDTH-1:0] term_i[NUM_CPG][LANES];
+  logic signed [TERM_WIDTH-1:0] term_q[NUM_CPG][LANES];
+
+  for (genvar index = 0; index < NUM_CPG; index++) begin : g_gen
+    hmp_cfr_gen u_gen (
+        .clk(clk),
+        .rst_n(rst_n),
+        .start(pulse.start[index]),
+        .start_odd(pulse.odd),
+        .start_bank(start_bank),
+        .start_amplitude(pulse.amplitude),
+        .reading(reading[index]),
+        .access(write_grant[index] | read_grant[index]),
+        .access_write(access_write),
+        .access_addr(access_addr),
+        .access_wdata({access_wdata, access_wdata}),
+        .access_mask(access_mask),
+        .table_word(table_word[index]),
+        .term_i(term_i[index]),
+        .term_q(term_q[index])
+    );
+  end
+
+  // window read data from the copy that took the read
+  logic [WORD_WIDTH-1:0] read_word;
+
+  always_comb begin
+    read_word = '0;
+    for (int index = 0; index < NUM_CPG; index++) begin
+      if (read_source[index]) begin
+        read_word = table_word[index];
+      end
+    end
+  end
+
+  assign pulse_win.rdata = (pulse_win.ack && !request_write) ?
+      (read_high ? read_word[WORD_WIDTH-1:IQ_WIDTH] : read_word[IQ_WIDTH-1:0]) : '0;
+
+  // main delay in two-port ram, one lane per macro
+  logic [DELAY_ADDR_WIDTH-1:0] write_pointer;
+  logic [DELAY_ADDR_WIDTH-1:0] read_pointer;
+  logic [IQ_WIDTH-1:0] delay_rdata[LANES];
+  logic [IQ_WIDTH-1:0] delay_word[LANES];
+
+  assign read_pointer = write_pointer - DELAY_ADDR_WIDTH'(READ_LAG);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_pointer <= '0;
+    end else begin
+      write_pointer <= write_pointer + 1'b1;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_delay
+    hmp_ram_2p #(
+        .WORDS(DELAY_WORDS),
+        .WIDTH(IQ_WIDTH)
+    ) u_delay (
+        .clk  (clk),
+        .write(1'b1),
+        .waddr(write_pointer),
+        .wdata(pulse.data[lane]),
+        .read (1'b1),
+        .raddr(read_pointer),
+        .rdata(delay_rdata[lane])
+    );
+
+    always_ff @(posedge clk) begin
+      delay_word[lane] <= delay_rdata[lane];
+    end
+  end
+
+  // valid and mark alongside the data
+  logic [OUT_DELAY-1:0] valid_pipe;
+  logic [OUT_DELAY-1:0] mark_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_pipe <= '0;
+      mark_pipe  <= '0;
+    end else begin
+      valid_pipe <= {valid_pipe[OUT_DELAY-2:0], pulse.valid};
+      mark_pipe  <= {mark_pipe[OUT_DELAY-2:0], marked};
+    end
+  end
+
+  // adder tree per lane and component, term 0 is the main path
+  logic signed [ACC_WIDTH-1:0] tree[CHANNELS][TREE_LEVELS+1][TREE_TERMS];
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
+    localparam int unsigned LANE = channel / 2;
+    localparam bit IS_Q = (channel % 2) == 1;
+
+    logic signed [SAMPLE_WIDTH-1:0] main_sample;
+
+    assign main_sample = valid_pipe[MAIN_DELAY-1] ?
+        (IS_Q ? delay_word[LANE][IQ_WIDTH-1:SAMPLE_WIDTH] : delay_word[LANE][SAMPLE_WIDTH-1:0]) : '0;
+    assign tree[channel][0][0] = ACC_WIDTH'(main_sample) <<< PULSE_FRAC;
+
+    for (genvar term = 1; term < TREE_TERMS; term++) begin : g_leaf
+      if (term <= NUM_CPG) begin : g_used
+        assign tree[channel][0][term] = IS_Q ? ACC_WIDTH'(term_q[term-1][LANE]) : ACC_WIDTH'(term_i[term-1][LANE]);
+      end else begin : g_unused
+        assign tree[channel][0][term] = '0;
+      end
+    end
+
+    for (genvar level = 0; level < TREE_LEVELS; level++) begin : g_level
+      localparam int unsigned NODES = TREE_TERMS >> (level + 1);
+      for (genvar node = 0; node < NODES; node++) begin : g_node
+        always_ff @(posedge clk) begin
+          tree[channel][level+1][node] <= tree[channel][level][2*node] + tree[channel][level][2*node+1];
+        end
+      end
+      for (genvar node = NODES; node < TREE_TERMS; node++) begin : g_pad
+        assign tree[channel][level+1][node] = '0;
+      end
+    end
+  end
+
+  // round, then saturate
+  logic signed [ACC_WIDTH-1:0] rounded[CHANNELS];
+
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      rounded[channel] <= (tree[channel][TREE_LEVELS][0] + ACC_WIDTH'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out.valid <= 1'b0;
+      out.mark  <= 1'b0;
+      out.data  <= '0;
+    end else begin
+      out.valid <= valid_pipe[OUT_DELAY-2];
+      out.mark  <= mark_pipe[OUT_DELAY-2];
+      for (int lane = 0; lane < LANES; lane++) begin
+        out.data[lane].i <= valid_pipe[OUT_DELAY-2] ? saturate(64'(rounded[2*lane])) : '0;
+        out.data[lane].q <= valid_pipe[OUT_DELAY-2] ? saturate(64'(rounded[2*lane+1])) : '0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,273 @@
+module hmp_cfr_peak
+  import hmp_pkg::*;
+#(
+    parameter int unsigned NUM_CPG = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    hmp_iq_if.sink in,
+    hmp_cfr_cfg_if.peak cfg,
+    hmp_cfr_pulse_if.peak pulse
+);
+
+  localparam int unsigned POWER_BITS = 2 * SAMPLE_WIDTH;
+  localparam int unsigned BUSY_WIDTH = 8;
+  localparam logic [BUSY_WIDTH-1:0] BUSY_CLOCKS = BUSY_WIDTH'(CPG_BUSY_CLOCKS);
+  localparam logic [THRESH_WIDTH-1:0] THRESH_OFF = '1;
+
+  typedef iq_t [LANES-1:0] pair_t;
+  typedef logic [POWER_BITS-1:0] power_t;
+
+  // threshold in force, switched at the marker
+  logic [THRESH_WIDTH-1:0] thresh_active;
+  logic [THRESH_WIDTH-1:0] thresh_marked;
+  logic marked;
+
+  assign marked = in.valid & in.mark;
+  assign thresh_marked = (cfg.enable && pulse.table_ready) ? cfg.thresh : THRESH_OFF;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      thresh_active <= THRESH_OFF;
+    end else if (marked) begin
+      thresh_active <= thresh_marked;
+    end
+  end
+
+  // input register
+  logic valid_0;
+  logic mark_0;
+  pair_t data_0;
+  logic [THRESH_WIDTH-1:0] thresh_0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_0  <= 1'b0;
+      mark_0   <= 1'b0;
+      data_0   <= '0;
+      thresh_0 <= THRESH_OFF;
+    end else begin
+      valid_0  <= in.valid;
+      mark_0   <= marked;
+      data_0   <= in.valid ? in.data : '0;
+      thresh_0 <= marked ? thresh_marked : thresh_active;
+    end
+  end
+
+  // squares
+  logic valid_1;
+  logic mark_1;
+  pair_t data_1;
+  logic [THRESH_WIDTH-1:0] thresh_1;
+  power_t limit_1;
+  power_t [LANES-1:0] square_i_1;
+  power_t [LANES-1:0] square_q_1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_1 <= 1'b0;
+      mark_1  <= 1'b0;
+    end else begin
+      valid_1 <= valid_0;
+      mark_1  <= mark_0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    data_1   <= data_0;
+    thresh_1 <= thresh_0;
+    limit_1  <= thresh_0 * thresh_0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      square_i_1[lane] <= POWER_BITS'(data_0[lane].i * data_0[lane].i);
+      square_q_1[lane] <= POWER_BITS'(data_0[lane].q * data_0[lane].q);
+    end
+  end
+
+  // powers
+  logic valid_2;
+  logic mark_2;
+  pair_t data_2;
+  logic [THRESH_WIDTH-1:0] thresh_2;
+  power_t limit_2;
+  power_t [LANES-1:0] power_2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_2 <= 1'b0;
+      mark_2  <= 1'b0;
+    end else begin
+      valid_2 <= valid_1;
+      mark_2  <= mark_1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    data_2   <= data_1;
+    thresh_2 <= thresh_1;
+    limit_2  <= limit_1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      power_2[lane] <= square_i_1[lane] + square_q_1[lane];
+    end
+  end
+
+  // qualification, with the next pair one stage behind
+  logic valid_3;
+  logic mark_3;
+  pair_t data_3;
+  logic [THRESH_WIDTH-1:0] thresh_3;
+  power_t limit_3;
+  power_t [LANES-1:0] power_3;
+  power_t power_previous;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_3 <= 1'b0;
+      mark_3 <= 1'b0;
+      power_previous <= '0;
+    end else begin
+      valid_3 <= valid_2;
+      mark_3 <= mark_2;
+      power_previous <= valid_3 ? power_3[LANES-1] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    data_3   <= data_2;
+    thresh_3 <= thresh_2;
+    limit_3  <= limit_2;
+    power_3  <= power_2;
+  end
+
+  logic peak_even;
+  logic peak_odd;
+
+  assign peak_even = valid_3 && (power_3[0] > limit_3) && (power_3[0] >= power_previous) && (power_3[0] > power_3[1]);
+  assign peak_odd = valid_3 && (power_3[1] > limit_3) && (power_3[1] >= power_3[0]) &&
+      (power_3[1] > (valid_2 ? power_2[0] : '0));
+
+  // scale unit input
+  logic valid_4;
+  logic mark_4;
+  logic peak_4;
+  logic odd_4;
+  pair_t data_4;
+  iq_t sample_4;
+  power_t power_4;
+  logic [THRESH_WIDTH-1:0] thresh_4;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_4 <= 1'b0;
+      mark_4  <= 1'b0;
+      peak_4  <= 1'b0;
+      odd_4   <= 1'b0;
+    end else begin
+      valid_4 <= valid_3;
+      mark_4  <= mark_3;
+      peak_4  <= peak_even | peak_odd;
+      odd_4   <= peak_odd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    data_4   <= data_3;
+    sample_4 <= peak_odd ? data_3[1] : data_3[0];
+    power_4  <= peak_odd ? power_3[1] : power_3[0];
+    thresh_4 <= thresh_3;
+  end
+
+  localparam int unsigned TAG_WIDTH = 3;
+  localparam int unsigned PAYLOAD_WIDTH = $bits(pair_t);
+
+  logic  scaled_peak;
+  logic  scaled_valid;
+  logic  scaled_mark;
+  logic  scaled_odd;
+  iq_t   scaled_sample;
+  iq_t   scaled_clip;
+  pair_t scaled_data;
+
+  hmp_cfr_scale #(
+      .TAG_WIDTH(TAG_WIDTH),
+      .PAYLOAD_WIDTH(PAYLOAD_WIDTH)
+  ) u_scale (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_peak(peak_4),
+      .in_sample(sample_4),
+      .in_power(power_4),
+      .in_thresh(thresh_4),
+      .in_tag({valid_4, mark_4, odd_4}),
+      .in_payload(data_4),
+      .out_peak(scaled_peak),
+      .out_sample(scaled_sample),
+      .out_clip(scaled_clip),
+      .out_tag({scaled_valid, scaled_mark, scaled_odd}),
+      .out_payload(scaled_data)
+  );
+
+  // allocation to the lowest-numbered free generator. The count starts in the clock after the grant, so a
+  // generator given pair j is busy through its retire pair j + 128 and free again for pair j + 129.
+  logic [BUSY_WIDTH-1:0] busy_count[NUM_CPG];
+  logic [NUM_CPG-1:0] free;
+  logic [NUM_CPG-1:0] grant;
+  logic overflow;
+
+  always_comb begin
+    grant = '0;
+    for (int unsigned index = 0; index < NUM_CPG; index++) begin
+      free[index] = (busy_count[index] == '0);
+    end
+    for (int index = NUM_CPG - 1; index >= 0; index--) begin
+      if (free[index]) begin
+        grant = '0;
+        grant[index] = scaled_peak;
+      end
+    end
+  end
+
+  assign overflow = scaled_peak && (free == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned index = 0; index < NUM_CPG; index++) begin
+        busy_count[index] <= '0;
+      end
+    end else begin
+      for (int unsigned index = 0; index < NUM_CPG; index++) begin
+        if (grant[index]) begin
+          busy_count[index] <= BUSY_CLOCKS;
+        end else if (busy_count[index] != '0) begin
+          busy_count[index] <= busy_count[index] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // pulse start and hard clip
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pulse.valid <= 1'b0;
+      pulse.mark <= 1'b0;
+      pulse.start <= '0;
+      pulse.odd <= 1'b0;
+      cfg.clip <= 1'b0;
+    end else begin
+      pulse.valid <= scaled_valid;
+      pulse.mark <= scaled_mark;
+      pulse.start <= grant;
+      pulse.odd <= scaled_odd;
+      cfg.clip <= overflow;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pulse.amplitude.i <= scaled_sample.i - scaled_clip.i;
+    pulse.amplitude.q <= scaled_sample.q - scaled_clip.q;
+    pulse.data <= scaled_data;
+    if (overflow) begin
+      pulse.data[scaled_odd] <= scaled_clip;
+    end
+  end
+
+endmodule

@@ -1,0 +1,35 @@
+interface hmp_cfr_pulse_if #(
+    parameter int unsigned NUM_CPG = 4
+) (
+    input logic clk,
+    input logic rst_n
+);
+
+  // main path after hard clipping, one pair per clock
+  logic valid;
+  logic mark;
+  hmp_pkg::iq_t [hmp_pkg::LANES-1:0] data;
+
+  // pulse start, at most one generator per clock
+  logic [NUM_CPG-1:0] start;
+  logic odd;
+  hmp_pkg::iq_t amplitude;
+
+  // a table in force at the next marker: flipped before, or complete now
+  logic table_ready;
+
+  modport peak(output valid, output mark, output data, output start, output odd, output amplitude, input table_ready);
+  modport cpg(input valid, input mark, input data, input start, input odd, input amplitude, output table_ready);
+  modport monitor(
+      input clk,
+      input rst_n,
+      input valid,
+      input mark,
+      input data,
+      input start,
+      input odd,
+      input amplitude,
+      input table_ready
+  );
+
+endinterface
