@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+"""Applies each mutant of the table to its own copy of the tree, runs the test named for it and reports the kills."""
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ["id", "file", "line", "old", "new", "class", "test", "operator", "waiver"]
+COPIED = ["Makefile", "rtl", "dv", "sw"]
+BUILD_LIMIT = 1200
+RUN_LIMIT = 600
+MAX_WAIVERS = 2
+
+
+def read_table(path):
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line or line.startswith("#") or line.startswith("id\t"):
+            continue
+        fields = line.split("\t")
+        if len(fields) < 7:
+            raise SystemExit(f"{path}:{number}: a row needs at least {len(COLUMNS) - 2} fields")
+        rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    return rows
+
+
+def strip_comment(text):
+    return text.split("//", 1)[0].rstrip()
+
+
+def copy_tree(source, target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for name in COPIED:
+        path = source / name
+        if path.is_dir():
+            shutil.copytree(path, target / name, ignore=shutil.ignore_patterns("build", "__pycache__"))
+        elif path.exists():
+            shutil.copy2(path, target / name)
+
+
+def apply(tree, row):
+    """Replaces the row's line in the copy; returns a note, or None when the line is gone."""
+    path = tree / row["file"]
+    if not path.exists():
+        return None
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    note = "in place"
+    if not (0 <= index < len(lines) and strip_comment(lines[index]).strip() == row["old"]):
+        matches = [k for k, line in enumerate(lines) if strip_comment(line).strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        index = matches[0]
+        note = f"moved to line {index + 1}"
+    line = lines[index]
+    indent = line[: len(line) - len(line.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return note
+
+
+def run(command, cwd, limit, log):
+    start = time.monotonic()
+    with open(log, "a") as output:
+        output.write("$ " + " ".join(command) + "\n")
+        output.flush()
+        try:
+            process = subprocess.run(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT, timeout=limit)
+            return process.returncode, time.monotonic() - start
+        except subprocess.TimeoutExpired:
+            return None, time.monotonic() - start
+
+
+def top_case(tree, name):
+    cases = tree / "dv" / "tests" / "cases" / "tests.txt"
+    for line in cases.read_text().splitlines():
+        fields = line.split()
+        if fields and not line.startswith("#") and fields[0] == name:
+            return fields[1], fields[2:]
+    return None
+
+
+def test_commands(tree, test):
+    """Build and run commands of a test name, unit:<config>:<test> or top:<case>."""
+    kind, _, rest = test.partition(":")
+    if kind == "unit":
+        config, _, name = rest.partition(":")
+        binary = tree / "build" / "unit" / config / "tb"
+        build = ["make", "--no-print-directory", f"build/unit/{config}/tb"]
+        return build, [str(binary), "--test", name, "--cases", str(tree / "build" / "cases.txt")]
+    if kind == "top":
+        case = top_case(tree, rest)
+        if case is None:
+            return None
+        config, arguments = case
+        binary = tree / "build" / "sim" / config / "hmp_sim"
+        build = ["make", "--no-print-directory", f"build/sim/{config}/hmp_sim"]
+        return build, [str(binary), *arguments]
+    return None
+
+
+def evaluate(tree, test, log):
+    """Builds and runs one test in a tree; returns (outcome, seconds) with outcome pass, fail, build, timeout."""
+    commands = test_commands(tree, test)
+    if commands is None:
+        return "unknown test", 0.0
+    build, command = commands
+    status, build_time = run(build, tree, BUILD_LIMIT, log)
+    if status is None:
+        return "build timeout", build_time
+    if status != 0:
+        return "build error", build_time
+    status, run_time = run(command, tree, RUN_LIMIT, log)
+    if status is None:
+        return "run timeout", build_time + run_time
+    return ("pass" if status == 0 else "fail"), build_time + run_time
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", type=Path, default=ROOT, help="source tree the mutants apply to")
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--only", nargs="*", default=[], help="mutant ids to run")
+    args = parser.parse_args()
+    root = args.root.resolve()
+    build = args.build.resolve()
+    os.environ.setdefault("TMPDIR", "/tmp")
+
+    if not args.table.exists():
+        print(f"missing mutant table {args.table}")
+        return 1
+    rows = read_table(args.table)
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    if not rows:
+        print("no mutants to run")
+        return 1
+
+    # every named test must pass on the unchanged source, or a failure would prove nothing
+    baseline_tree = build / "baseline"
+    copy_tree(root, baseline_tree)
+    baseline = {}
+    for test in sorted({row["test"] for row in rows}):
+        outcome, seconds = evaluate(baseline_tree, test, build / "baseline.log")
+        baseline[test] = outcome
+        print(f"baseline {test}: {outcome} ({seconds:.0f} s)")
+        sys.stdout.flush()
+
+    killed = 0
+    failed = 0
+    waived = 0
+    for row in rows:
+        tree = build / row["id"]
+        log = build / f"{row['id']}.log"
+        log.unlink(missing_ok=True)
+        where = f"{row['file']}:{row['line']}"
+        if baseline[row["test"]] != "pass":
+            outcome, seconds, note = f"undecided, baseline {baseline[row['test']]}", 0.0, ""
+        else:
+            copy_tree(root, tree)
+            note = apply(tree, row)
+            if note is None:
+                outcome, seconds, note = "line gone", 0.0, ""
+            else:
+                result, seconds = evaluate(tree, row["test"], log)
+                outcome = {"fail": "killed", "pass": "survived"}.get(result, result)
+        if outcome == "killed":
+            killed += 1
+            shutil.rmtree(tree, ignore_errors=True)
+        else:
+            failed += 1
+            if outcome == "survived" and row["waiver"]:
+                waived += 1
+                outcome = f"survived, waived: {row['waiver']}"
+        print(f"{row['id']} {outcome}: {row['test']} {where} {row['class']} {row['operator']}"
+              f"{' (' + note + ')' if note and note != 'in place' else ''} {seconds:.0f} s")
+        sys.stdout.flush()
+
+    print(f"{killed} passed, {failed} failed")
+    unwaived = failed - waived
+    if waived > MAX_WAIVERS:
+        print(f"{waived} survivors are waived, at most {MAX_WAIVERS} may be")
+    return 0 if unwaived == 0 and waived <= MAX_WAIVERS else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
