@@ -1,0 +1,3 @@
+hmp_magnitude.sv
+hmp_lut_array.sv
+hmp_dpd_act.sv

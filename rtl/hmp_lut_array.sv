@@ -1,0 +1,99 @@
+module hmp_lut_array #(
+    parameter int unsigned ENTRIES = 32,
+    parameter int unsigned WIDTH = hmp_pkg::IQ_WIDTH,
+    parameter int unsigned READ_PORTS = hmp_pkg::LANES,
+    localparam int unsigned INDEX_WIDTH = $clog2(ENTRIES),
+    localparam int unsigned HALF_ENTRIES = ENTRIES / 2,
+    localparam int unsigned HALF_INDEX_WIDTH = INDEX_WIDTH - 1
+) (
+    input logic clk,
+
+    // shadow write, one entry per cycle
+    input logic write_enable,
+    input logic [INDEX_WIDTH-1:0] write_index,
+    input logic [WIDTH-1:0] write_data,
+
+    // whole-bank copy into the active bank
+    input logic copy,
+
+    // active reads
+    input logic [READ_PORTS-1:0][HALF_INDEX_WIDTH-1:0] even_index,
+    input logic [READ_PORTS-1:0][HALF_INDEX_WIDTH-1:0] odd_index,
+    output logic [READ_PORTS-1:0][WIDTH-1:0] even_data,
+    output logic [READ_PORTS-1:0][WIDTH-1:0] odd_data
+);
+
+  logic [WIDTH-1:0] write_data_q;
+  logic [ENTRIES-1:0][WIDTH-1:0] shadow;
+  logic [HALF_ENTRIES-1:0][WIDTH-1:0] active_even;
+  logic [HALF_ENTRIES-1:0][WIDTH-1:0] active_odd;
+  logic clk_n;
+  logic copy_clk;
+
+  if ((ENTRIES < 4) || ((1 << INDEX_WIDTH) != ENTRIES)) begin : g_entries_check
+    $error("hmp_lut_array: ENTRIES must be a power of two of at least 4");
+  end
+
+  // Write data is registered on the rising edge and the gated latch is open in the
+  // following high phase, so the latch input never moves while its gate is open.
+  always_ff @(posedge clk) begin
+    if (write_enable) begin
+      write_data_q <= write_data;
+    end
+  end
+
+  // shadow bank
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_shadow
+    logic write_clk;
+    logic [WIDTH-1:0] value;
+
+    hmp_clock_gate u_write_gate (
+        .clk(clk),
+        .enable(write_enable && (write_index == INDEX_WIDTH'(entry))),
+        .gated_clk(write_clk)
+    );
+
+    always_latch begin
+      if (write_clk) begin
+        value = write_data_q;
+      end
+    end
+
+    assign shadow[entry] = value;
+  end
+
+  // The copy latches are open in the low phase of the cycle in which copy is high, so the
+  // new bank is settled at the next rising edge and no read is sampled while it changes.
+  // write_enable must be low in that cycle, or a shadow latch would open at the edge where
+  // the copy latches close.
+  assign clk_n = ~clk;
+
+  hmp_clock_gate u_copy_gate (
+      .clk(clk_n),
+      .enable(copy),
+      .gated_clk(copy_clk)
+  );
+
+  // active bank, split by entry parity
+  for (genvar pair = 0; pair < HALF_ENTRIES; pair++) begin : g_active
+    logic [WIDTH-1:0] even_value;
+    logic [WIDTH-1:0] odd_value;
+
+    always_latch begin
+      if (copy_clk) begin
+        even_value = shadow[2*pair];
+        odd_value  = shadow[2*pair+1];
+      end
+    end
+
+    assign active_even[pair] = even_value;
+    assign active_odd[pair]  = odd_value;
+  end
+
+  // read multiplexers
+  for (genvar port = 0; port < READ_PORTS; port++) begin : g_read
+    assign even_data[port] = active_even[even_index[port]];
+    assign odd_data[port]  = active_odd[odd_index[port]];
+  end
+
+endmodule
