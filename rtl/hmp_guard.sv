@@ -71,6 +71,10 @@ module hmp_guard (
   logic [DECISION_DEPTH:1] stage_tag_q;
   logic flush;
   logic release_now;
+  logic release_entry_q;
+  logic [DECISION_DEPTH:1] release_mark_q;
+  logic release_wait_q;
+  logic release_hold;
 
   // measurement
   square_t [LANES-1:0][1:0] square_q;
@@ -178,6 +182,26 @@ module hmp_guard (
       stage_tag_q   <= flush ? '0 : {stage_tag_q[DECISION_DEPTH-1:1], in.valid};
     end
   end
+
+  // The first pair of the new window is also the first pair with a raised gain, so the
+  // gain holds until that pair reaches the gain stage and a standing fault trips at once.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_entry_q <= 1'b0;
+      release_mark_q  <= '0;
+      release_wait_q  <= 1'b0;
+    end else begin
+      release_entry_q <= release_now;
+      release_mark_q  <= {release_mark_q[DECISION_DEPTH-1:1], release_entry_q};
+      if (release_now) begin
+        release_wait_q <= 1'b1;
+      end else if (release_mark_q[DECISION_DEPTH-1]) begin
+        release_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  assign release_hold = release_now || (release_wait_q && !release_mark_q[DECISION_DEPTH-1]);
 
   always_ff @(posedge clk) begin
     stage_data_q <= {stage_data_q[DECISION_DEPTH-1:1], in.data};
@@ -310,7 +334,11 @@ module hmp_guard (
     if (!rst_n) begin
       gain_q <= GAIN_UNITY;
     end else if (stage_valid_q[DECISION_DEPTH]) begin
-      gain_q <= tripped_next ? gain_down : gain_up;
+      if (tripped_next) begin
+        gain_q <= gain_down;
+      end else if (!release_hold) begin
+        gain_q <= gain_up;
+      end
     end
   end
 

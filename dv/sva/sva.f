@@ -1,0 +1,4 @@
+-F carrier.f
+-F cfr.f
+-F dpd.f
+-F regs.f
