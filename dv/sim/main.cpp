@@ -1,0 +1,77 @@
+#include <cstdio>
+#include <exception>
+
+#include "bench.h"
+#include "check.h"
+#include "firmware.h"
+#include "options.h"
+#include "scenarios.h"
+#include "scoreboard.h"
+
+int main(int argc, char** argv) {
+  sim::Options options;
+  std::string error = sim::parse_options(argc, argv, options);
+  if (!error.empty()) {
+    std::printf("hmp_sim: %s\n", error.c_str());
+    std::printf("scenarios:");
+    for (const auto& [name, scenario] : sim::scenarios()) std::printf(" %s", name.c_str());
+    std::printf("\n");
+    return 2;
+  }
+  std::printf("options: %s\n", options.text().c_str());
+  std::printf("build: %s\n", sim::build_config_name().c_str());
+
+  if (options.adapt > 0) {
+    std::printf("adaptation: not built, --adapt %d cannot run\n", options.adapt);
+    std::printf("cycles per adaptation iteration: not built\n");
+    std::printf("FAIL: adaptation was asked for and is not built\n");
+    return 1;
+  }
+  auto found = sim::scenarios().find(options.scenario);
+  if (found == sim::scenarios().end()) {
+    std::printf("hmp_sim: unknown scenario %s\n", options.scenario.c_str());
+    return 2;
+  }
+
+  hmp::Params params = sim::build_params();
+  if (!options.params_text.empty()) {
+    hmp::Params requested = params;
+    std::string params_error = sim::parse_params(options.params_text, requested);
+    bool match = params_error.empty() && requested.num_carriers == params.num_carriers &&
+                 requested.mem_depth == params.mem_depth && requested.lut_entries == params.lut_entries &&
+                 requested.num_cpg == params.num_cpg && requested.capture_len == params.capture_len;
+    if (!match) {
+      std::printf("FAIL: --params %s does not match this build (%s)%s%s\n", options.params_text.c_str(),
+                  sim::build_config_name().c_str(), params_error.empty() ? "" : ": ", params_error.c_str());
+      return 1;
+    }
+  }
+
+  sim::Bench bench(options, params);
+  sim::Firmware firmware(bench);
+  sim::Scoreboard scoreboard(bench, firmware, options.text());
+  sim::Context context{options, params, bench, firmware, scoreboard, std::mt19937_64(options.seed)};
+  try {
+    found->second(context);
+  } catch (const std::exception& exception) {
+    sim::checks().miss("harness", std::string("exception: ") + exception.what());
+  }
+
+  int64_t latency = bench.latency();
+  if (latency >= 0) {
+    std::printf("latency: %lld cycles from a carrier slot to the DAC pair holding its samples\n",
+                static_cast<long long>(latency));
+  } else {
+    std::printf("latency: not measured, no DAC pair was seen\n");
+  }
+  std::printf("cycles per adaptation iteration: not built\n");
+  std::printf("cycles simulated: %lld\n", static_cast<long long>(bench.cycle() + 1));
+  sim::checks().summary();
+  uint64_t misses = sim::checks().misses();
+  if (misses > 0) {
+    std::printf("FAIL: %llu failed checks\n", static_cast<unsigned long long>(misses));
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}

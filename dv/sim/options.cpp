@@ -1,0 +1,137 @@
+#include "options.h"
+
+#include <cstdlib>
+#include <sstream>
+
+#include "check.h"
+
+#ifndef HMP_NUM_CARRIERS
+#error "the build must define the parameters of the simulated design"
+#endif
+
+namespace sim {
+
+hmp::Params build_params() {
+  hmp::Params params;
+  params.num_carriers = HMP_NUM_CARRIERS;
+  params.mem_depth = HMP_MEM_DEPTH;
+  params.lut_entries = HMP_LUT_ENTRIES;
+  params.num_cpg = HMP_NUM_CPG;
+  params.capture_len = HMP_CAPTURE_LEN;
+  return params;
+}
+
+std::string build_config_name() {
+  hmp::Params params = build_params();
+  return format("carriers=%d,mem=%d,lut=%d,cpg=%d,capture=%d", params.num_carriers, params.mem_depth,
+                params.lut_entries, params.num_cpg, params.capture_len);
+}
+
+static bool parse_int(const std::string& text, int64_t& value) {
+  if (text.empty()) return false;
+  char* end = nullptr;
+  long long parsed = std::strtoll(text.c_str(), &end, 0);
+  if (*end != '\0') return false;
+  value = parsed;
+  return true;
+}
+
+static bool parse_double(const std::string& text, double& value) {
+  if (text.empty()) return false;
+  char* end = nullptr;
+  value = std::strtod(text.c_str(), &end);
+  return *end == '\0';
+}
+
+std::string parse_params(const std::string& text, hmp::Params& params) {
+  std::stringstream stream(text);
+  std::string item;
+  while (std::getline(stream, item, ',')) {
+    size_t equal = item.find('=');
+    if (equal == std::string::npos) return "parameter without a value: " + item;
+    std::string key = item.substr(0, equal);
+    int64_t value = 0;
+    if (!parse_int(item.substr(equal + 1), value)) return "parameter value is not a number: " + item;
+    if (key == "lut") {
+      params.lut_entries = static_cast<int>(value);
+    } else if (key == "mem") {
+      params.mem_depth = static_cast<int>(value);
+    } else if (key == "cpg") {
+      params.num_cpg = static_cast<int>(value);
+    } else if (key == "carriers") {
+      params.num_carriers = static_cast<int>(value);
+    } else if (key == "capture") {
+      params.capture_len = static_cast<int>(value);
+    } else {
+      return "unknown parameter: " + key;
+    }
+  }
+  return "";
+}
+
+std::string parse_options(int argc, char** argv, Options& options) {
+  for (int index = 1; index < argc; index++) {
+    std::string name = argv[index];
+    if (name.rfind("+verilator", 0) == 0) continue;
+    if (name == "--random-init") {
+      options.random_init = true;
+      continue;
+    }
+    if (index + 1 >= argc) return "option needs a value: " + name;
+    std::string value = argv[++index];
+    int64_t number = 0;
+    if (name == "--scenario") {
+      options.scenario = value;
+    } else if (name == "--seed") {
+      if (!parse_int(value, number) || number < 0) return "bad --seed: " + value;
+      options.seed = static_cast<uint64_t>(number);
+    } else if (name == "--backoff") {
+      if (!parse_double(value, options.backoff_db)) return "bad --backoff: " + value;
+    } else if (name == "--params") {
+      options.params_text = value;
+    } else if (name == "--retune") {
+      if (!parse_int(value, number) || number < 0 || number > 1) return "bad --retune: " + value;
+      options.retune = static_cast<int>(number);
+    } else if (name == "--at") {
+      if (!parse_int(value, number) || number < 0) return "bad --at: " + value;
+      options.at = number;
+    } else if (name == "--cfr-papr") {
+      if (!parse_double(value, options.cfr_papr_db)) return "bad --cfr-papr: " + value;
+      options.cfr_papr_set = true;
+    } else if (name == "--pa") {
+      options.pa = value;
+    } else if (name == "--adapt") {
+      if (!parse_int(value, number) || number < 0) return "bad --adapt: " + value;
+      options.adapt = static_cast<int>(number);
+    } else if (name == "--samples") {
+      if (!parse_int(value, number) || number <= 0) return "bad --samples: " + value;
+      options.samples = number;
+    } else if (name == "--dump") {
+      options.dump = value;
+    } else if (name == "--frame") {
+      if (!parse_int(value, number) || number < 20) return "bad --frame: " + value;
+      options.frame_period = static_cast<int>(number);
+    } else {
+      return "unknown option: " + name;
+    }
+  }
+  return "";
+}
+
+std::string Options::text() const {
+  std::string text = format("scenario=%s seed=%llu backoff=%.2f", scenario.c_str(),
+                            static_cast<unsigned long long>(seed), backoff_db);
+  text += " params=" + (params_text.empty() ? std::string("(build)") : params_text);
+  if (retune >= 0) text += format(" retune=%d", retune);
+  if (at >= 0) text += format(" at=%lld", static_cast<long long>(at));
+  if (cfr_papr_set) text += format(" cfr-papr=%.2f", cfr_papr_db);
+  if (!pa.empty()) text += " pa=" + pa;
+  if (adapt > 0) text += format(" adapt=%d", adapt);
+  if (samples > 0) text += format(" samples=%lld", static_cast<long long>(samples));
+  if (!dump.empty()) text += " dump=" + dump;
+  if (random_init) text += " random-init";
+  text += format(" frame=%d", frame_period);
+  return text;
+}
+
+}  // namespace sim

@@ -1,0 +1,41 @@
+#ifndef HMP_SIM_OPTIONS_H
+#define HMP_SIM_OPTIONS_H
+
+#include <cstdint>
+#include <map>
+#include <string>
+
+#include "hmp_model.h"
+
+namespace sim {
+
+struct Options {
+  std::string scenario = "one_carrier";
+  uint64_t seed = 1;
+  double backoff_db = 6.0;
+  std::string params_text;
+  int retune = -1;
+  int64_t at = -1;
+  double cfr_papr_db = 0.0;
+  bool cfr_papr_set = false;
+  std::string pa;
+  int adapt = 0;
+  int64_t samples = 0;
+  std::string dump;
+  bool random_init = false;
+  int frame_period = 2000;
+
+  std::string text() const;
+};
+
+// returns an empty string on success, else the reason
+std::string parse_options(int argc, char** argv, Options& options);
+std::string parse_params(const std::string& text, hmp::Params& params);
+
+// parameters the simulator was built with
+hmp::Params build_params();
+std::string build_config_name();
+
+}  // namespace sim
+
+#endif

@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+CASES = ROOT / "dv" / "tests" / "cases" / "tests.txt"
+KNOWN = ROOT / "dv" / "tests" / "known_failures.txt"
+BUILD = ROOT / "build"
+MAX_JOBS = 6
+TIME_LIMIT = 600
+
+
+def read_cases(path):
+    cases = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) < 2:
+            raise SystemExit(f"{path}:{number}: a test needs a name and a config")
+        cases.append((fields[0], fields[1], fields[2:]))
+    names = [name for name, _, _ in cases]
+    duplicates = {name for name in names if names.count(name) > 1}
+    if duplicates:
+        raise SystemExit(f"{path}: duplicate test names {sorted(duplicates)}")
+    return cases
+
+
+def read_known(path):
+    known = {}
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        if not reason.strip():
+            raise SystemExit(f"{path}:{number}: known failure {name} has no reason")
+        known[name] = reason.strip()
+    return known
+
+
+def run_case(name, config, arguments):
+    binary = BUILD / "sim" / config / "hmp_sim"
+    directory = BUILD / "tests" / name
+    directory.mkdir(parents=True, exist_ok=True)
+    log = directory / "log.txt"
+    if not binary.exists():
+        log.write_text(f"missing simulator {binary}\n")
+        return name, False, 0.0, "no simulator"
+    command = [str(binary), *arguments, "--dump", str(directory / "samples")]
+    environment = dict(os.environ, HMP_ROOT=str(ROOT))
+    start = time.monotonic()
+    try:
+        result = subprocess.run(command, cwd=ROOT, env=environment, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, timeout=TIME_LIMIT, check=False)
+        output = result.stdout.decode(errors="replace")
+        passed = result.returncode == 0 and output.rstrip().endswith("PASS")
+        detail = "" if passed else f"exit {result.returncode}"
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace")
+        passed = False
+        detail = f"timed out after {TIME_LIMIT} s"
+    log.write_text(" ".join(command) + "\n" + output)
+    return name, passed, time.monotonic() - start, detail
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=MAX_JOBS)
+    parser.add_argument("names", nargs="*", help="run only these tests")
+    options = parser.parse_args()
+
+    cases = read_cases(CASES)
+    known = read_known(KNOWN)
+    unknown = sorted(set(known) - {name for name, _, _ in cases})
+    if unknown:
+        raise SystemExit(f"{KNOWN}: names not in the test list: {unknown}")
+    if options.names:
+        missing = sorted(set(options.names) - {name for name, _, _ in cases})
+        if missing:
+            raise SystemExit(f"no such tests: {missing}")
+        cases = [case for case in cases if case[0] in options.names]
+
+    jobs = max(1, min(options.jobs, MAX_JOBS))
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_case, *case) for case in cases]
+        for future in concurrent.futures.as_completed(futures):
+            name, ok, seconds, detail = future.result()
+            if ok:
+                passed += 1
+                verdict = "PASS"
+                if name in known:
+                    verdict = "PASS (listed as a known failure)"
+            elif name in known:
+                known_failed += 1
+                verdict = f"KNOWN-FAIL ({known[name]})"
+            else:
+                failed += 1
+                verdict = f"FAIL ({detail}, log build/tests/{name}/log.txt)"
+            print(f"{name:32s} {seconds:7.1f} s  {verdict}", flush=True)
+
+    summary = f"{passed} passed, {failed} failed"
+    if known_failed:
+        summary += f", {known_failed} known failures"
+    print(summary)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
