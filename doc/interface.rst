@@ -240,7 +240,7 @@ Predistorter
 
 The actuator input is the stage-2 output ``x[n]``, with ``x[n] = 0`` before
 reset ended. The magnitude is ``r[n] = floor(sqrt(x_I^2 + x_Q^2))``, exact,
-from 0 to 46341.
+from 0 to 46340.
 
 Each branch *b* from 0 to 2M-1 has LUT_ENTRIES complex entries ``L_b[i]``,
 signed 16-bit I and Q with 14 fractional bits. Entry *i* belongs to the
@@ -299,10 +299,13 @@ in the cycle in which the first pair with ``g = 0`` is on ``dac_data``. While
 tripped, no further trip is counted. A write of GUARD_CTRL.MUTE does the same
 as a trip, with cause FIRMWARE and without a count.
 
-A write of GUARD_CTRL.RELEASE clears TRIPPED and the cause, drops ``pa_mute``
-in the next cycle and raises ``g`` by GUARD_RAMP_STEP per pair up to 16384.
-RELEASE while not tripped has no effect. A trip condition met in the pair in
-which RELEASE takes effect trips again.
+A write of GUARD_CTRL.RELEASE clears TRIPPED and the cause and drops
+``pa_mute`` in the next cycle. The pair that enters the guard in the cycle
+after the write starts the new measurement window, and it is also the first
+pair whose gain is raised: ``g`` holds until that pair and then rises by
+GUARD_RAMP_STEP per pair up to 16384. RELEASE while not tripped has no
+effect. A trip condition met in the pair in which RELEASE takes effect trips
+again, so the gain falls from the next pair.
 
 Histogram
 ~~~~~~~~~
@@ -367,7 +370,9 @@ is active. LUT_ACTIVE_VALID is set by the first swap. A write that sets
 DPD_CTRL.ENABLE while LUT_ACTIVE_VALID is low gets PSLVERR.
 
 DPD_CTRL.ENABLE takes effect between two pairs, at the same latency in both
-modes.
+modes. The enable is taken with each pair at the stage that reads the LUTs, so
+every enabled pair was looked up after the write, and never from a bank older
+than the last swap that completed before it.
 
 APB
 ---
