@@ -1,16 +1,14 @@
-yosys -import
-
 # the latch arrays and the clock-gate model are the only intended latches
 set latch_modules {hmp_lut_array hmp_clock_gate}
 
-read_slang -F rtl/hmp.f --top hmp_top
-hierarchy -check -top hmp_top
-proc
-opt_clean
+yosys read_slang -F rtl/hmp.f --top hmp_top --keep-hierarchy
+yosys hierarchy -check -top hmp_top
+yosys proc
+yosys opt_clean
 
-check -assert
+yosys check -assert
 
-tee -q -o build/elab/latches.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$_DLATCH_*
+yosys tee -q -o build/elab/latches.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$_DLATCH_*
 set handle [open build/elab/latches.txt r]
 set unintended 0
 set intended 0
