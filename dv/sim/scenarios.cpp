@@ -74,33 +74,43 @@ hmp::CarrierConfig carrier_config(const Plan& plan) {
   return config;
 }
 
+// model carrier path and interpolator over the first `count` composite samples, every slot present
+std::vector<hmp::Iq> model_interp(const Context& context, const Plan& plan, const std::vector<hmp::Iq>* source,
+                                  size_t count) {
+  hmp::CarrierModel carrier_model(context.params);
+  hmp::InterpModel interp_model;
+  carrier_model.commit(carrier_config(plan));
+  std::vector<hmp::Iq> out;
+  out.reserve(5 * count);
+  for (size_t index = 0; index < count; index++) {
+    hmp::SlotInput input;
+    for (int carrier = 0; carrier < plan.carriers; carrier++) {
+      input.present[carrier] = true;
+      input.sample[carrier] = source[carrier][index % source[carrier].size()];
+    }
+    for (const hmp::Iq& sample : interp_model.step(carrier_model.step(input))) out.push_back(sample);
+  }
+  return out;
+}
+
+std::vector<hmp::Iq> carrier_source(const Plan& plan, int carrier, size_t length, uint64_t seed) {
+  if (plan.ofdm) return ofdm(plan.subcarriers[carrier], length, plan.rms_dbfs, seed);
+  return noise_carrier(length, plan.rms_dbfs, seed);
+}
+
 // stimulus, and the level it gives at the CFR input from the model's own carrier path and interpolator
 Traffic make_traffic(Context& context, const Plan& plan, int64_t composite_samples) {
   Traffic traffic;
   for (int carrier = 0; carrier < plan.carriers; carrier++) {
     uint64_t seed = context.options.seed * 1000 + 7 * carrier + 3;
     size_t length = static_cast<size_t>(composite_samples) + 4096;
-    if (plan.ofdm) {
-      traffic.source[carrier] = ofdm(plan.subcarriers[carrier], length, plan.rms_dbfs, seed);
-    } else {
-      traffic.source[carrier] = noise_carrier(length, plan.rms_dbfs, seed);
-    }
+    traffic.source[carrier] = carrier_source(plan, carrier, length, seed);
     context.bench.carrier[carrier].set_source(traffic.source[carrier]);
     context.bench.carrier[carrier].set_gaps(plan.gap_probability, plan.gap_max);
   }
 
-  hmp::CarrierModel carrier_model(context.params);
-  hmp::InterpModel interp_model;
-  carrier_model.commit(carrier_config(plan));
   size_t count = std::min<size_t>(40000, static_cast<size_t>(composite_samples));
-  for (size_t index = 0; index < count; index++) {
-    hmp::SlotInput input;
-    for (int carrier = 0; carrier < plan.carriers; carrier++) {
-      input.present[carrier] = true;
-      input.sample[carrier] = traffic.source[carrier][index % traffic.source[carrier].size()];
-    }
-    for (const hmp::Iq& sample : interp_model.step(carrier_model.step(input))) traffic.interp.push_back(sample);
-  }
+  traffic.interp = model_interp(context, plan, traffic.source, count);
   traffic.interp_rms = rms(traffic.interp, 1000);
   traffic.threshold = make_threshold(plan.papr_db, traffic.interp_rms);
   checks().note(format("stimulus: %s, %d carrier(s), rms at the CFR input %.1f LSB, threshold %u for %.2f dB",
@@ -109,14 +119,18 @@ Traffic make_traffic(Context& context, const Plan& plan, int64_t composite_sampl
   return traffic;
 }
 
-void load_pulses(Context& context, const Plan& plan, const double* offsets) {
+hmp::PulseTable plan_pulse(const Plan& plan, const double* offsets) {
   std::vector<double> offset_list;
   std::vector<double> width_list;
   for (int carrier = 0; carrier < plan.carriers; carrier++) {
     offset_list.push_back(offsets[carrier]);
     width_list.push_back(plan.bandwidth[carrier]);
   }
-  hmp::PulseTable pulse = make_pulse(offset_list, width_list);
+  return make_pulse(offset_list, width_list);
+}
+
+void load_pulses(Context& context, const Plan& plan, const double* offsets) {
+  hmp::PulseTable pulse = plan_pulse(plan, offsets);
   checks().expect(pulse[hmp::kPulseCenter].i == 32767 && pulse[hmp::kPulseCenter].q == 0, "stimulus",
                   "the pulse routine's centre tap is not real 32767");
   context.firmware.load_pulse(0, pulse);
@@ -245,8 +259,110 @@ bool analyze(const std::string& label, const std::string& arguments, std::map<st
   return true;
 }
 
+// fixed LUT fitted offline against the PA model, and the drive scale of every PA run in the scenario
+struct FixedLut {
+  hmp::DpdFit fit;
+  double drive_rms = 0.0;
+};
+
+constexpr size_t kFitComposite = 40000;
+
+// The fit runs on the model's stage-2 output, because the interpolator output still holds the peaks that CFR
+// removes and they push the fit past full scale until it diverges. The stimulus is a realization of its own, so
+// the measured run is not part of the fit.
+FixedLut fixed_lut(const Context& context, const Plan& plan, const Traffic& traffic) {
+  std::vector<hmp::Iq> source[2];
+  for (int carrier = 0; carrier < plan.carriers; carrier++) {
+    uint64_t seed = context.options.seed * 1000 + 7 * carrier + 501;
+    source[carrier] = carrier_source(plan, carrier, kFitComposite, seed);
+  }
+  std::vector<hmp::Iq> stream = model_interp(context, plan, source, kFitComposite);
+  if (plan.cfr) {
+    hmp::CfrEvent event;
+    event.config.enable = true;
+    event.config.thresh = traffic.threshold;
+    event.table_flip = true;
+    event.table = plan_pulse(plan, plan.offset);
+    for (int stage = 0; stage < 2; stage++) stream = hmp::run_cfr_stage(context.params, stream, {event}).out;
+  }
+
+  // one drive scale for the fit and both measured runs, as for a physical PA
+  FixedLut lut;
+  lut.drive_rms = rms(stream, 1000);
+  hmp::PaModel pa(context.options.pa);
+  pa.set_reference_rms(lut.drive_rms);
+  lut.fit = hmp::fit_dpd(context.params, pa, stream, context.options.backoff_db, hmp::kUnityGain);
+
+  std::string residuals;
+  for (double value : lut.fit.fit_error_db) residuals += format(" %.1f", value);
+  checks().note(format("fixed LUT: fitted on the model stage-2 output of its own stimulus, PA %s with 1 dB "
+                       "compression %.2f dB above %.1f LSB rms, postinverse residual per iteration%s dB",
+                       context.options.pa.c_str(), context.options.backoff_db, lut.drive_rms, residuals.c_str()));
+  return lut;
+}
+
+std::vector<hmp::Iq> pa_output(const hmp::PaModel& pa, const std::vector<hmp::Iq>& drive, double backoff_db) {
+  std::vector<hmp::Iq> out;
+  out.reserve(drive.size());
+  for (const auto& value : pa.run(drive, backoff_db)) {
+    hmp::Iq sample;
+    sample.i = static_cast<int32_t>(std::max(-32768.0, std::min(32767.0, std::floor(value.real() + 0.5))));
+    sample.q = static_cast<int32_t>(std::max(-32768.0, std::min(32767.0, std::floor(value.imag() + 0.5))));
+    out.push_back(sample);
+  }
+  return out;
+}
+
+// PA output with the fixed LUT against the PA driven by the stage-2 output itself
+void measure_pa(Context& context, const FixedLut& lut, const std::string& directory, const std::string& analysis,
+                uint64_t first, uint64_t end) {
+  double backoff = context.options.backoff_db;
+  hmp::PaModel pa(context.options.pa);
+  pa.set_reference_rms(lut.drive_rms);
+  std::vector<hmp::Iq> stage2 = slice(context.bench.cfr2.samples, first, end);
+  std::vector<hmp::Iq> dac = slice(context.bench.dac.samples, first, end);
+  std::vector<hmp::Iq> ideal =
+      hmp::dpd_dac(hmp::dpd_actuate(context.params, lut.fit.coefficients, stage2), hmp::kUnityGain);
+  checks().note(format("PA drive: stage-2 rms of this run %.1f LSB, %.2f dB from the fit stream", rms(stage2),
+                       20.0 * std::log10(rms(stage2) / lut.drive_rms)));
+
+  struct Drive {
+    const char* label;
+    const char* file;
+    const std::vector<hmp::Iq>* samples;
+    std::map<std::string, double> values;
+    bool measured = false;
+  };
+  Drive drives[] = {
+      {"pa", "pa.iq16", &dac, {}, false},
+      {"pa without predistortion", "pa_bypass.iq16", &stage2, {}, false},
+      {"pa with the double-precision actuator", "pa_double.iq16", &ideal, {}, false},
+  };
+  for (Drive& drive : drives) {
+    std::string path = directory + "/" + drive.file;
+    if (!checks().expect(write_iq16(path, pa_output(pa, *drive.samples, backoff)), "dump", "could not write " + path)) {
+      continue;
+    }
+    std::string arguments = "--in " + path + " --ref " + directory + "/interp.iq16" + analysis;
+    drive.measured = analyze(drive.label, arguments, drive.values);
+  }
+
+  // the fixed LUT must beat no predistortion, and both figures are printed either way
+  double with_lut = drives[0].measured ? drives[0].values["aclr_db"] : NAN;
+  double without = drives[1].measured ? drives[1].values["aclr_db"] : NAN;
+  double ideal_aclr = drives[2].measured ? drives[2].values["aclr_db"] : NAN;
+  checks().note(format("ACLR at the PA output: %.2f dBc with the fixed LUT, %.2f dBc without predistortion, "
+                       "improvement %.2f dB (%.2f dBc with the double-precision actuator)",
+                       with_lut, without, without - with_lut, ideal_aclr));
+  checks().expect(drives[0].measured && drives[1].measured && with_lut < without, "pa_aclr",
+                  format("ACLR at the PA output with the fixed LUT %.2f dBc is not better than %.2f dBc without "
+                         "predistortion",
+                         with_lut, without));
+}
+
 // sample files of the active part of the run, and the measurements on them
-void dump_and_analyze(Context& context, const Plan& plan, const Traffic& traffic, const Expected& expected) {
+void dump_and_analyze(Context& context, const Plan& plan, const Traffic& traffic, const Expected& expected,
+                      const FixedLut* lut) {
   std::string directory = dump_directory(context);
   mkdir(directory.c_str(), 0755);
   uint64_t first = traffic.first_composite;
@@ -293,39 +409,7 @@ void dump_and_analyze(Context& context, const Plan& plan, const Traffic& traffic
   std::map<std::string, double> dac_values;
   analyze("dac", "--in " + directory + "/dac.iq16 --ref " + directory + "/interp.iq16" + rate + carriers, dac_values);
 
-  if (!context.options.pa.empty()) {
-    hmp::PaModel pa(context.options.pa);
-    std::vector<std::complex<double>> output = pa.run(slice(bench.dac.samples, 5 * first, 5 * end), context.options.backoff_db);
-    std::vector<hmp::Iq> scaled;
-    for (const auto& value : output) {
-      hmp::Iq sample;
-      sample.i = static_cast<int32_t>(std::max(-32768.0, std::min(32767.0, std::floor(value.real() + 0.5))));
-      sample.q = static_cast<int32_t>(std::max(-32768.0, std::min(32767.0, std::floor(value.imag() + 0.5))));
-      scaled.push_back(sample);
-    }
-    checks().expect(write_iq16(directory + "/pa.iq16", scaled), "dump", "could not write pa.iq16");
-    std::map<std::string, double> pa_values;
-    analyze("pa", "--in " + directory + "/pa.iq16 --ref " + directory + "/interp.iq16" + rate + carriers, pa_values);
-
-    // the same PA driven by the stage-2 output without predistortion, for the improvement figure
-    pa.set_reference_rms(rms(slice(bench.dac.samples, 5 * first, 5 * end)));
-    std::vector<std::complex<double>> bypass = pa.run(slice(bench.cfr2.samples, 5 * first, 5 * end), context.options.backoff_db);
-    std::vector<hmp::Iq> bypass_scaled;
-    for (const auto& value : bypass) {
-      hmp::Iq sample;
-      sample.i = static_cast<int32_t>(std::max(-32768.0, std::min(32767.0, std::floor(value.real() + 0.5))));
-      sample.q = static_cast<int32_t>(std::max(-32768.0, std::min(32767.0, std::floor(value.imag() + 0.5))));
-      bypass_scaled.push_back(sample);
-    }
-    checks().expect(write_iq16(directory + "/pa_bypass.iq16", bypass_scaled), "dump", "could not write pa_bypass.iq16");
-    std::map<std::string, double> bypass_values;
-    if (analyze("pa without predistortion", "--in " + directory + "/pa_bypass.iq16 --ref " + directory + "/interp.iq16" + rate + carriers,
-                bypass_values) &&
-        pa_values.count("aclr_db")) {
-      checks().note(format("ACLR at the PA output with the fixed LUT %.2f dB, without predistortion %.2f dB, improvement %.2f dB",
-                           pa_values["aclr_db"], bypass_values["aclr_db"], bypass_values["aclr_db"] - pa_values["aclr_db"]));
-    }
-  }
+  if (lut != nullptr) measure_pa(context, *lut, directory, rate + carriers, 5 * first, 5 * end);
 
   if (context.options.cfr_papr_set && measured) {
     double papr = cfr_values["ccdf_papr_db"];
@@ -337,21 +421,15 @@ void dump_and_analyze(Context& context, const Plan& plan, const Traffic& traffic
   }
 }
 
-hmp::LutBank lut_for(Context& context, const Traffic& traffic, uint64_t seed) {
-  if (!context.options.pa.empty()) {
-    hmp::PaModel pa(context.options.pa);
-    return hmp::fit_fixed_lut(context.params, pa, traffic.interp, context.options.backoff_db, hmp::kUnityGain);
-  }
-  return random_bank(context.params, seed, 400);
-}
-
 void traffic_scenario(Context& context, Plan plan, int64_t fallback_length) {
   int64_t length = run_length(context, fallback_length);
   start(context);
   Traffic traffic = make_traffic(context, plan, length);
-  bool early_lut = !context.options.pa.empty();
-  if (early_lut) {
-    context.firmware.load_lut(lut_for(context, traffic, context.options.seed));
+  bool with_pa = !context.options.pa.empty();
+  FixedLut lut;
+  if (with_pa) {
+    lut = fixed_lut(context, plan, traffic);
+    context.firmware.load_lut(lut.fit.bank);
     context.firmware.lut_swap();
     context.firmware.set_dpd_enable(true);
   }
@@ -360,8 +438,8 @@ void traffic_scenario(Context& context, Plan plan, int64_t fallback_length) {
   run_to(context, plan, traffic, first + length / 3);
   context.firmware.start_histogram(false, 22, 2048);
   context.firmware.wait_histogram(20000);
-  if (!early_lut) {
-    context.firmware.load_lut(lut_for(context, traffic, context.options.seed));
+  if (!with_pa) {
+    context.firmware.load_lut(random_bank(context.params, context.options.seed, 400));
     context.firmware.lut_swap();
     context.firmware.set_dpd_enable(true);
   }
@@ -370,7 +448,7 @@ void traffic_scenario(Context& context, Plan plan, int64_t fallback_length) {
   context.firmware.wait_histogram(20000);
   run_to(context, plan, traffic, first + length);
   Expected expected = finish(context);
-  dump_and_analyze(context, plan, traffic, expected);
+  dump_and_analyze(context, plan, traffic, expected, with_pa ? &lut : nullptr);
 }
 
 void one_carrier(Context& context) { traffic_scenario(context, one_carrier_plan(context), 60000); }
