@@ -4,4 +4,4 @@ MUTANT_BUILD := $(BUILD)/mutants
 
 mutants:
 	@mkdir -p $(MUTANT_BUILD)
-	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(MUTANT_BUILD)
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(MUTANT_BUILD) --jobs 4

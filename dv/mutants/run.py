@@ -7,6 +7,7 @@ import shutil
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -130,6 +131,7 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids to run")
+    parser.add_argument("--jobs", type=int, default=4, help="mutants built and run at once")
     args = parser.parse_args()
     root = args.root.resolve()
     build = args.build.resolve()
@@ -148,42 +150,46 @@ def main():
     # every named test must pass on the unchanged source, or a failure would prove nothing
     baseline_tree = build / "baseline"
     copy_tree(root, baseline_tree)
+    tests = sorted({row["test"] for row in rows})
     baseline = {}
-    for test in sorted({row["test"] for row in rows}):
+    for test in tests:
         outcome, seconds = evaluate(baseline_tree, test, build / "baseline.log")
         baseline[test] = outcome
         print(f"baseline {test}: {outcome} ({seconds:.0f} s)")
         sys.stdout.flush()
 
-    killed = 0
-    failed = 0
-    waived = 0
-    for row in rows:
+    def mutate(row):
         tree = build / row["id"]
         log = build / f"{row['id']}.log"
         log.unlink(missing_ok=True)
-        where = f"{row['file']}:{row['line']}"
         if baseline[row["test"]] != "pass":
-            outcome, seconds, note = f"undecided, baseline {baseline[row['test']]}", 0.0, ""
-        else:
-            copy_tree(root, tree)
-            note = apply(tree, row)
-            if note is None:
-                outcome, seconds, note = "line gone", 0.0, ""
-            else:
-                result, seconds = evaluate(tree, row["test"], log)
-                outcome = {"fail": "killed", "pass": "survived"}.get(result, result)
+            return f"undecided, baseline {baseline[row['test']]}", 0.0, ""
+        copy_tree(root, tree)
+        note = apply(tree, row)
+        if note is None:
+            return "line gone", 0.0, ""
+        result, seconds = evaluate(tree, row["test"], log)
+        outcome = {"fail": "killed", "pass": "survived"}.get(result, result)
         if outcome == "killed":
-            killed += 1
             shutil.rmtree(tree, ignore_errors=True)
-        else:
-            failed += 1
-            if outcome == "survived" and row["waiver"]:
-                waived += 1
-                outcome = f"survived, waived: {row['waiver']}"
-        print(f"{row['id']} {outcome}: {row['test']} {where} {row['class']} {row['operator']}"
-              f"{' (' + note + ')' if note and note != 'in place' else ''} {seconds:.0f} s")
-        sys.stdout.flush()
+        return outcome, seconds, note
+
+    killed = 0
+    failed = 0
+    waived = 0
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, (outcome, seconds, note) in zip(rows, pool.map(mutate, rows)):
+            where = f"{row['file']}:{row['line']}"
+            if outcome == "killed":
+                killed += 1
+            else:
+                failed += 1
+                if outcome == "survived" and row["waiver"]:
+                    waived += 1
+                    outcome = f"survived, waived: {row['waiver']}"
+            print(f"{row['id']} {outcome}: {row['test']} {where} {row['class']} {row['operator']}"
+                  f"{' (' + note + ')' if note and note != 'in place' else ''} {seconds:.0f} s")
+            sys.stdout.flush()
 
     print(f"{killed} passed, {failed} failed")
     unwaived = failed - waived
