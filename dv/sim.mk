@@ -10,7 +10,7 @@ SIM_DEFINES_default := -DHMP_NUM_CARRIERS=2 -DHMP_MEM_DEPTH=4 -DHMP_LUT_ENTRIES=
 SIM_DEFINES_min := -DHMP_NUM_CARRIERS=1 -DHMP_MEM_DEPTH=2 -DHMP_LUT_ENTRIES=16 -DHMP_NUM_CPG=2 -DHMP_CAPTURE_LEN=1024
 SIM_DEFINES_max := -DHMP_NUM_CARRIERS=2 -DHMP_MEM_DEPTH=4 -DHMP_LUT_ENTRIES=64 -DHMP_NUM_CPG=8 -DHMP_CAPTURE_LEN=4096
 
-SIM_SVA_LIST := $(wildcard dv/sva/sva.f)
+SIM_SVA_LIST := dv/sva/sva.f
 SIM_WAIVERS := $(wildcard rtl/lint.vlt)
 SIM_VFLAGS ?=
 SIM_CPP := $(wildcard dv/sim/*.cpp) $(filter-out %_check.cpp,$(wildcard dv/model/*.cpp))
@@ -24,7 +24,7 @@ $(addprefix sim-,$(SIM_CONFIGS)): sim-%: $(SIM_BUILD)/%/hmp_sim
 
 $(SIM_BUILD)/%/hmp_sim: $(SIM_DEPS)
 	@mkdir -p $(SIM_BUILD)/$*/obj
-	$(VERILATOR) --cc --exe --build --assert -O2 -j 4 \
+	flock $(SIM_BUILD)/$*/build.lock $(VERILATOR) --cc --exe --build --assert -O2 -j 4 \
 	  --x-assign unique --x-initial unique \
 	  --top-module $(TOP) $(SIM_GPARAMS_$*) $(SIM_VFLAGS) \
 	  $(SIM_WAIVERS) -F $(RTL_LIST) $(if $(SIM_SVA_LIST),-F $(SIM_SVA_LIST)) dv/sim/hmp_tap.sv \
