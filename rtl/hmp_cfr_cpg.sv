@@ -16,7 +16,7 @@ module hmp_cfr_cpg
   localparam int unsigned TABLE_ADDR_WIDTH = $clog2(TABLE_WORDS);
   localparam int unsigned WORD_INDEX_WIDTH = $clog2(PULSE_WORDS);
   localparam int unsigned TAP_WIDTH = $clog2(PULSE_TAPS);
-  localparam int unsigned TERM_WIDTH = 2 * SAMPLE_WIDTH + 2;
+  localparam int unsigned TERM_WIDTH = 2 * SAMPLE_WIDTH;
 
   // main delay: pulse term m of the peak in pair j meets pair j - 64 + m
   localparam int unsigned GEN_LATENCY = 5;
@@ -25,12 +25,15 @@ module hmp_cfr_cpg
   localparam int unsigned DELAY_ADDR_WIDTH = $clog2(DELAY_WORDS);
   localparam int unsigned READ_LAG = MAIN_DELAY - 2;
 
-  // sum of the main term and the pulse terms
+  // sum of the main term and the pulse terms, then the rounded result waits out the unused levels
   localparam int unsigned TREE_LEVELS = 4;
   localparam int unsigned TREE_TERMS = 1 << TREE_LEVELS;
-  localparam int unsigned ACC_WIDTH = 40;
+  localparam int unsigned USED_LEVELS = $clog2(NUM_CPG + 1);
+  localparam int unsigned SAT_DELAY = TREE_LEVELS - USED_LEVELS + 1;
+  localparam int unsigned ACC_WIDTH = TERM_WIDTH + TREE_LEVELS;
   localparam int unsigned CHANNELS = 2 * LANES;
   localparam int unsigned OUT_SHIFT = PULSE_FRAC;
+  localparam logic [ACC_WIDTH-1:0] ROUND_HALF = ACC_WIDTH'(1 << (OUT_SHIFT - 1));
   localparam int unsigned OUT_DELAY = MAIN_DELAY + TREE_LEVELS + 2;
 
   // table banks and write tracking
@@ -268,7 +271,7 @@ module hmp_cfr_cpg
 
     assign main_sample = valid_pipe[MAIN_DELAY-1] ?
         (IS_Q ? delay_word[LANE][IQ_WIDTH-1:SAMPLE_WIDTH] : delay_word[LANE][SAMPLE_WIDTH-1:0]) : '0;
-    assign tree[channel][0][0] = ACC_WIDTH'(main_sample) <<< PULSE_FRAC;
+    assign tree[channel][0][0] = (ACC_WIDTH'(main_sample) <<< PULSE_FRAC) | ROUND_HALF;
 
     for (genvar term = 1; term < TREE_TERMS; term++) begin : g_leaf
       if (term <= NUM_CPG) begin : g_used
@@ -278,11 +281,17 @@ module hmp_cfr_cpg
       end
     end
 
+    // each level keeps only the bits its sum can occupy
     for (genvar level = 0; level < TREE_LEVELS; level++) begin : g_level
-      localparam int unsigned NODES = TREE_TERMS >> (level + 1);
+      localparam int unsigned NODES = (level < USED_LEVELS) ? TREE_TERMS >> (level + 1) : 0;
+      localparam int unsigned NODE_WIDTH = TERM_WIDTH + level + 1;
       for (genvar node = 0; node < NODES; node++) begin : g_node
+        logic signed [NODE_WIDTH-1:0] sum;
+
+        assign sum = NODE_WIDTH'(tree[channel][level][2*node] + tree[channel][level][2*node+1]);
+
         always_ff @(posedge clk) begin
-          tree[channel][level+1][node] <= tree[channel][level][2*node] + tree[channel][level][2*node+1];
+          tree[channel][level+1][node] <= ACC_WIDTH'(sum);
         end
       end
       for (genvar node = NODES; node < TREE_TERMS; node++) begin : g_pad
@@ -291,12 +300,15 @@ module hmp_cfr_cpg
     end
   end
 
-  // round, then saturate
-  logic signed [ACC_WIDTH-1:0] rounded[CHANNELS];
+  // saturate, the rounding half is already in the main term
+  logic signed [SAMPLE_WIDTH-1:0] saturated[SAT_DELAY][CHANNELS];
 
   always_ff @(posedge clk) begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      rounded[channel] <= (tree[channel][TREE_LEVELS][0] + ACC_WIDTH'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT;
+      saturated[0][channel] <= saturate(64'(tree[channel][USED_LEVELS][0] >>> OUT_SHIFT));
+      for (int stage = 1; stage < SAT_DELAY; stage++) begin
+        saturated[stage][channel] <= saturated[stage-1][channel];
+      end
     end
   end
 
@@ -309,8 +321,8 @@ module hmp_cfr_cpg
       out.valid <= valid_pipe[OUT_DELAY-2];
       out.mark  <= mark_pipe[OUT_DELAY-2];
       for (int lane = 0; lane < LANES; lane++) begin
-        out.data[lane].i <= valid_pipe[OUT_DELAY-2] ? saturate(64'(rounded[2*lane])) : '0;
-        out.data[lane].q <= valid_pipe[OUT_DELAY-2] ? saturate(64'(rounded[2*lane+1])) : '0;
+        out.data[lane].i <= valid_pipe[OUT_DELAY-2] ? saturated[SAT_DELAY-1][2*lane] : '0;
+        out.data[lane].q <= valid_pipe[OUT_DELAY-2] ? saturated[SAT_DELAY-1][2*lane+1] : '0;
       end
     end
   end

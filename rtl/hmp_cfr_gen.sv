@@ -4,7 +4,7 @@ module hmp_cfr_gen
     localparam int unsigned WORD_WIDTH = 2 * IQ_WIDTH,
     localparam int unsigned TABLE_WORDS = 2 * PULSE_WORDS,
     localparam int unsigned TABLE_ADDR_WIDTH = $clog2(TABLE_WORDS),
-    localparam int unsigned TERM_WIDTH = 2 * SAMPLE_WIDTH + 2
+    localparam int unsigned TERM_WIDTH = 2 * SAMPLE_WIDTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +31,7 @@ module hmp_cfr_gen
 
   localparam int unsigned INDEX_WIDTH = $clog2(PULSE_WORDS);
   localparam int unsigned SUM_WIDTH = SAMPLE_WIDTH + 1;
-  localparam int unsigned PRODUCT_WIDTH = SAMPLE_WIDTH + SUM_WIDTH;
+  localparam int unsigned PRODUCT_WIDTH = TERM_WIDTH;
 
   typedef enum logic [1:0] {
     STATE_IDLE,
@@ -188,16 +188,17 @@ module hmp_cfr_gen
     end
   end
 
-  // three products per lane
+  // three products per lane. Every product and difference is kept modulo 2^32, which is exact
+  // because the complex product of two 16-bit values fits 32 bits.
   logic signed [PRODUCT_WIDTH-1:0] product_common[LANES];
   logic signed [PRODUCT_WIDTH-1:0] product_i[LANES];
   logic signed [PRODUCT_WIDTH-1:0] product_q[LANES];
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      product_common[lane] <= tap_i[lane] * gain_sum;
-      product_i[lane] <= gain_q * tap_sum[lane];
-      product_q[lane] <= gain_i * tap_difference[lane];
+      product_common[lane] <= PRODUCT_WIDTH'(tap_i[lane] * gain_sum);
+      product_i[lane] <= PRODUCT_WIDTH'(gain_q * tap_sum[lane]);
+      product_q[lane] <= PRODUCT_WIDTH'(gain_i * tap_difference[lane]);
     end
   end
 

@@ -17,6 +17,28 @@ module hmp_cfr_peak
 
   typedef iq_t [LANES-1:0] pair_t;
   typedef logic [POWER_BITS-1:0] power_t;
+  typedef logic [SAMPLE_WIDTH-1:0] magnitude_t;
+
+  // Squares sum the folded partial products, because each cross product a_i a_j occurs twice in a
+  // full multiplier. This halves the adder cells of a square.
+  function automatic power_t square(magnitude_t value);
+    power_t total;
+    total = '0;
+    for (int row = 0; row < SAMPLE_WIDTH; row++) begin
+      power_t partial;
+      partial = '0;
+      partial[2*row] = value[row];
+      for (int column = row + 1; column < SAMPLE_WIDTH; column++) begin
+        partial[row+column+1] = value[row] & value[column];
+      end
+      total = total + partial;
+    end
+    return total;
+  endfunction
+
+  function automatic magnitude_t magnitude(sample_t value);
+    return value[SAMPLE_WIDTH-1] ? magnitude_t'(-value) : magnitude_t'(value);
+  endfunction
 
   // threshold in force, switched at the marker
   logic [THRESH_WIDTH-1:0] thresh_active;
@@ -54,14 +76,11 @@ module hmp_cfr_peak
     end
   end
 
-  // squares
+  // delay ahead of the powers
   logic valid_1;
   logic mark_1;
   pair_t data_1;
   logic [THRESH_WIDTH-1:0] thresh_1;
-  power_t limit_1;
-  power_t [LANES-1:0] square_i_1;
-  power_t [LANES-1:0] square_q_1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -76,11 +95,6 @@ module hmp_cfr_peak
   always_ff @(posedge clk) begin
     data_1   <= data_0;
     thresh_1 <= thresh_0;
-    limit_1  <= thresh_0 * thresh_0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      square_i_1[lane] <= POWER_BITS'(data_0[lane].i * data_0[lane].i);
-      square_q_1[lane] <= POWER_BITS'(data_0[lane].q * data_0[lane].q);
-    end
   end
 
   // powers
@@ -88,7 +102,6 @@ module hmp_cfr_peak
   logic mark_2;
   pair_t data_2;
   logic [THRESH_WIDTH-1:0] thresh_2;
-  power_t limit_2;
   power_t [LANES-1:0] power_2;
 
   always_ff @(posedge clk) begin
@@ -104,9 +117,8 @@ module hmp_cfr_peak
   always_ff @(posedge clk) begin
     data_2   <= data_1;
     thresh_2 <= thresh_1;
-    limit_2  <= limit_1;
     for (int lane = 0; lane < LANES; lane++) begin
-      power_2[lane] <= square_i_1[lane] + square_q_1[lane];
+      power_2[lane] <= square(magnitude(data_1[lane].i)) + square(magnitude(data_1[lane].q));
     end
   end
 
@@ -134,7 +146,7 @@ module hmp_cfr_peak
   always_ff @(posedge clk) begin
     data_3   <= data_2;
     thresh_3 <= thresh_2;
-    limit_3  <= limit_2;
+    limit_3  <= square(thresh_2);
     power_3  <= power_2;
   end
 
@@ -150,7 +162,7 @@ module hmp_cfr_peak
   logic mark_4;
   logic peak_4;
   logic odd_4;
-  pair_t data_4;
+  iq_t other_4;
   iq_t sample_4;
   power_t power_4;
   logic [THRESH_WIDTH-1:0] thresh_4;
@@ -170,22 +182,22 @@ module hmp_cfr_peak
   end
 
   always_ff @(posedge clk) begin
-    data_4   <= data_3;
+    other_4  <= peak_odd ? data_3[0] : data_3[1];
     sample_4 <= peak_odd ? data_3[1] : data_3[0];
     power_4  <= peak_odd ? power_3[1] : power_3[0];
     thresh_4 <= thresh_3;
   end
 
   localparam int unsigned TAG_WIDTH = 3;
-  localparam int unsigned PAYLOAD_WIDTH = $bits(pair_t);
+  localparam int unsigned PAYLOAD_WIDTH = $bits(iq_t);
 
-  logic  scaled_peak;
-  logic  scaled_valid;
-  logic  scaled_mark;
-  logic  scaled_odd;
-  iq_t   scaled_sample;
-  iq_t   scaled_clip;
-  pair_t scaled_data;
+  logic scaled_peak;
+  logic scaled_valid;
+  logic scaled_mark;
+  logic scaled_odd;
+  iq_t  scaled_sample;
+  iq_t  scaled_clip;
+  iq_t  scaled_other;
 
   hmp_cfr_scale #(
       .TAG_WIDTH(TAG_WIDTH),
@@ -198,12 +210,12 @@ module hmp_cfr_peak
       .in_power(power_4),
       .in_thresh(thresh_4),
       .in_tag({valid_4, mark_4, odd_4}),
-      .in_payload(data_4),
+      .in_payload(other_4),
       .out_peak(scaled_peak),
       .out_sample(scaled_sample),
       .out_clip(scaled_clip),
       .out_tag({scaled_valid, scaled_mark, scaled_odd}),
-      .out_payload(scaled_data)
+      .out_payload(scaled_other)
   );
 
   // allocation to the lowest-numbered free generator. The count starts in the clock after the grant, so a
@@ -264,10 +276,8 @@ module hmp_cfr_peak
   always_ff @(posedge clk) begin
     pulse.amplitude.i <= scaled_sample.i - scaled_clip.i;
     pulse.amplitude.q <= scaled_sample.q - scaled_clip.q;
-    pulse.data <= scaled_data;
-    if (overflow) begin
-      pulse.data[scaled_odd] <= scaled_clip;
-    end
+    pulse.data[scaled_odd] <= overflow ? scaled_clip : scaled_sample;
+    pulse.data[!scaled_odd] <= scaled_other;
   end
 
 endmodule

@@ -42,8 +42,23 @@ module hmp_guard (
   typedef logic [SQUARE_WIDTH-1:0] square_t;
   typedef logic [SAMPLE_POWER_WIDTH-1:0] power_t;
 
+  // Squares sum the folded partial products of the magnitude, because each cross product a_i a_j
+  // occurs twice in a full multiplier. This halves the adder cells of a square.
   function automatic square_t square(sample_t value);
-    return square_t'(value * value);
+    logic [SAMPLE_WIDTH-1:0] magnitude;
+    square_t total;
+    magnitude = value[SAMPLE_WIDTH-1] ? SAMPLE_WIDTH'(-value) : SAMPLE_WIDTH'(value);
+    total = '0;
+    for (int row = 0; row < SAMPLE_WIDTH; row++) begin
+      square_t partial;
+      partial = '0;
+      partial[2*row] = magnitude[row];
+      for (int column = row + 1; column < SAMPLE_WIDTH; column++) begin
+        partial[row+column+1] = magnitude[row] & magnitude[column];
+      end
+      total = total + partial;
+    end
+    return total;
   endfunction
 
   function automatic sample_t gain_round(logic [2*SAMPLE_WIDTH-1:0] product);
@@ -77,7 +92,6 @@ module hmp_guard (
   logic release_hold;
 
   // measurement
-  square_t [LANES-1:0][1:0] square_q;
   power_t [LANES-1:0] sample_power_q;
   logic [PAIR_POWER_WIDTH-1:0] pair_sum;
   logic [PAIR_POWER_WIDTH-1:0] pair_power_q;
@@ -134,7 +148,7 @@ module hmp_guard (
   logic hist_take;
   logic [3:1] hist_tag_q;
   logic [3:1] hist_last_q;
-  square_t [LANES-1:0][1:0] hist_square_q;
+  power_t [LANES-1:0] hist_sum_q;
   power_t [LANES-1:0] hist_power_q;
   logic [LANES-1:0][BIN_WIDTH-1:0] hist_bin_q;
   logic [HIST_BINS-1:0][HIST_COUNT_WIDTH-1:0] bins_q;
@@ -207,12 +221,11 @@ module hmp_guard (
     stage_data_q <= {stage_data_q[DECISION_DEPTH-1:1], in.data};
   end
 
-  // stage 1 squares, stage 2 sample power
+  // stage 2 sample power
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      square_q[lane][0] <= square(in.data[lane].i);
-      square_q[lane][1] <= square(in.data[lane].q);
-      sample_power_q[lane] <= power_t'(square_q[lane][0]) + power_t'(square_q[lane][1]);
+      sample_power_q[lane] <= power_t'(square(stage_data_q[1][lane].i)) +
+          power_t'(square(stage_data_q[1][lane].q));
     end
   end
 
@@ -435,9 +448,8 @@ module hmp_guard (
   // histogram power and bin
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      hist_square_q[lane][0] <= square(hist_data[lane].i);
-      hist_square_q[lane][1] <= square(hist_data[lane].q);
-      hist_power_q[lane] <= power_t'(hist_square_q[lane][0]) + power_t'(hist_square_q[lane][1]);
+      hist_sum_q[lane] <= power_t'(square(hist_data[lane].i)) + power_t'(square(hist_data[lane].q));
+      hist_power_q[lane] <= hist_sum_q[lane];
       hist_bin_q[lane] <= (hist_power_q[lane] >> cfg.hist_shift) > power_t'(HIST_BINS - 1)
           ? BIN_WIDTH'(HIST_BINS - 1) : BIN_WIDTH'(hist_power_q[lane] >> cfg.hist_shift);
     end
