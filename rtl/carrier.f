@@ -1,4 +1,5 @@
 hmp_coef_pkg.sv
+hmp_carrier_csd_pkg.sv
 hmp_csd_mult.sv
 hmp_carrier_sum_tree.sv
 hmp_chan_fir.sv

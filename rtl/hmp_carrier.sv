@@ -22,21 +22,11 @@ module hmp_carrier
   localparam int unsigned GAIN_PRODUCT_WIDTH = 2 * SAMPLE_WIDTH;
   localparam int unsigned GAIN_SUM_WIDTH = GAIN_PRODUCT_WIDTH + 1;
 
-  function automatic int unsigned sum_levels(int unsigned count);
-    int unsigned levels = 1;
-    int unsigned reach = 4;
-    while (reach < count) begin
-      reach = reach * 4;
-      levels++;
-    end
-    return levels;
-  endfunction
-
-  // pipeline stages, counted in cycles after the filter engine reads a carrier
-  localparam int unsigned FIR_LEVELS = sum_levels((CHAN_TAPS + 1) / 2);
-  localparam int unsigned FIR_STAGE = FIR_LEVELS + 3;
-  localparam int unsigned MIX_STAGE = FIR_STAGE + 1;
-  localparam int unsigned GAIN_STAGE = MIX_STAGE + 4;
+  // pipeline stages, counted in cycles after the filter engine reads a carrier;
+  // the filter holds group, tree and result registers
+  localparam int unsigned FIR_STAGE = 3;
+  localparam int unsigned MIX_STAGE = FIR_STAGE;
+  localparam int unsigned GAIN_STAGE = MIX_STAGE + 3;
   localparam int unsigned ACC_STAGE = GAIN_STAGE + 1;
   localparam int unsigned SUM_STAGE = ACC_STAGE + 1;
 
@@ -68,10 +58,9 @@ module hmp_carrier
   tag_t engine_tag;
   tag_t tag_pipe[SUM_STAGE];
   logic [ANGLE_WIDTH-1:0] engine_angle;
-  logic [ANGLE_WIDTH-1:0] angle_pipe[FIR_STAGE];
+  logic [ANGLE_WIDTH-1:0] angle_pipe[FIR_STAGE-1];
 
   iq_t filtered;
-  iq_t filtered_delayed;
   sample_t sine;
   sample_t cosine;
 
@@ -191,9 +180,7 @@ module hmp_carrier
     assign engine_angle = engine_carrier ? phase[1][PHASE_WIDTH-1-:ANGLE_WIDTH]
         : phase[0][PHASE_WIDTH-1-:ANGLE_WIDTH];
 
-    hmp_chan_fir #(
-        .LEVELS(FIR_LEVELS)
-    ) u_fir (
+    hmp_chan_fir u_fir (
         .clk(clk),
         .taps(engine_taps),
         .filtered(filtered)
@@ -201,9 +188,7 @@ module hmp_carrier
   end else begin : g_one_engine
     assign engine_angle = phase[0][PHASE_WIDTH-1-:ANGLE_WIDTH];
 
-    hmp_chan_fir #(
-        .LEVELS(FIR_LEVELS)
-    ) u_fir (
+    hmp_chan_fir u_fir (
         .clk(clk),
         .taps(line[0]),
         .filtered(filtered)
@@ -225,7 +210,7 @@ module hmp_carrier
 
   always_ff @(posedge clk) begin
     angle_pipe[0] <= engine_angle;
-    for (int k = 1; k < FIR_STAGE; k++) begin
+    for (int k = 1; k < FIR_STAGE - 1; k++) begin
       angle_pipe[k] <= angle_pipe[k-1];
     end
   end
@@ -233,30 +218,26 @@ module hmp_carrier
   // sine and cosine
   hmp_nco u_nco (
       .clk(clk),
-      .angle(angle_pipe[FIR_STAGE-1]),
+      .angle(angle_pipe[FIR_STAGE-2]),
       .sine(sine),
       .cosine(cosine)
   );
 
-  always_ff @(posedge clk) begin
-    filtered_delayed <= filtered;
-  end
-
   // mixer, three products
+  assign mix_i = MIX_SUM_WIDTH'(mix_k1) - MIX_SUM_WIDTH'(mix_k3) + MIX_ROUND;
+  assign mix_q = MIX_SUM_WIDTH'(mix_k1) + MIX_SUM_WIDTH'(mix_k2) + MIX_ROUND;
+
   always_ff @(posedge clk) begin
-    mix_a_i <= filtered_delayed.i;
-    mix_a_q <= filtered_delayed.q;
+    mix_a_i <= filtered.i;
+    mix_a_q <= filtered.q;
     mix_cosine <= cosine;
-    mix_a_sum <= FOLD_WIDTH'(filtered_delayed.i) + FOLD_WIDTH'(filtered_delayed.q);
+    mix_a_sum <= FOLD_WIDTH'(filtered.i) + FOLD_WIDTH'(filtered.q);
     mix_trig_diff <= FOLD_WIDTH'(sine) - FOLD_WIDTH'(cosine);
     mix_trig_sum <= FOLD_WIDTH'(sine) + FOLD_WIDTH'(cosine);
 
     mix_k1 <= MIX_PRODUCT_WIDTH'(mix_cosine) * MIX_PRODUCT_WIDTH'(mix_a_sum);
     mix_k2 <= MIX_PRODUCT_WIDTH'(mix_a_i) * MIX_PRODUCT_WIDTH'(mix_trig_diff);
     mix_k3 <= MIX_PRODUCT_WIDTH'(mix_a_q) * MIX_PRODUCT_WIDTH'(mix_trig_sum);
-
-    mix_i <= MIX_SUM_WIDTH'(mix_k1) - MIX_SUM_WIDTH'(mix_k3) + MIX_ROUND;
-    mix_q <= MIX_SUM_WIDTH'(mix_k1) + MIX_SUM_WIDTH'(mix_k2) + MIX_ROUND;
 
     mixed.i <= saturate(64'(mix_i >>> TRIG_FRAC));
     mixed.q <= saturate(64'(mix_q >>> TRIG_FRAC));

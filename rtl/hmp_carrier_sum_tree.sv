@@ -1,19 +1,16 @@
 module hmp_carrier_sum_tree #(
-    parameter int unsigned COUNT  = 4,
-    parameter int unsigned WIDTH  = 36,
-    parameter int unsigned LEVELS = 1
+    parameter int unsigned COUNT = 4,
+    parameter int unsigned WIDTH = 36,
+    parameter int unsigned RADIX = 4
 ) (
     input logic clk,
     input logic signed [WIDTH-1:0] terms[COUNT],
-    output logic signed [WIDTH-1:0] sum
+    output logic signed [WIDTH-1:0] sums[(COUNT+RADIX-1)/RADIX]
 );
 
-  // four operands per stage: one compressor level and one carry adder
-  localparam int unsigned RADIX = 4;
   localparam int unsigned GROUPS = (COUNT + RADIX - 1) / RADIX;
 
   logic signed [WIDTH-1:0] group_sum[GROUPS];
-  logic signed [WIDTH-1:0] partial  [GROUPS];
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -27,24 +24,7 @@ module hmp_carrier_sum_tree #(
   end
 
   always_ff @(posedge clk) begin
-    partial <= group_sum;
-  end
-
-  if (LEVELS == 1) begin : g_last
-    if (GROUPS != 1) begin : g_depth
-      $error("hmp_carrier_sum_tree: too many terms for the given levels");
-    end
-    assign sum = partial[0];
-  end else begin : g_next
-    hmp_carrier_sum_tree #(
-        .COUNT (GROUPS),
-        .WIDTH (WIDTH),
-        .LEVELS(LEVELS - 1)
-    ) u_next (
-        .clk  (clk),
-        .terms(partial),
-        .sum  (sum)
-    );
+    sums <= group_sum;
   end
 
 endmodule

@@ -1,6 +1,7 @@
 module hmp_interp
   import hmp_pkg::*;
   import hmp_coef_pkg::*;
+  import hmp_carrier_csd_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -21,16 +22,6 @@ module hmp_interp
   localparam int unsigned PAIR_INDEX_WIDTH = $clog2(RING_PAIRS);
   localparam int unsigned OCCUPANCY_WIDTH = $clog2(RING + 1);
 
-  function automatic int unsigned sum_levels(int unsigned count);
-    int unsigned levels = 1;
-    int unsigned reach = 4;
-    while (reach < count) begin
-      reach = reach * 4;
-      levels++;
-    end
-    return levels;
-  endfunction
-
   function automatic int phase_coef(int unsigned phase, int unsigned k);
     return int'(INTERP_COEF[INTERP_FACTOR*k+phase]);
   endfunction
@@ -48,25 +39,115 @@ module hmp_interp
     return phase_coef(phase, k) - phase_coef(phase, TAPS - 1 - k);
   endfunction
 
-  function automatic int unsigned sum_width();
-    longint largest = 0;
-    for (int unsigned p = 0; p < INTERP_FACTOR; p++) begin
-      longint total = 0;
-      for (int unsigned k = 0; k < TAPS; k++) begin
-        longint coef = longint'(phase_coef(p, k));
-        total += (coef < 0) ? -coef : coef;
-      end
-      largest = (total > largest) ? total : largest;
-    end
-    return $clog2((largest << SAMPLE_WIDTH) + 1) + 1;
+  // the five sums: pair sum and difference for phases 0 and 4, then for
+  // phases 1 and 3, then the centre phase
+  localparam int unsigned SUMS = 2 * PAIRS + 1;
+  localparam int unsigned CENTER_SUM = 2 * PAIRS;
+
+  function automatic bit is_diff(int unsigned sum_index);
+    return (sum_index < CENTER_SUM) && (sum_index % 2 == 1);
   endfunction
 
-  localparam int unsigned LEVELS = sum_levels(SUM_TERMS);
+  function automatic int unsigned term_count(int unsigned sum_index);
+    return is_diff(sum_index) ? HALF : SUM_TERMS;
+  endfunction
+
+  function automatic int term_coef(int unsigned sum_index, int unsigned k);
+    if (sum_index == CENTER_SUM) begin
+      return phase_coef(CENTER_PHASE, k);
+    end
+    if (is_diff(sum_index)) begin
+      return pair_diff_coef(sum_index / 2, k);
+    end
+    return pair_sum_coef(sum_index / 2, k);
+  endfunction
+
+  typedef logic [SUMS-1:0][SUM_TERMS-1:0][31:0] term_map_t;
+
+  // consecutive products, greedily packed up to GROUP_DIGITS digits
+  function automatic term_map_t group_map();
+    term_map_t map = '0;
+    for (int unsigned sum_index = 0; sum_index < SUMS; sum_index++) begin
+      int unsigned group = 0;
+      int unsigned digits = 0;
+      for (int unsigned k = 0; k < SUM_TERMS; k++) begin
+        int unsigned weight = (k < term_count(sum_index)) ? csd_weight(term_coef(sum_index, k)) : 0;
+        if ((digits != 0) && (digits + weight > GROUP_DIGITS)) begin
+          group++;
+          digits = 0;
+        end
+        digits += weight;
+        map[sum_index][k] = group;
+      end
+    end
+    return map;
+  endfunction
+
+  localparam term_map_t GROUP_OF = group_map();
+
+  function automatic int unsigned group_count(int unsigned sum_index);
+    return GROUP_OF[sum_index][term_count(sum_index)-1] + 1;
+  endfunction
+
+  function automatic int unsigned group_first(int unsigned sum_index, int unsigned group);
+    for (int unsigned k = 0; k < term_count(sum_index); k++) begin
+      if (GROUP_OF[sum_index][k] == group) begin
+        return k;
+      end
+    end
+    return term_count(sum_index);
+  endfunction
+
+  function automatic int unsigned group_size(int unsigned sum_index, int unsigned group);
+    int unsigned size = 0;
+    for (int unsigned k = 0; k < term_count(sum_index); k++) begin
+      size += (GROUP_OF[sum_index][k] == group) ? 1 : 0;
+    end
+    return size;
+  endfunction
+
+  // a folded operand lies within +-2^16
+  function automatic longint group_bound(int unsigned sum_index, int unsigned group);
+    longint bound = 0;
+    for (int unsigned k = 0; k < term_count(sum_index); k++) begin
+      if (GROUP_OF[sum_index][k] == group) begin
+        bound += magnitude(term_coef(sum_index, k)) << (FOLD_WIDTH - 1);
+      end
+    end
+    return bound;
+  endfunction
+
+  function automatic int unsigned sum_width();
+    int unsigned widest = 0;
+    for (int unsigned sum_index = 0; sum_index < SUMS; sum_index++) begin
+      longint bound = 0;
+      for (int unsigned k = 0; k < term_count(sum_index); k++) begin
+        bound += magnitude(term_coef(sum_index, k)) << (FOLD_WIDTH - 1);
+      end
+      widest = (signed_width(bound) > widest) ? signed_width(bound) : widest;
+    end
+    return widest;
+  endfunction
+
+  function automatic int unsigned most_partials();
+    int unsigned most = 0;
+    for (int unsigned sum_index = 0; sum_index < SUMS; sum_index++) begin
+      int unsigned count = (group_count(sum_index) + TREE_RADIX - 1) / TREE_RADIX;
+      most = (count > most) ? count : most;
+    end
+    return most;
+  endfunction
+
   localparam int unsigned SUM_WIDTH = sum_width();
   localparam int unsigned POST_WIDTH = SUM_WIDTH + 2;
+  localparam int unsigned PARTIALS = most_partials();
 
-  // in.valid to the ring write
-  localparam int unsigned PUSH_STAGE = LEVELS + 4;
+  if (2 * PARTIALS > TREE_RADIX) begin : g_depth
+    $error("hmp_interp: too many product groups for one tree level");
+  end
+
+  // in.valid to the ring write, history, group and level registers
+  localparam int unsigned PUSH_STAGE = 3;
 
   sample_t history[PARTS][TAPS];
   logic [PUSH_STAGE-1:0] valid_pipe;
@@ -104,115 +185,110 @@ module hmp_interp
   for (genvar part = 0; part < PARTS; part++) begin : g_part
     logic signed [FOLD_WIDTH-1:0] fold_sum[SUM_TERMS];
     logic signed [FOLD_WIDTH-1:0] fold_diff[HALF];
-    logic signed [SUM_WIDTH-1:0] pair_sum_product[PAIRS][SUM_TERMS];
-    logic signed [SUM_WIDTH-1:0] pair_diff_product[PAIRS][HALF];
-    logic signed [SUM_WIDTH-1:0] center_product[SUM_TERMS];
-    logic signed [SUM_WIDTH-1:0] pair_sum[PAIRS];
-    logic signed [SUM_WIDTH-1:0] pair_diff[PAIRS];
-    logic signed [SUM_WIDTH-1:0] center_sum;
+    logic signed [SUM_WIDTH-1:0] partial[SUMS][PARTIALS];
+    logic signed [POST_WIDTH-1:0] total[SUMS];
     logic signed [POST_WIDTH-1:0] twice_early[PAIRS];
     logic signed [POST_WIDTH-1:0] twice_late[PAIRS];
     logic signed [POST_WIDTH-1:0] center_rounded;
 
     // symmetric fold
-    always_ff @(posedge clk) begin
+    always_comb begin
       for (int k = 0; k < HALF; k++) begin
-        fold_sum[k]  <= FOLD_WIDTH'(history[part][k]) + FOLD_WIDTH'(history[part][TAPS-1-k]);
-        fold_diff[k] <= FOLD_WIDTH'(history[part][k]) - FOLD_WIDTH'(history[part][TAPS-1-k]);
+        fold_sum[k]  = FOLD_WIDTH'(history[part][k]) + FOLD_WIDTH'(history[part][TAPS-1-k]);
+        fold_diff[k] = FOLD_WIDTH'(history[part][k]) - FOLD_WIDTH'(history[part][TAPS-1-k]);
       end
       if (ODD != 0) begin
-        fold_sum[SUM_TERMS-1] <= FOLD_WIDTH'(history[part][HALF]);
+        fold_sum[SUM_TERMS-1] = FOLD_WIDTH'(history[part][HALF]);
       end
     end
 
-    // constant products
-    for (genvar k = 0; k < SUM_TERMS; k++) begin : g_sum_tap
-      for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
-        hmp_csd_mult #(
-            .COEF(pair_sum_coef(pair, k)),
-            .IN_WIDTH(FOLD_WIDTH),
-            .OUT_WIDTH(SUM_WIDTH)
-        ) u_mult (
-            .clk(clk),
-            .operand(fold_sum[k]),
-            .product(pair_sum_product[pair][k])
-        );
+    for (genvar sum_index = 0; sum_index < SUMS; sum_index++) begin : g_sum
+      localparam int unsigned TERMS_HERE = term_count(sum_index);
+      localparam int unsigned GROUPS = group_count(sum_index);
+      localparam int unsigned LEVEL_SUMS = (GROUPS + TREE_RADIX - 1) / TREE_RADIX;
+
+      logic signed [FOLD_WIDTH-1:0] operand[TERMS_HERE];
+      logic signed [SUM_WIDTH-1:0] group_sum[GROUPS];
+      logic signed [SUM_WIDTH-1:0] level_sum[LEVEL_SUMS];
+
+      if (is_diff(sum_index)) begin : g_diff
+        assign operand = fold_diff;
+      end else begin : g_fold
+        assign operand = fold_sum;
       end
 
-      hmp_csd_mult #(
-          .COEF(phase_coef(CENTER_PHASE, k)),
-          .IN_WIDTH(FOLD_WIDTH),
-          .OUT_WIDTH(SUM_WIDTH)
-      ) u_center (
-          .clk(clk),
-          .operand(fold_sum[k]),
-          .product(center_product[k])
-      );
-    end
+      // constant products, summed per group and registered at the group width
+      for (genvar g = 0; g < GROUPS; g++) begin : g_group
+        localparam int unsigned FIRST = group_first(sum_index, g);
+        localparam int unsigned SIZE = group_size(sum_index, g);
+        localparam int unsigned WIDTH = signed_width(group_bound(sum_index, g));
 
-    for (genvar k = 0; k < HALF; k++) begin : g_diff_tap
-      for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
-        hmp_csd_mult #(
-            .COEF(pair_diff_coef(pair, k)),
-            .IN_WIDTH(FOLD_WIDTH),
-            .OUT_WIDTH(SUM_WIDTH)
-        ) u_mult (
-            .clk(clk),
-            .operand(fold_diff[k]),
-            .product(pair_diff_product[pair][k])
-        );
+        logic signed [WIDTH-1:0] product[SIZE];
+        logic signed [WIDTH-1:0] sum;
+        logic signed [WIDTH-1:0] held;
+
+        for (genvar m = 0; m < SIZE; m++) begin : g_term
+          hmp_csd_mult #(
+              .COEF(term_coef(sum_index, FIRST + m)),
+              .IN_WIDTH(FOLD_WIDTH),
+              .OUT_WIDTH(WIDTH)
+          ) u_mult (
+              .operand(operand[FIRST+m]),
+              .product(product[m])
+          );
+        end
+
+        always_comb begin
+          sum = '0;
+          for (int m = 0; m < SIZE; m++) begin
+            sum = sum + product[m];
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          held <= sum;
+        end
+
+        assign group_sum[g] = SUM_WIDTH'(held);
       end
-    end
 
-    // sums
-    for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair_tree
       hmp_carrier_sum_tree #(
-          .COUNT (SUM_TERMS),
-          .WIDTH (SUM_WIDTH),
-          .LEVELS(LEVELS)
-      ) u_sum (
+          .COUNT(GROUPS),
+          .WIDTH(SUM_WIDTH),
+          .RADIX(TREE_RADIX)
+      ) u_tree (
           .clk  (clk),
-          .terms(pair_sum_product[pair]),
-          .sum  (pair_sum[pair])
+          .terms(group_sum),
+          .sums (level_sum)
       );
 
-      hmp_carrier_sum_tree #(
-          .COUNT (HALF),
-          .WIDTH (SUM_WIDTH),
-          .LEVELS(LEVELS)
-      ) u_diff (
-          .clk  (clk),
-          .terms(pair_diff_product[pair]),
-          .sum  (pair_diff[pair])
-      );
-    end
-
-    hmp_carrier_sum_tree #(
-        .COUNT (SUM_TERMS),
-        .WIDTH (SUM_WIDTH),
-        .LEVELS(LEVELS)
-    ) u_center_tree (
-        .clk  (clk),
-        .terms(center_product),
-        .sum  (center_sum)
-    );
-
-    // the pair sums give twice each phase, so they round by one more bit
-    always_ff @(posedge clk) begin
-      for (int pair = 0; pair < PAIRS; pair++) begin
-        twice_early[pair] <= POST_WIDTH'(pair_sum[pair]) + POST_WIDTH'(pair_diff[pair])
-            + (POST_WIDTH'(1) <<< COEF_FRAC);
-        twice_late[pair] <= POST_WIDTH'(pair_sum[pair]) - POST_WIDTH'(pair_diff[pair])
-            + (POST_WIDTH'(1) <<< COEF_FRAC);
+      for (genvar p = 0; p < PARTIALS; p++) begin : g_partial
+        if (p < LEVEL_SUMS) begin : g_used
+          assign partial[sum_index][p] = level_sum[p];
+        end else begin : g_empty
+          assign partial[sum_index][p] = '0;
+        end
       end
-      center_rounded <= POST_WIDTH'(center_sum) + (POST_WIDTH'(1) <<< (COEF_FRAC - 1));
     end
 
     always_comb begin
+      for (int sum_index = 0; sum_index < SUMS; sum_index++) begin
+        total[sum_index] = '0;
+        for (int p = 0; p < PARTIALS; p++) begin
+          total[sum_index] = total[sum_index] + POST_WIDTH'(partial[sum_index][p]);
+        end
+      end
+    end
+
+    // the pair sums give twice each phase, so they round by one more bit
+    always_comb begin
       for (int pair = 0; pair < PAIRS; pair++) begin
+        twice_early[pair] = total[2*pair] + total[2*pair+1] + (POST_WIDTH'(1) <<< COEF_FRAC);
+        twice_late[pair] = total[2*pair] - total[2*pair+1] + (POST_WIDTH'(1) <<< COEF_FRAC);
         phase_out[part][pair] = saturate(64'(twice_early[pair] >>> (COEF_FRAC + 1)));
         phase_out[part][INTERP_FACTOR-1-pair] = saturate(64'(twice_late[pair] >>> (COEF_FRAC + 1)));
       end
+      center_rounded = total[CENTER_SUM] + (POST_WIDTH'(1) <<< (COEF_FRAC - 1));
       phase_out[part][CENTER_PHASE] = saturate(64'(center_rounded >>> COEF_FRAC));
     end
   end
