@@ -1,3 +1,4 @@
 hmp_magnitude.sv
 hmp_lut_array.sv
+hmp_dpd_csa.sv
 hmp_dpd_act.sv

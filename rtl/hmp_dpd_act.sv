@@ -25,7 +25,7 @@ module hmp_dpd_act #(
   localparam int unsigned INDEX_WIDTH = $clog2(LUT_ENTRIES);
   localparam int unsigned HALF_INDEX_WIDTH = INDEX_WIDTH - 1;
   localparam int unsigned GRID_SHIFT = SAMPLE_WIDTH - 1 - INDEX_WIDTH;
-  localparam int unsigned FRAC_WIDTH = GRID_SHIFT + 1;
+  localparam int unsigned FRAC_WIDTH = GRID_SHIFT;
   localparam int unsigned MAG_WIDTH = SAMPLE_WIDTH;
   localparam int unsigned MAG_TOP_WIDTH = MAG_WIDTH - GRID_SHIFT;
 
@@ -35,32 +35,36 @@ module hmp_dpd_act #(
 
   // datapath widths
   localparam int unsigned DIFF_WIDTH = SAMPLE_WIDTH + 1;
-  localparam int unsigned SLOPE_WIDTH = DIFF_WIDTH + FRAC_WIDTH + 1;
+  localparam int unsigned SLOPE_WIDTH = DIFF_WIDTH + FRAC_WIDTH;
+  localparam int unsigned SLOPE_KEPT_WIDTH = SLOPE_WIDTH - GRID_SHIFT + 1;
   localparam int unsigned PREADD_WIDTH = SAMPLE_WIDTH + 1;
   localparam int unsigned DIAG_PRODUCT_WIDTH = SAMPLE_WIDTH + PREADD_WIDTH;
-  localparam int unsigned DIAG_TERM_WIDTH = DIAG_PRODUCT_WIDTH + 1;
-  localparam int unsigned DIAG_SUM_WIDTH = DIAG_TERM_WIDTH + 2;
-  localparam int unsigned CROSS_GAIN_WIDTH = SAMPLE_WIDTH + 2;
-  localparam int unsigned CROSS_PREADD_WIDTH = CROSS_GAIN_WIDTH + 1;
-  localparam int unsigned CROSS_PRODUCT_WIDTH = CROSS_GAIN_WIDTH + PREADD_WIDTH;
-  localparam int unsigned CROSS_TERM_WIDTH = CROSS_PRODUCT_WIDTH + 1;
-  localparam int unsigned SUM_WIDTH = CROSS_TERM_WIDTH + 2;
+  localparam int unsigned CROSS_GAIN_WIDTH = SAMPLE_WIDTH + $clog2(MEM_DEPTH);
+  localparam int unsigned CROSS_LSUM_WIDTH = SAMPLE_WIDTH + $clog2(BRANCHES);
+  localparam int unsigned CROSS_PRODUCT_WIDTH = SAMPLE_WIDTH + CROSS_LSUM_WIDTH;
+  localparam int unsigned SUM_WIDTH = 2 * SAMPLE_WIDTH + $clog2(BRANCHES) + 1;
+  localparam int unsigned SUM_TERMS = BRANCHES + 3;
   localparam int unsigned ROUNDED_WIDTH = SUM_WIDTH - LUT_FRAC;
   localparam int unsigned GAIN_PRODUCT_WIDTH = 2 * SAMPLE_WIDTH;
+  localparam int unsigned GAIN_KEPT_WIDTH = GAIN_PRODUCT_WIDTH - GAIN_FRAC + 1;
   localparam int unsigned GAIN_ROUNDED_WIDTH = GAIN_PRODUCT_WIDTH - GAIN_FRAC;
+
+  // one borrow per subtracted product, and the rounding half
+  localparam logic [SUM_WIDTH-1:0] RE_CONSTANT = SUM_WIDTH'(32'((1 << (LUT_FRAC - 1)) + MEM_DEPTH + 1));
+  localparam logic [SUM_WIDTH-1:0] IM_CONSTANT = SUM_WIDTH'(1 << (LUT_FRAC - 1));
 
   // stages after the magnitude, counted from its output
   localparam int unsigned STAGE_INDEX = 1;
   localparam int unsigned STAGE_LOOKUP = 2;
   localparam int unsigned STAGE_LINT = 5;
-  localparam int unsigned STAGE_CROSS_GAIN = 7;
-  localparam int unsigned STAGE_SUM = 11;
-  localparam int unsigned STAGE_OUT = 14;
+  localparam int unsigned STAGE_SUM = 8;
+  localparam int unsigned STAGE_OUT = 11;
 
   typedef struct packed {
     logic valid;
     logic mark;
     logic first;
+    logic enable;
   } pair_ctrl_t;
 
   typedef iq_t [LANES-1:0] pair_t;
@@ -109,76 +113,72 @@ module hmp_dpd_act #(
   pair_t pair_q[1:STAGE_SUM];
 
   // index stage
-  logic [HALF_INDEX_WIDTH-1:0] even_index_q[WINDOW];
-  logic [HALF_INDEX_WIDTH-1:0] odd_index_q[WINDOW];
+  logic [HALF_INDEX_WIDTH-1:0] even_index[WINDOW];
+  logic [HALF_INDEX_WIDTH-1:0] odd_index[WINDOW];
   logic [WINDOW-1:0] low_is_odd_q;
   logic [FRAC_WIDTH-1:0] frac_q[WINDOW];
 
   // lookup and interpolation
   logic [BRANCHES-1:0][LANES-1:0][IQ_WIDTH-1:0] even_data;
   logic [BRANCHES-1:0][LANES-1:0][IQ_WIDTH-1:0] odd_data;
-  iq_t low_q[LANES][BRANCHES];
-  iq_t high_q[LANES][BRANCHES];
+  iq_t even_q[LANES][BRANCHES];
+  iq_t odd_q[LANES][BRANCHES];
+  logic look_odd_q[LANES][BRANCHES];
   logic [FRAC_WIDTH-1:0] look_frac_q[LANES][BRANCHES];
   iq_t diff_low_q[LANES][BRANCHES];
   logic signed [DIFF_WIDTH-1:0] diff_i_q[LANES][BRANCHES];
   logic signed [DIFF_WIDTH-1:0] diff_q_q[LANES][BRANCHES];
   logic signed [FRAC_WIDTH:0] diff_frac_q[LANES][BRANCHES];
   iq_t slope_low_q[LANES][BRANCHES];
-  logic signed [SLOPE_WIDTH-1:0] slope_i_q[LANES][BRANCHES];
-  logic signed [SLOPE_WIDTH-1:0] slope_q_q[LANES][BRANCHES];
+  logic signed [SLOPE_KEPT_WIDTH-1:0] slope_i_q[LANES][BRANCHES];
+  logic signed [SLOPE_KEPT_WIDTH-1:0] slope_q_q[LANES][BRANCHES];
   iq_t lint_q[LANES][BRANCHES];
 
-  // diagonal products
+  // operands of the complex products
   iq_t x_window[X_WINDOW];
   iq_t x_history_q[MEM_DEPTH-1];
   iq_t diag_x[LANES][MEM_DEPTH];
-  logic signed [SAMPLE_WIDTH-1:0] diag_a_q[LANES][MEM_DEPTH];
-  logic signed [SAMPLE_WIDTH-1:0] diag_b_q[LANES][MEM_DEPTH];
-  logic signed [SAMPLE_WIDTH-1:0] diag_c_q[LANES][MEM_DEPTH];
-  logic signed [PREADD_WIDTH-1:0] diag_ab_q[LANES][MEM_DEPTH];
-  logic signed [PREADD_WIDTH-1:0] diag_dc_q[LANES][MEM_DEPTH];
-  logic signed [PREADD_WIDTH-1:0] diag_cd_q[LANES][MEM_DEPTH];
+  logic signed [SAMPLE_WIDTH-1:0] x_re_q[LANES][MEM_DEPTH];
+  logic signed [PREADD_WIDTH-1:0] x_sum_q[LANES][MEM_DEPTH];
+  logic signed [PREADD_WIDTH-1:0] x_diff_q[LANES][MEM_DEPTH];
+  logic signed [SAMPLE_WIDTH-1:0] diag_re_q[LANES][MEM_DEPTH];
+  logic signed [SAMPLE_WIDTH-1:0] diag_im_q[LANES][MEM_DEPTH];
+  logic signed [PREADD_WIDTH-1:0] diag_lsum_q[LANES][MEM_DEPTH];
+  logic signed [CROSS_GAIN_WIDTH-1:0] cross_re_q[LANES];
+  logic signed [CROSS_GAIN_WIDTH-1:0] cross_im_q[LANES];
+  logic signed [CROSS_LSUM_WIDTH-1:0] cross_lsum_q[LANES];
+
+  // products
   logic signed [DIAG_PRODUCT_WIDTH-1:0] diag_k1_q[LANES][MEM_DEPTH];
   logic signed [DIAG_PRODUCT_WIDTH-1:0] diag_k2_q[LANES][MEM_DEPTH];
   logic signed [DIAG_PRODUCT_WIDTH-1:0] diag_k3_q[LANES][MEM_DEPTH];
-  logic signed [DIAG_TERM_WIDTH-1:0] diag_re_q[LANES][MAX_MEM_DEPTH];
-  logic signed [DIAG_TERM_WIDTH-1:0] diag_im_q[LANES][MAX_MEM_DEPTH];
-  logic signed [DIAG_SUM_WIDTH-1:0] diag_half_re_q[LANES][2];
-  logic signed [DIAG_SUM_WIDTH-1:0] diag_half_im_q[LANES][2];
-  logic signed [DIAG_SUM_WIDTH-1:0] diag_sum_re_q[LANES];
-  logic signed [DIAG_SUM_WIDTH-1:0] diag_sum_im_q[LANES];
-
-  // cross-term product
-  logic signed [CROSS_GAIN_WIDTH-1:0] cross_lint_re[LANES][MAX_MEM_DEPTH];
-  logic signed [CROSS_GAIN_WIDTH-1:0] cross_lint_im[LANES][MAX_MEM_DEPTH];
-  logic signed [CROSS_GAIN_WIDTH-1:0] cross_half_re_q[LANES][2];
-  logic signed [CROSS_GAIN_WIDTH-1:0] cross_half_im_q[LANES][2];
-  logic signed [CROSS_GAIN_WIDTH-1:0] cross_gain_re_q[LANES];
-  logic signed [CROSS_GAIN_WIDTH-1:0] cross_gain_im_q[LANES];
-  logic signed [SAMPLE_WIDTH-1:0] cross_a_q[LANES];
-  logic signed [SAMPLE_WIDTH-1:0] cross_b_q[LANES];
-  logic signed [CROSS_GAIN_WIDTH-1:0] cross_c_q[LANES];
-  logic signed [PREADD_WIDTH-1:0] cross_ab_q[LANES];
-  logic signed [CROSS_PREADD_WIDTH-1:0] cross_dc_q[LANES];
-  logic signed [CROSS_PREADD_WIDTH-1:0] cross_cd_q[LANES];
   logic signed [CROSS_PRODUCT_WIDTH-1:0] cross_k1_q[LANES];
   logic signed [CROSS_PRODUCT_WIDTH-1:0] cross_k2_q[LANES];
   logic signed [CROSS_PRODUCT_WIDTH-1:0] cross_k3_q[LANES];
-  logic signed [CROSS_TERM_WIDTH-1:0] cross_re_q[LANES];
-  logic signed [CROSS_TERM_WIDTH-1:0] cross_im_q[LANES];
 
-  // branch sum and output gain
-  logic signed [SUM_WIDTH-1:0] sum_re_q[LANES];
-  logic signed [SUM_WIDTH-1:0] sum_im_q[LANES];
+  // branch sum in carry-save form
+  logic [SUM_WIDTH-1:0] re_terms[LANES][SUM_TERMS];
+  logic [SUM_WIDTH-1:0] im_terms[LANES][SUM_TERMS];
+  logic [SUM_WIDTH-1:0] re_sum[LANES];
+  logic [SUM_WIDTH-1:0] re_carry[LANES];
+  logic [SUM_WIDTH-1:0] im_sum[LANES];
+  logic [SUM_WIDTH-1:0] im_carry[LANES];
+  logic [ROUNDED_WIDTH-1:0] re_sum_q[LANES];
+  logic [ROUNDED_WIDTH-1:0] re_carry_q[LANES];
+  logic [LANES-1:0] re_low_carry_q;
+  logic [ROUNDED_WIDTH-1:0] im_sum_q[LANES];
+  logic [ROUNDED_WIDTH-1:0] im_carry_q[LANES];
+  logic [LANES-1:0] im_low_carry_q;
+
+  // rounding and output gain
   logic signed [ROUNDED_WIDTH-1:0] rounded_re[LANES];
   logic signed [ROUNDED_WIDTH-1:0] rounded_im[LANES];
   logic [LANES-1:0] rounded_sat;
   pair_t branch_sum_q;
   logic [LANES-1:0] branch_sum_sat_q;
   logic signed [SAMPLE_WIDTH-1:0] gain_q;
-  logic signed [GAIN_PRODUCT_WIDTH-1:0] gain_re_q[LANES];
-  logic signed [GAIN_PRODUCT_WIDTH-1:0] gain_im_q[LANES];
+  logic signed [GAIN_KEPT_WIDTH-1:0] gain_re_q[LANES];
+  logic signed [GAIN_KEPT_WIDTH-1:0] gain_im_q[LANES];
   logic [LANES-1:0] gain_sat_q;
   pair_t gain_ref_q;
   logic signed [GAIN_ROUNDED_WIDTH-1:0] scaled_re[LANES];
@@ -262,7 +262,8 @@ module hmp_dpd_act #(
       .out_tag({mag_ctrl.mark, mag_pair})
   );
 
-  assign mag_ctrl.first = 1'b0;
+  assign mag_ctrl.first  = 1'b0;
+  assign mag_ctrl.enable = 1'b0;
 
   logic lane_1_valid;
   logic lane_1_tag;
@@ -296,7 +297,8 @@ module hmp_dpd_act #(
       for (int stage = 2; stage <= STAGE_OUT; stage++) begin
         ctrl_q[stage] <= ctrl_q[stage-1];
       end
-      ctrl_q[STAGE_LOOKUP].first <= ctrl_q[STAGE_INDEX].valid && (swap_do_q || swap_pending_q);
+      ctrl_q[STAGE_LOOKUP].first  <= ctrl_q[STAGE_INDEX].valid && (swap_do_q || swap_pending_q);
+      ctrl_q[STAGE_LOOKUP].enable <= cfg.enable;
     end
   end
 
@@ -326,7 +328,9 @@ module hmp_dpd_act #(
     end
   end
 
-  // index and fraction, clamped to the last interval
+  // Index and fraction. A magnitude past the last grid point reads the last entry with a
+  // zero fraction, which equals the last interval taken at its end, so the fraction needs
+  // no extra bit.
   for (genvar position = 0; position < WINDOW; position++) begin : g_index
     logic [MAG_TOP_WIDTH-1:0] top;
     logic clamp;
@@ -336,14 +340,14 @@ module hmp_dpd_act #(
 
     assign top = mag_window[position][MAG_WIDTH-1:GRID_SHIFT];
     assign clamp = top >= MAG_TOP_WIDTH'(LUT_ENTRIES - 1);
-    assign index = clamp ? INDEX_WIDTH'(LUT_ENTRIES - 2) : top[INDEX_WIDTH-1:0];
-    assign frac = clamp ? FRAC_WIDTH'(1 << GRID_SHIFT) :
-        {1'b0, mag_window[position][GRID_SHIFT-1:0]};
+    assign index = clamp ? INDEX_WIDTH'(LUT_ENTRIES - 1) : top[INDEX_WIDTH-1:0];
+    assign frac = clamp ? '0 : mag_window[position][GRID_SHIFT-1:0];
     assign even_entry = index + INDEX_WIDTH'(1);
 
+    assign even_index[position] = even_entry[INDEX_WIDTH-1:1];
+    assign odd_index[position] = index[INDEX_WIDTH-1:1];
+
     always_ff @(posedge clk) begin
-      even_index_q[position] <= even_entry[INDEX_WIDTH-1:1];
-      odd_index_q[position] <= index[INDEX_WIDTH-1:1];
       low_is_odd_q[position] <= index[0];
       frac_q[position] <= frac;
     end
@@ -354,12 +358,17 @@ module hmp_dpd_act #(
 
   // lut banks
   for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_lut
-    logic [LANES-1:0][HALF_INDEX_WIDTH-1:0] even_index;
-    logic [LANES-1:0][HALF_INDEX_WIDTH-1:0] odd_index;
+    logic [LANES-1:0][HALF_INDEX_WIDTH-1:0] even_index_q;
+    logic [LANES-1:0][HALF_INDEX_WIDTH-1:0] odd_index_q;
 
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_port
-      assign even_index[lane] = even_index_q[read_position(lane, branch)];
-      assign odd_index[lane]  = odd_index_q[read_position(lane, branch)];
+    // Every read port has its own index register, so a select net drives one port only.
+    // The keep attribute stops synthesis from merging the copies.
+    (* keep *)
+    always_ff @(posedge clk) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        even_index_q[lane] <= even_index[read_position(lane, branch)];
+        odd_index_q[lane]  <= odd_index[read_position(lane, branch)];
+      end
     end
 
     hmp_lut_array #(
@@ -368,12 +377,13 @@ module hmp_dpd_act #(
         .READ_PORTS(LANES)
     ) u_lut (
         .clk(clk),
+        .rst_n(rst_n),
         .write_enable(lut_write && (win_branch == WIN_BRANCH_WIDTH'(branch))),
         .write_index(win_entry[INDEX_WIDTH-1:0]),
         .write_data(lut_win.wdata),
         .copy(swap_do_q),
-        .even_index(even_index),
-        .odd_index(odd_index),
+        .even_index(even_index_q),
+        .odd_index(odd_index_q),
         .even_data(even_data[branch]),
         .odd_data(odd_data[branch])
     );
@@ -383,14 +393,28 @@ module hmp_dpd_act #(
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int branch = 0; branch < BRANCHES; branch++) begin
-        if (low_is_odd_q[read_position(lane, branch)]) begin
-          low_q[lane][branch]  <= odd_data[branch][lane];
-          high_q[lane][branch] <= even_data[branch][lane];
-        end else begin
-          low_q[lane][branch]  <= even_data[branch][lane];
-          high_q[lane][branch] <= odd_data[branch][lane];
-        end
+        even_q[lane][branch] <= even_data[branch][lane];
+        odd_q[lane][branch] <= odd_data[branch][lane];
         look_frac_q[lane][branch] <= frac_q[read_position(lane, branch)];
+      end
+    end
+  end
+
+  // entry order and fraction per lookup, kept apart to split their fan-out
+  (* keep *)
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int branch = 0; branch < BRANCHES; branch++) begin
+        look_odd_q[lane][branch] <= low_is_odd_q[read_position(lane, branch)];
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int branch = 0; branch < BRANCHES; branch++) begin
+        diff_frac_q[lane][branch] <= {1'b0, look_frac_q[lane][branch]};
       end
     end
   end
@@ -399,15 +423,16 @@ module hmp_dpd_act #(
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int branch = 0; branch < BRANCHES; branch++) begin
-        diff_i_q[lane][branch] <= DIFF_WIDTH'(high_q[lane][branch].i) -
-            DIFF_WIDTH'(low_q[lane][branch].i);
-        diff_q_q[lane][branch] <= DIFF_WIDTH'(high_q[lane][branch].q) -
-            DIFF_WIDTH'(low_q[lane][branch].q);
-        diff_low_q[lane][branch] <= low_q[lane][branch];
-        diff_frac_q[lane][branch] <= {1'b0, look_frac_q[lane][branch]};
+        iq_t low;
+        iq_t high;
+        low  = look_odd_q[lane][branch] ? odd_q[lane][branch] : even_q[lane][branch];
+        high = look_odd_q[lane][branch] ? even_q[lane][branch] : odd_q[lane][branch];
+        diff_i_q[lane][branch] <= DIFF_WIDTH'(high.i) - DIFF_WIDTH'(low.i);
+        diff_q_q[lane][branch] <= DIFF_WIDTH'(high.q) - DIFF_WIDTH'(low.q);
+        diff_low_q[lane][branch] <= low;
 
-        slope_i_q[lane][branch] <= diff_i_q[lane][branch] * diff_frac_q[lane][branch];
-        slope_q_q[lane][branch] <= diff_q_q[lane][branch] * diff_frac_q[lane][branch];
+        slope_i_q[lane][branch] <= slope_top(diff_i_q[lane][branch], diff_frac_q[lane][branch]);
+        slope_q_q[lane][branch] <= slope_top(diff_q_q[lane][branch], diff_frac_q[lane][branch]);
         slope_low_q[lane][branch] <= diff_low_q[lane][branch];
 
         lint_q[lane][branch].i <= interpolate(slope_low_q[lane][branch].i, slope_i_q[lane][branch]);
@@ -416,11 +441,19 @@ module hmp_dpd_act #(
     end
   end
 
-  // low entry plus the rounded slope, the rounding constant sits in the zero bits of the shift
-  function automatic sample_t interpolate(sample_t low, logic signed [SLOPE_WIDTH-1:0] slope);
-    logic signed [SLOPE_WIDTH-1:0] based;
-    based = (SLOPE_WIDTH'(low) <<< GRID_SHIFT) | (SLOPE_WIDTH'(1) <<< (GRID_SHIFT - 1));
-    return SAMPLE_WIDTH'((based + slope) >>> GRID_SHIFT);
+  // Rounding at bit s needs only the product bits from s - 1 up: round(p, s) is
+  // (p[top:s-1] + 1) >> 1.
+  function automatic logic signed [SLOPE_KEPT_WIDTH-1:0] slope_top(
+      logic signed [DIFF_WIDTH-1:0] diff, logic signed [FRAC_WIDTH:0] frac);
+    logic signed [SLOPE_WIDTH-1:0] product;
+    product = diff * frac;
+    return SLOPE_KEPT_WIDTH'(product >>> (GRID_SHIFT - 1));
+  endfunction
+
+  function automatic sample_t interpolate(sample_t low, logic signed [SLOPE_KEPT_WIDTH-1:0] slope);
+    logic signed [SLOPE_KEPT_WIDTH-1:0] based;
+    based = (SLOPE_KEPT_WIDTH'(low) <<< 1) | SLOPE_KEPT_WIDTH'(1);
+    return SAMPLE_WIDTH'((based + slope) >>> 1);
   endfunction
 
   // sample window for the diagonal products
@@ -442,130 +475,172 @@ module hmp_dpd_act #(
     end
   end
 
-  // diagonal branches, three-multiplier complex products
   for (genvar lane = 0; lane < LANES; lane++) begin : g_diag_x
     for (genvar m = 0; m < MEM_DEPTH; m++) begin : g_term
       assign diag_x[lane][m] = x_window[read_position(lane, m)];
     end
   end
 
+  // Three-multiplier complex products x L = (a + jb)(c + jd) with k1 = a (c + d),
+  // k2 = d (a + b) and k3 = c (b - a), so re = k1 - k2 and im = k1 + k3. Only c + d
+  // waits for the interpolation, and the cross-term branches share x(n) with branch 0.
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int m = 0; m < MEM_DEPTH; m++) begin
-        diag_a_q[lane][m]  <= diag_x[lane][m].i;
-        diag_b_q[lane][m]  <= diag_x[lane][m].q;
-        diag_c_q[lane][m]  <= lint_q[lane][m].i;
-        diag_ab_q[lane][m] <= PREADD_WIDTH'(diag_x[lane][m].i) + PREADD_WIDTH'(diag_x[lane][m].q);
-        diag_dc_q[lane][m] <= PREADD_WIDTH'(lint_q[lane][m].q) - PREADD_WIDTH'(lint_q[lane][m].i);
-        diag_cd_q[lane][m] <= PREADD_WIDTH'(lint_q[lane][m].i) + PREADD_WIDTH'(lint_q[lane][m].q);
-
-        diag_k1_q[lane][m] <= diag_c_q[lane][m] * diag_ab_q[lane][m];
-        diag_k2_q[lane][m] <= diag_a_q[lane][m] * diag_dc_q[lane][m];
-        diag_k3_q[lane][m] <= diag_b_q[lane][m] * diag_cd_q[lane][m];
-      end
-
-      for (int m = 0; m < MAX_MEM_DEPTH; m++) begin
-        if (m < MEM_DEPTH) begin
-          diag_re_q[lane][m] <= DIAG_TERM_WIDTH'(diag_k1_q[lane][m]) -
-              DIAG_TERM_WIDTH'(diag_k3_q[lane][m]);
-          diag_im_q[lane][m] <= DIAG_TERM_WIDTH'(diag_k1_q[lane][m]) +
-              DIAG_TERM_WIDTH'(diag_k2_q[lane][m]);
-        end else begin
-          diag_re_q[lane][m] <= '0;
-          diag_im_q[lane][m] <= '0;
-        end
-      end
-
-      for (int half = 0; half < 2; half++) begin
-        diag_half_re_q[lane][half] <= DIAG_SUM_WIDTH'(diag_re_q[lane][2*half]) +
-            DIAG_SUM_WIDTH'(diag_re_q[lane][2*half+1]);
-        diag_half_im_q[lane][half] <= DIAG_SUM_WIDTH'(diag_im_q[lane][2*half]) +
-            DIAG_SUM_WIDTH'(diag_im_q[lane][2*half+1]);
-      end
-
-      diag_sum_re_q[lane] <= diag_half_re_q[lane][0] + diag_half_re_q[lane][1];
-      diag_sum_im_q[lane] <= diag_half_im_q[lane][0] + diag_half_im_q[lane][1];
-    end
-  end
-
-  // cross-term gains summed, then one complex product with x(n)
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_cross_lint
-    for (genvar j = 0; j < MAX_MEM_DEPTH; j++) begin : g_term
-      if (j < MEM_DEPTH) begin : g_used
-        assign cross_lint_re[lane][j] = CROSS_GAIN_WIDTH'(lint_q[lane][MEM_DEPTH+j].i);
-        assign cross_lint_im[lane][j] = CROSS_GAIN_WIDTH'(lint_q[lane][MEM_DEPTH+j].q);
-      end else begin : g_absent
-        assign cross_lint_re[lane][j] = '0;
-        assign cross_lint_im[lane][j] = '0;
+        x_re_q[lane][m] <= diag_x[lane][m].i;
+        x_sum_q[lane][m] <= PREADD_WIDTH'(diag_x[lane][m].i) + PREADD_WIDTH'(diag_x[lane][m].q);
+        x_diff_q[lane][m] <= PREADD_WIDTH'(diag_x[lane][m].q) - PREADD_WIDTH'(diag_x[lane][m].i);
+        diag_re_q[lane][m] <= lint_q[lane][m].i;
+        diag_im_q[lane][m] <= lint_q[lane][m].q;
+        diag_lsum_q[lane][m] <= PREADD_WIDTH'(lint_q[lane][m].i) + PREADD_WIDTH'(lint_q[lane][m].q);
       end
     end
   end
 
+  // cross-term gains summed before their one product with x(n)
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_cross_gain
+    logic [CROSS_GAIN_WIDTH-1:0] re_terms_lane[MEM_DEPTH];
+    logic [CROSS_GAIN_WIDTH-1:0] im_terms_lane[MEM_DEPTH];
+    logic [CROSS_LSUM_WIDTH-1:0] lsum_terms_lane[BRANCHES];
+    logic [CROSS_GAIN_WIDTH-1:0] re_sum_lane;
+    logic [CROSS_GAIN_WIDTH-1:0] re_carry_lane;
+    logic [CROSS_GAIN_WIDTH-1:0] im_sum_lane;
+    logic [CROSS_GAIN_WIDTH-1:0] im_carry_lane;
+    logic [CROSS_LSUM_WIDTH-1:0] lsum_sum_lane;
+    logic [CROSS_LSUM_WIDTH-1:0] lsum_carry_lane;
+
+    for (genvar j = 0; j < MEM_DEPTH; j++) begin : g_term
+      assign re_terms_lane[j] = CROSS_GAIN_WIDTH'(lint_q[lane][MEM_DEPTH+j].i);
+      assign im_terms_lane[j] = CROSS_GAIN_WIDTH'(lint_q[lane][MEM_DEPTH+j].q);
+      assign lsum_terms_lane[2*j] = CROSS_LSUM_WIDTH'(lint_q[lane][MEM_DEPTH+j].i);
+      assign lsum_terms_lane[2*j+1] = CROSS_LSUM_WIDTH'(lint_q[lane][MEM_DEPTH+j].q);
+    end
+
+    hmp_dpd_csa #(
+        .WIDTH(CROSS_GAIN_WIDTH),
+        .TERMS(MEM_DEPTH)
+    ) u_re_csa (
+        .terms(re_terms_lane),
+        .sum  (re_sum_lane),
+        .carry(re_carry_lane)
+    );
+
+    hmp_dpd_csa #(
+        .WIDTH(CROSS_GAIN_WIDTH),
+        .TERMS(MEM_DEPTH)
+    ) u_im_csa (
+        .terms(im_terms_lane),
+        .sum  (im_sum_lane),
+        .carry(im_carry_lane)
+    );
+
+    hmp_dpd_csa #(
+        .WIDTH(CROSS_LSUM_WIDTH),
+        .TERMS(BRANCHES)
+    ) u_lsum_csa (
+        .terms(lsum_terms_lane),
+        .sum  (lsum_sum_lane),
+        .carry(lsum_carry_lane)
+    );
+
+    always_ff @(posedge clk) begin
+      cross_re_q[lane]   <= re_sum_lane + re_carry_lane;
+      cross_im_q[lane]   <= im_sum_lane + im_carry_lane;
+      cross_lsum_q[lane] <= lsum_sum_lane + lsum_carry_lane;
+    end
+  end
+
+  // products
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      for (int half = 0; half < 2; half++) begin
-        cross_half_re_q[lane][half] <= cross_lint_re[lane][2*half] + cross_lint_re[lane][2*half+1];
-        cross_half_im_q[lane][half] <= cross_lint_im[lane][2*half] + cross_lint_im[lane][2*half+1];
+      for (int m = 0; m < MEM_DEPTH; m++) begin
+        diag_k1_q[lane][m] <= x_re_q[lane][m] * diag_lsum_q[lane][m];
+        diag_k2_q[lane][m] <= diag_im_q[lane][m] * x_sum_q[lane][m];
+        diag_k3_q[lane][m] <= diag_re_q[lane][m] * x_diff_q[lane][m];
       end
 
-      cross_gain_re_q[lane] <= cross_half_re_q[lane][0] + cross_half_re_q[lane][1];
-      cross_gain_im_q[lane] <= cross_half_im_q[lane][0] + cross_half_im_q[lane][1];
-
-      cross_a_q[lane] <= pair_q[STAGE_CROSS_GAIN][lane].i;
-      cross_b_q[lane] <= pair_q[STAGE_CROSS_GAIN][lane].q;
-      cross_c_q[lane] <= cross_gain_re_q[lane];
-      cross_ab_q[lane] <= PREADD_WIDTH'(pair_q[STAGE_CROSS_GAIN][lane].i) +
-          PREADD_WIDTH'(pair_q[STAGE_CROSS_GAIN][lane].q);
-      cross_dc_q[lane] <= CROSS_PREADD_WIDTH'(cross_gain_im_q[lane]) -
-          CROSS_PREADD_WIDTH'(cross_gain_re_q[lane]);
-      cross_cd_q[lane] <= CROSS_PREADD_WIDTH'(cross_gain_re_q[lane]) +
-          CROSS_PREADD_WIDTH'(cross_gain_im_q[lane]);
-
-      cross_k1_q[lane] <= cross_c_q[lane] * cross_ab_q[lane];
-      cross_k2_q[lane] <= cross_a_q[lane] * cross_dc_q[lane];
-      cross_k3_q[lane] <= cross_b_q[lane] * cross_cd_q[lane];
-
-      cross_re_q[lane] <= CROSS_TERM_WIDTH'(cross_k1_q[lane]) - CROSS_TERM_WIDTH'(cross_k3_q[lane]);
-      cross_im_q[lane] <= CROSS_TERM_WIDTH'(cross_k1_q[lane]) + CROSS_TERM_WIDTH'(cross_k2_q[lane]);
+      cross_k1_q[lane] <= x_re_q[lane][0] * cross_lsum_q[lane];
+      cross_k2_q[lane] <= cross_im_q[lane] * x_sum_q[lane][0];
+      cross_k3_q[lane] <= cross_re_q[lane] * x_diff_q[lane][0];
     end
   end
 
-  // exact branch sum
+  // exact branch sum, one carry-save tree per component with the rounding half folded in
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_sum
+    for (genvar m = 0; m < MEM_DEPTH; m++) begin : g_term
+      assign re_terms[lane][2*m]   = SUM_WIDTH'(diag_k1_q[lane][m]);
+      assign re_terms[lane][2*m+1] = ~SUM_WIDTH'(diag_k2_q[lane][m]);
+      assign im_terms[lane][2*m]   = SUM_WIDTH'(diag_k1_q[lane][m]);
+      assign im_terms[lane][2*m+1] = SUM_WIDTH'(diag_k3_q[lane][m]);
+    end
+
+    assign re_terms[lane][BRANCHES]   = SUM_WIDTH'(cross_k1_q[lane]);
+    assign re_terms[lane][BRANCHES+1] = ~SUM_WIDTH'(cross_k2_q[lane]);
+    assign re_terms[lane][BRANCHES+2] = RE_CONSTANT;
+    assign im_terms[lane][BRANCHES]   = SUM_WIDTH'(cross_k1_q[lane]);
+    assign im_terms[lane][BRANCHES+1] = SUM_WIDTH'(cross_k3_q[lane]);
+    assign im_terms[lane][BRANCHES+2] = IM_CONSTANT;
+
+    hmp_dpd_csa #(
+        .WIDTH(SUM_WIDTH),
+        .TERMS(SUM_TERMS)
+    ) u_re_csa (
+        .terms(re_terms[lane]),
+        .sum  (re_sum[lane]),
+        .carry(re_carry[lane])
+    );
+
+    hmp_dpd_csa #(
+        .WIDTH(SUM_WIDTH),
+        .TERMS(SUM_TERMS)
+    ) u_im_csa (
+        .terms(im_terms[lane]),
+        .sum  (im_sum[lane]),
+        .carry(im_carry[lane])
+    );
+  end
+
+  // the bits below the rounding point are resolved here and leave only their carry
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      sum_re_q[lane] <= SUM_WIDTH'(diag_sum_re_q[lane]) + SUM_WIDTH'(cross_re_q[lane]);
-      sum_im_q[lane] <= SUM_WIDTH'(diag_sum_im_q[lane]) + SUM_WIDTH'(cross_im_q[lane]);
+      re_sum_q[lane] <= re_sum[lane][SUM_WIDTH-1:LUT_FRAC];
+      re_carry_q[lane] <= re_carry[lane][SUM_WIDTH-1:LUT_FRAC];
+      re_low_carry_q[lane] <= low_carry(re_sum[lane][LUT_FRAC-1:0], re_carry[lane][LUT_FRAC-1:0]);
+      im_sum_q[lane] <= im_sum[lane][SUM_WIDTH-1:LUT_FRAC];
+      im_carry_q[lane] <= im_carry[lane][SUM_WIDTH-1:LUT_FRAC];
+      im_low_carry_q[lane] <= low_carry(im_sum[lane][LUT_FRAC-1:0], im_carry[lane][LUT_FRAC-1:0]);
     end
   end
 
-  // v, or x in bypass; enable is sampled per pair here
+  function automatic logic low_carry(logic [LUT_FRAC-1:0] sum, logic [LUT_FRAC-1:0] carry);
+    logic [LUT_FRAC:0] low;
+    low = (LUT_FRAC + 1)'(sum) + (LUT_FRAC + 1)'(carry);
+    return low[LUT_FRAC];
+  endfunction
+
+  // v, or x in bypass
   for (genvar lane = 0; lane < LANES; lane++) begin : g_round
-    logic signed [SUM_WIDTH-1:0] sum_re_biased;
-    logic signed [SUM_WIDTH-1:0] sum_im_biased;
-    logic signed [GAIN_PRODUCT_WIDTH-1:0] gain_re_biased;
-    logic signed [GAIN_PRODUCT_WIDTH-1:0] gain_im_biased;
+    logic signed [GAIN_KEPT_WIDTH-1:0] gain_re_biased;
+    logic signed [GAIN_KEPT_WIDTH-1:0] gain_im_biased;
 
-    assign sum_re_biased = sum_re_q[lane] + (SUM_WIDTH'(1) <<< (LUT_FRAC - 1));
-    assign sum_im_biased = sum_im_q[lane] + (SUM_WIDTH'(1) <<< (LUT_FRAC - 1));
-    assign rounded_re[lane] = sum_re_biased[SUM_WIDTH-1:LUT_FRAC];
-    assign rounded_im[lane] = sum_im_biased[SUM_WIDTH-1:LUT_FRAC];
+    assign rounded_re[lane] = re_sum_q[lane] + re_carry_q[lane] + ROUNDED_WIDTH'(re_low_carry_q[lane]);
+    assign rounded_im[lane] = im_sum_q[lane] + im_carry_q[lane] + ROUNDED_WIDTH'(im_low_carry_q[lane]);
 
-    assign gain_re_biased = gain_re_q[lane] + (GAIN_PRODUCT_WIDTH'(1) <<< (GAIN_FRAC - 1));
-    assign gain_im_biased = gain_im_q[lane] + (GAIN_PRODUCT_WIDTH'(1) <<< (GAIN_FRAC - 1));
-    assign scaled_re[lane] = gain_re_biased[GAIN_PRODUCT_WIDTH-1:GAIN_FRAC];
-    assign scaled_im[lane] = gain_im_biased[GAIN_PRODUCT_WIDTH-1:GAIN_FRAC];
+    assign gain_re_biased = gain_re_q[lane] + GAIN_KEPT_WIDTH'(1);
+    assign gain_im_biased = gain_im_q[lane] + GAIN_KEPT_WIDTH'(1);
+    assign scaled_re[lane] = gain_re_biased[GAIN_KEPT_WIDTH-1:1];
+    assign scaled_im[lane] = gain_im_biased[GAIN_KEPT_WIDTH-1:1];
 
     assign rounded_sat[lane] = saturates(64'(rounded_re[lane])) || saturates(64'(rounded_im[lane]));
     assign scaled_sat[lane] = saturates(64'(scaled_re[lane])) || saturates(64'(scaled_im[lane]));
 
     logic unused_low_bits;
-    assign unused_low_bits = ^{sum_re_biased[LUT_FRAC-1:0], sum_im_biased[LUT_FRAC-1:0],
-                               gain_re_biased[GAIN_FRAC-1:0], gain_im_biased[GAIN_FRAC-1:0]};
+    assign unused_low_bits = gain_re_biased[0] ^ gain_im_biased[0];
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (cfg.enable) begin
+      if (ctrl_q[STAGE_SUM].enable) begin
         branch_sum_q[lane].i   <= saturate(64'(rounded_re[lane]));
         branch_sum_q[lane].q   <= saturate(64'(rounded_im[lane]));
         branch_sum_sat_q[lane] <= rounded_sat[lane];
@@ -587,12 +662,18 @@ module hmp_dpd_act #(
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      gain_re_q[lane] <= gain_q * branch_sum_q[lane].i;
-      gain_im_q[lane] <= gain_q * branch_sum_q[lane].q;
+      gain_re_q[lane] <= gain_top(gain_q, branch_sum_q[lane].i);
+      gain_im_q[lane] <= gain_top(gain_q, branch_sum_q[lane].q);
     end
     gain_sat_q <= branch_sum_sat_q;
     gain_ref_q <= branch_sum_q;
   end
+
+  function automatic logic signed [GAIN_KEPT_WIDTH-1:0] gain_top(sample_t gain, sample_t value);
+    logic signed [GAIN_PRODUCT_WIDTH-1:0] product;
+    product = gain * value;
+    return GAIN_KEPT_WIDTH'(product >>> (GAIN_FRAC - 1));
+  endfunction
 
   // registered outputs, zero between pairs
   always_ff @(posedge clk) begin

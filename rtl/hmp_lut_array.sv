@@ -7,6 +7,7 @@ module hmp_lut_array #(
     localparam int unsigned HALF_INDEX_WIDTH = INDEX_WIDTH - 1
 ) (
     input logic clk,
+    input logic rst_n,
 
     // shadow write, one entry per cycle
     input logic write_enable,
@@ -35,11 +36,10 @@ module hmp_lut_array #(
   end
 
   // Write data is registered on the rising edge and the gated latch is open in the
-  // following high phase, so the latch input never moves while its gate is open.
+  // following high phase, so the latch input never moves while its gate is open. The
+  // register loads every cycle, so the arrays of all branches share one copy.
   always_ff @(posedge clk) begin
-    if (write_enable) begin
-      write_data_q <= write_data;
-    end
+    write_data_q <= write_data;
   end
 
   // shadow bank
@@ -65,12 +65,13 @@ module hmp_lut_array #(
   // The copy latches are open in the low phase of the cycle in which copy is high, so the
   // new bank is settled at the next rising edge and no read is sampled while it changes.
   // write_enable must be low in that cycle, or a shadow latch would open at the edge where
-  // the copy latches close.
+  // the copy latches close. Reset blocks the copy, because copy is unknown until the first
+  // reset edge.
   assign clk_n = ~clk;
 
   hmp_clock_gate u_copy_gate (
       .clk(clk_n),
-      .enable(copy),
+      .enable(copy && rst_n),
       .gated_clk(copy_clk)
   );
 

@@ -2,15 +2,16 @@ module hmp_dpd_lut_chk #(
     parameter int unsigned WIDTH = 32
 ) (
     input logic clk,
+    input logic rst_n,
     input logic write_enable,
     input logic copy,
     input logic [WIDTH-1:0] active
 );
 
   // The active bank changes only in a copy cycle, so every read of a cycle sees one bank.
-  // The first edge is skipped because the array has no reset and may copy before it.
+  // The bank is unknown until reset, and reset itself blocks the copy.
   active_stable :
-  assert property (@(posedge clk) ##1 (copy || $stable(active)));
+  assert property (@(posedge clk) disable iff (!rst_n) copy || $stable(active));
 
   no_write_in_copy :
   assert property (@(posedge clk) copy |-> !write_enable);
@@ -21,6 +22,7 @@ bind hmp_lut_array hmp_dpd_lut_chk #(
     .WIDTH(ENTRIES * WIDTH)
 ) u_dpd_lut_chk (
     .clk(clk),
+    .rst_n(rst_n),
     .write_enable(write_enable),
     .copy(copy),
     .active({active_even, active_odd})
