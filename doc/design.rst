@@ -33,12 +33,12 @@ The latency is the same in every mode, bypass included.
 ===============  =========  ===================================================
 unit             cycles     main contents
 ===============  =========  ===================================================
-hmp_carrier      16         cadence, channel filter, NCO, mixer, gains, sum
-hmp_interp       8          five polyphase outputs, rate buffer
+hmp_carrier      11         cadence, channel filter, NCO, mixer, gains, sum
+hmp_interp       5          five polyphase outputs, rate buffer
 CFR stage (x2)   90         peak pipeline and scale unit, main delay, pulse sum
-hmp_dpd_act      24         magnitude (10), lookup, interpolation, products
+hmp_dpd_act      21         magnitude (10), lookup, interpolation, products
 hmp_guard        8          power measurement, gain, rounding
-total            236        carrier slot to the DAC pair
+total            225        carrier slot to the DAC pair
 ===============  =========  ===================================================
 
 The total is measured by ``hmp_sim`` and printed with every run.
@@ -51,6 +51,9 @@ clocks. Both carriers share one symmetric channel filter engine with 63
 constant taps. Each tap pair is folded before its constant multiply, and the
 constant multiplies are shift-and-add networks (``hmp_csd_mult``) whose
 canonical signed digits are computed at elaboration from the generated table.
+The digits are added in groups of up to eight, and only each group's sum is
+registered, at the width its result can occupy (``hmp_carrier_csd_pkg``
+works out the grouping).
 The engine filters carrier 0 in the clock after a slot and carrier 1 in the
 clock after that, from per-carrier delay lines. One quarter-wave table gives
 sine and cosine for both NCOs, and one three-multiplier complex mixer and two
@@ -62,7 +65,8 @@ Interpolator
 ------------
 
 The interpolator has 115 taps, 23 per phase, and computes all five phases of
-one input in one clock from constant shift-and-add products. Phases 0 and 4,
+one input in one clock from constant shift-and-add products, grouped and
+registered as in the channel filter. Phases 0 and 4,
 and phases 1 and 3, are mirror images, so each pair is formed as a sum and a
 difference, which needs 58 constant products per component instead of 115. A
 ten-entry rate buffer emits one pair per clock. After priming its occupancy
@@ -91,8 +95,11 @@ clock for 128 clocks and retires in the next. A one-tap holding register
 absorbs a lane-1 start. APB writes are broadcast to the shadow bank of every
 copy and taken by each copy in a clock in which it does not read. A read is
 answered by the lowest-numbered copy that is not reading. The generator
-outputs are summed in a four-level adder tree and subtracted from the delayed
-main path with one rounding. A stage has ``10 + 6 NUM_CPG`` multipliers, 34
+outputs are summed in an adder tree with as many levels as NUM_CPG needs,
+each level only as wide as its sum, and subtracted from the delayed main path
+with the rounding constant folded into the main term. Only the lane that is
+not the peak candidate travels beside the scale unit, and the main-path pair
+is rebuilt at the allocation register. A stage has ``10 + 6 NUM_CPG`` multipliers, 34
 in the default build.
 
 Predistorter
@@ -101,10 +108,13 @@ Predistorter
 ``hmp_magnitude`` computes the exact integer magnitude in 10 clocks (squares,
 power and eight two-bit square-root stages) and carries a user tag along, so
 other units can reuse it without knowing its latency. The actuator registers
-the LUT index and fraction of every branch and lane, reads every value that a
+the LUT index and fraction of every branch and lane, with one index register
+per read port to bound the select fan-out, reads every value that a
 pair needs in one clock from the active banks, interpolates, forms the
-diagonal products and the single cross-term product per lane, sums, rounds to
-``v``, applies ``G_out`` and rounds to ``z``.
+diagonal products and the single cross-term product per lane, sums them in
+one carry-save stage and one final adder, rounds to ``v``, applies ``G_out``
+and rounds to ``z``. DPD_CTRL.ENABLE is sampled with each pair on the edge
+that captures its LUT reads.
 
 Each branch has an active and a shadow bank in ``hmp_lut_array``, a latch
 array with clock-gated writes. Shadow writes register their data and address

@@ -117,7 +117,26 @@ Not yet covered
 
 The adaptation path is not built, so the ACLR improvement target, the
 coefficient check against the regularized least-squares solution and every
-adaptation case of the design review are still to come. Two trips of both
+adaptation case of the design review are still to come. The test plan for it
+already holds these cases, each from the adaptation rules of the interface
+specification:
+
+=========================  ===================================================
+planned test               expected outcome
+=========================  ===================================================
+lut_overflow               a solve whose branch entry exceeds the LUT format
+                           while the summed gain passes is rejected with
+                           LUT_OVERFLOW, the shadow is stale and ``c_cur``
+                           and the active LUT are unchanged
+capture_edges              at lags of 0 and ±40 only rows with every delayed
+                           sample valid are accumulated, and the coefficients
+                           match the reference on the same rows within -40 dB
+constant_envelope          a constant-envelope capture is rejected with PIVOT
+                           at the default LAMBDA
+build_reject_then_adapt    a BUILD rejected by the gain bound leaves ``c_cur``
+                           unchanged, and a following adaptation with
+                           ``mu = 0.5`` lands on the value computed without it
+=========================  =================================================== Two trips of both
 causes in one window, and an IRQ_STATUS write-one-to-clear in the same cycle
 as a new event, are not tested at the top level, because the exact cycle
 cannot be placed from the ports.
