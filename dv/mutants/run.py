@@ -125,6 +125,21 @@ def evaluate(tree, test, log):
     return ("pass" if status == 0 else "fail"), build_time + run_time
 
 
+EQY_PREFIX = "equivalent, proved by eqy with "
+
+
+def prove_equivalent(root, tree, row, log):
+    """Runs the eqy proof named in the row's waiver; returns True when eqy proves the mutant equivalent."""
+    config = root / row["waiver"][len(EQY_PREFIX):].strip()
+    if not config.exists():
+        return False
+    text = config.read_text().replace("@GOLD@", str(root)).replace("@GATE@", str(tree))
+    local = tree / "equivalence.eqy"
+    local.write_text(text)
+    status, _ = run(["eqy", "-f", str(local), "-d", str(tree / "equivalence")], tree, RUN_LIMIT, log)
+    return status == 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", type=Path, default=ROOT, help="source tree the mutants apply to")
@@ -170,7 +185,9 @@ def main():
             return "line gone", 0.0, ""
         result, seconds = evaluate(tree, row["test"], log)
         outcome = {"fail": "killed", "pass": "survived"}.get(result, result)
-        if outcome == "killed":
+        if outcome == "survived" and row["waiver"].startswith(EQY_PREFIX):
+            outcome = "equivalent" if prove_equivalent(root, tree, row, log) else "survived, eqy proof failed"
+        if outcome in ("killed", "equivalent"):
             shutil.rmtree(tree, ignore_errors=True)
         return outcome, seconds, note
 
@@ -180,7 +197,7 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, (outcome, seconds, note) in zip(rows, pool.map(mutate, rows)):
             where = f"{row['file']}:{row['line']}"
-            if outcome == "killed":
+            if outcome in ("killed", "equivalent"):
                 killed += 1
             else:
                 failed += 1
