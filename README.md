@@ -88,9 +88,11 @@ the requirements' figures.
 | latency from a carrier slot to the DAC pair | constant | 225 cycles in every mode | `make test` (printed by `hmp_sim`) |
 | bit-exact match with the reference model at every stream point | every sample | every sample of every test | `make test` |
 
-After that synthesis run, one round of area cuts was made unit by unit and
-measured with per-unit Yosys runs against the typical-corner library, not
-with `make synth`:
+After that synthesis run, one round of area cuts was made unit by unit. It
+was measured with per-unit Yosys runs, not with `make synth`: against the
+typical-corner library for the carrier, interpolator, CFR stage and guard,
+and with the flow's own synthesis script for the predistorter, so only the
+before and after figures of one unit compare with each other:
 
 | unit | plan's share (mm²) | before (mm²) | after (mm²) |
 |---|---|---|---|
@@ -125,4 +127,4 @@ not the adaptation target, which needs the on-chip adaptation.
 | Two trips of both causes in one guard window, and an IRQ_STATUS write-one-to-clear in the cycle of a new event, are not tested at the top level. | The exact cycle cannot be placed from the ports. |
 | HIST_TS assumes a continuous stream. | A histogram started before the predistorter output is valid would get a wrong stamp. |
 | `make mutants` is not yet part of the CI command. | Its first run on the drawn table: 19 killed, M17 proved equivalent by eqy, M19 and M20 survive and are waived as equivalent (reset values that are replaced before use), and M24 survives unwaived, because it is equivalent by the same kind of argument (a guard flag cleared in an idle stage is masked two stages later) but a third waiver is not allowed and its eqy proof is not written yet. M23 did not build and left the table, so `hmp_regs` has no row until the next draw. |
-| CI takes longer than the ten-minute aim. | CI_TIME |
+| CI takes longer than the ten-minute aim. | `.ci/run` took 742 s on a clean clone on an 8-core machine, most of it in the harness, unit-testbench and model builds and the two-minute elaboration. |
