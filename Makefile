@@ -49,4 +49,4 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 test: model-check signal-check unit-test sim
-	$(PYTHON) dv/tests/run_tests.py --jobs $(JOBS)
+	HMP_BUILD=$(BUILD) $(PYTHON) dv/tests/run_tests.py --jobs $(JOBS)

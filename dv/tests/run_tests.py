@@ -10,7 +10,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 CASES = ROOT / "dv" / "tests" / "cases" / "tests.txt"
 KNOWN = ROOT / "dv" / "tests" / "known_failures.txt"
-BUILD = ROOT / "build"
+BUILD = Path(os.environ.get("HMP_BUILD", ROOT / "build")).resolve()
 MAX_JOBS = 6
 TIME_LIMIT = 600
 
@@ -105,7 +105,7 @@ def main():
                 verdict = f"KNOWN-FAIL ({known[name]})"
             else:
                 failed += 1
-                verdict = f"FAIL ({detail}, log build/tests/{name}/log.txt)"
+                verdict = f"FAIL ({detail}, log {BUILD / 'tests' / name / 'log.txt'})"
             print(f"{name:32s} {seconds:7.1f} s  {verdict}", flush=True)
 
     summary = f"{passed} passed, {failed} failed"

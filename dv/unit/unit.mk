@@ -53,6 +53,9 @@ unit-test:
 	for config in $(UNIT_TEST_CONFIGS); do \
 	  $(MAKE) --no-print-directory unit-run-$$config || failed="$$failed $$config"; \
 	done; \
+	for target in $(UNIT_EXTRA_TARGETS); do \
+	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
+	done; \
 	if [ -n "$$failed" ]; then echo "unit tests failed:$$failed"; exit 1; fi; \
 	echo "unit tests passed"
 
@@ -75,3 +78,6 @@ endef
 
 $(foreach config,$(UNIT_CFR_CONFIGS),$(eval $(call unit_build_rule,$(config),cfr)))
 $(foreach config,$(UNIT_ACT_CONFIGS),$(eval $(call unit_build_rule,$(config),act)))
+
+# testbenches of further units bring their own rules and add their run targets to UNIT_EXTRA_TARGETS
+-include $(wildcard dv/unit/*/unit_*.mk)
