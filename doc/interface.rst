@@ -297,7 +297,9 @@ GUARD_TRIP_COUNT and sets IRQ_STATUS.GUARD_TRIP. From pair ``j + 1`` on,
 ``g`` falls by GUARD_RAMP_STEP per pair, to no less than zero. ``pa_mute`` rises
 in the cycle in which the first pair with ``g = 0`` is on ``dac_data``. While
 tripped, no further trip is counted. A write of GUARD_CTRL.MUTE does the same
-as a trip, with cause FIRMWARE and without a count.
+as a trip, with cause FIRMWARE and without a count. While tripped, every
+further trip condition and MUTE adds its cause to CAUSE, so a power and a peak
+condition in one window show both causes.
 
 A write of GUARD_CTRL.RELEASE clears TRIPPED and the cause and drops
 ``pa_mute`` in the next cycle. The pair that enters the guard in the cycle
@@ -312,12 +314,20 @@ Histogram
 
 HIST_CTRL selects the source (``HIST_SRC`` 0 for the stage-2 CFR output,
 1 for the DAC output) and the bin shift. A write of GUARD_CTRL.HIST_START
-clears the 32 bins and counts the next ``2 HIST_LEN`` samples of the source.
+that completes in cycle *a* clears the 32 bins and counts ``2 HIST_LEN``
+samples of the source, from the first pair that reaches the source in a cycle
+after *a*. The DAC source is ``dac_data``. The CFR source is the stage-2
+output, which every pair leaves 29 cycles before it is on ``dac_data``.
 Sample *n* goes to bin ``min(p[n] >> HIST_SHIFT, 31)``, with *p* its power.
 Bins are 24-bit and saturate. When the last sample is counted, HIST_DONE is
 set in HIST_STATUS and IRQ_STATUS, and the bins hold until the next
-HIST_START. HIST_TS gives the index of the first counted sample. HIST_START
-while busy restarts the histogram.
+HIST_START. HIST_START while busy restarts the histogram.
+
+HIST_TS gives the index *n* of the first counted sample, lane 0 of the first
+counted pair. The source need not hold a pair when the write completes, for
+example in the cycles after reset before the stream reaches it, and the count
+then starts with the next pair that arrives. HIST_TS is the index of that
+pair in either case.
 
 Commit
 ------
@@ -365,8 +375,7 @@ predistorter, and IRQ_STATUS.SWAP_DONE is set at that time.
 
 The shadow bank is stale after reset. It stays stale until every entry of
 every branch has been written since it became stale. LUT_SWAP gets PSLVERR
-while the shadow is stale, and once adaptation exists, while a run or build
-is active. LUT_ACTIVE_VALID is set by the first swap. A write that sets
+while the shadow is stale, and while a run or build is active. LUT_ACTIVE_VALID is set by the first swap. A write that sets
 DPD_CTRL.ENABLE while LUT_ACTIVE_VALID is low gets PSLVERR.
 
 DPD_CTRL.ENABLE takes effect between two pairs, at the same latency in both
@@ -390,9 +399,11 @@ PSLVERR is given, always with no side effect at all, for:
 * a committed register, pulse-table word or CTRL.COMMIT written from arming
   until the commit is over,
 * DPD_CTRL writes against the LUT swap rules above,
-* DPD_CTRL with BUILD or ADAPT set, and GUARD_CTRL with both MUTE and RELEASE
-  set,
-* a register or window marked "not built" below.
+* DPD_CTRL, adaptation setting and LUT window writes against the
+  adaptation rules below,
+* GUARD_CTRL with both MUTE and RELEASE set,
+* an access to the capture, Gram or coefficient window while it is busy, and
+  a write to a read-only window.
 
 Bits marked W1 are actions: writing 1 starts them, they read as 0.
 
@@ -418,10 +429,11 @@ offset   name                 type  reset         fields
                                                   predistorter in the cycle of the read
 0x01C    COMMIT_TS            RO    0             index of the last marked sample
 0x020    SWAP_TS              RO    0             index of the first sample of the last swap
-0x024    CAPTURE_TS           RO    0             not built
+0x024    CAPTURE_TS           RO    0             index of the first reference sample of the
+                                                  last capture
 0x028    UNDERFLOW0           RO    0             carrier 0 underflow count
 0x02C    UNDERFLOW1           RO    0             carrier 1 underflow count
-0x030    RESTART_COUNT        RO    0             not built
+0x030    RESTART_COUNT        RO    0             captures discarded and restarted
 0x040    CAR_ENABLE           C     0             [0] carrier 0, [1] carrier 1
 0x044    CAR0_FREQ            C     0             NCO word, 32 bits
 0x048    CAR1_FREQ            C     0             NCO word
@@ -439,7 +451,33 @@ offset   name                 type  reset         fields
 0x088    DPD_STATUS           RO    0x1           [0] STALE, [1] ACTIVE_VALID, [2] ENABLED,
                                                   [7:4] LAST_REJECT
 0x08C    DAC_SAT_COUNT        RO    0             saturated samples
-0x0A0    adaptation block     -     -             0x0A0 to 0x0FF, not built
+0x0A0    ADAPT_STATUS         RO    0             [2:0] PHASE, [15:8] ITERATION
+0x0A4    OBS_DELAY            RW    0             [11:1] delay of the observation capture in
+                                                  samples, bit 0 reads 0
+0x0A8    SETTLE               RW    0x400         [19:0] settle time in cycles
+0x0AC    RESTART_LIMIT        RW    4             [7:0] restarts allowed per iteration
+0x0B0    SOLVE_CTRL           RW    0x10E         [4:0] LAMBDA, [10:8] PIVOT_LOG2
+0x0B4    GAIN_BOUND           RW    0x8000        [17:0] static gain bound, 14 fractional bits
+0x0B8    OBS_CTRL             RW    0x10C         [4:0] DC_SHIFT, [8] DC_ENABLE
+0x0BC    SAT_LIMIT            RW    8             [15:0] saturated samples allowed per capture
+0x0C0    SILENT_LIMIT         RW    0x10000       [27:0] lowest mean capture power
+0x0C4    CAPTURE_POWER        RO    0             [27:0] mean power of the last capture
+0x0C8    CAPTURE_PEAK         RO    0             [27:0] peak power of the last capture
+0x0CC    CAPTURE_SAT          RO    0             [15:0] saturated samples of the last capture
+0x0D0    ALIGN_DELAY          RO    0             [7:0] integer delay, signed,
+                                                  [31:16] fractional delay, signed, 15
+                                                  fractional bits
+0x0D4    ALIGN_GAIN           RO    0             I [15:0], Q [31:16], signed, 12 fractional
+                                                  bits
+0x0D8    ALIGN_RANGE          RO    0             [12:0] N_FIRST, [28:16] N_LAST
+0x0DC    PRESCALE             RO    0             [4p+3:4p] prescale of power *p*, *p* 0 to 4
+0x0E0    CYCLES_WAIT          RO    0             cycles of the last wait for transmission
+0x0E4    CYCLES_CAPTURE       RO    0             cycles of the last capture
+0x0E8    CYCLES_ALIGN         RO    0             cycles of the last alignment
+0x0EC    CYCLES_ACCUM         RO    0             cycles of the last accumulation
+0x0F0    CYCLES_SOLVE         RO    0             cycles of the last solve
+0x0F4    CYCLES_BUILD         RO    0             cycles of the last build, check and swap
+0x0F8    CYCLES_ITER          RO    0             cycles of the last accepted iteration
 0x100    GUARD_CTRL           RW    0             [0] ENABLE, [1] MUTE W1, [2] RELEASE W1,
                                                   [4] HIST_START W1, [12:8] WINDOW_LOG2
 0x104    GUARD_POWER_LIMIT    RW    0x7FFFFFFF    [30:0] mean power limit
@@ -460,9 +498,12 @@ offset   name                 type  reset         fields
 0x2000   pulse table 1        C     unknown       tap *t* at 0x2000 + 4 t, *t* 0 to 254,
                                                   I [15:0], Q [31:16], reads the shadow
 0x2400   pulse table 2        C     unknown       tap *t* at 0x2400 + 4 t
-0x3000   coefficient window   -     -             0x3000 to 0x3FFF, not built
-0x4000   capture windows      -     -             0x4000 to 0xBFFF, not built
-0xC000   Gram window          -     -             0xC000 to 0xEFFF, not built
+0x3000   coefficient window   see   see below     vector *u* coefficient *i* at
+                                                  0x3000 + 0x100 u + 8 i, I at +0, Q at +4
+0x4000   reference capture    RO    unknown       sample *n* at 0x4000 + 4 n, I [15:0], Q [31:16]
+0x8000   observation capture  RO    unknown       sample *n* at 0x8000 + 4 n, I [15:0], Q [31:16]
+0xC000   Gram window          RO    unknown       slice *s* of RAM word *w* at
+                                                  0xC000 + 0x1000 s + 4 w, *s* 0 to 2
 =======  ===================  ====  ============  ==============================================
 
 Type C is a committed register: read-write, shadowed and committed as
@@ -486,8 +527,8 @@ bit  name            set when
 5    HIST_DONE       the histogram finished
 6    TABLE_ERR       a partly written pulse table was refused at a commit
 7    SWAP_DONE       a LUT swap reached the predistorter output
-8    ADAPT_DONE      not built
-9    ADAPT_REJECT    not built
+8    ADAPT_DONE      an adaptation run ended after its last iteration
+9    ADAPT_REJECT    an adaptation run or a BUILD was rejected
 ===  ==============  ==========================================================
 
 Requests that meet
@@ -511,35 +552,395 @@ LUT_SWAP and sample lookups                                swap between two pair
 trip condition in the pair where RELEASE takes effect      trips again
 MUTE and RELEASE in one write                              PSLVERR
 HIST_START while busy                                      restart with cleared bins
+HIST_START while the source holds no pair                  count from the next pair, HIST_TS its index
 two trips in one window (power and peak)                   one trip, both causes
+ADAPT or BUILD while a run or build is active              PSLVERR
+ABORT and a phase answer in the same cycle                 the answer is discarded, reject ABORTED
+guard trip and a phase answer in the same cycle            the answer is discarded, reject GUARD
+ABORT and a guard trip in the same cycle                   reject ABORTED
+ABORT after the grant                                      swap and copy finish, then reject ABORTED
+guard trip after the grant                                 swap and copy finish, next iteration rejects
+``tdd_tx_on`` low in cycle *k0*                            capture discarded, restart counted
+capture conditions fail after the settle time, before k0   back to WAIT, no restart
+guard trip or mute during a BUILD                          no effect on the build
 =========================================================  ==================================================
 
-Adaptation rules
-----------------
+Adaptation
+----------
 
-The adaptation units are not built yet. The rules below are fixed now,
-because firmware, the reference solution and the tests depend on them.
+Firmware starts an adaptation run by writing DPD_CTRL with ADAPT set,
+ITER_COUNT iterations and the step size MU. An iteration waits for
+transmission, captures the reference and the observation, aligns the
+observation, accumulates the Gram matrix, solves for the coefficients, builds
+the LUT into the shadow bank and swaps it in. STATUS.ADAPT_BUSY is high from
+the write until the run ends with IRQ_STATUS.ADAPT_DONE after the last
+iteration or with IRQ_STATUS.ADAPT_REJECT and the reason in
+DPD_STATUS.LAST_REJECT. ADAPT_STATUS shows the phase and the number of
+iterations accepted in the current or last run. LAST_REJECT is set to NONE
+when a run or a BUILD starts.
 
-* A LUT build evaluates every branch entry at full precision before storing
-  it. If the real or imaginary part of any branch entry lies outside the LUT
-  format (-2 to 2 - 2^-14) before saturation, the build is rejected with
-  reason LUT_OVERFLOW, the shadow bank is marked stale and ``c_cur`` is
-  unchanged. The gain check of ``|sum_b L_b[i]|`` against GAIN_BOUND is made
-  on the unsaturated sum and remains.
-* Alignment reports the first and last aligned sample that holds captured
-  data (``n_first`` and ``n_last``). Accumulation uses row *n* only when
-  ``n - M >= n_first`` and ``n <= n_last``, so every delayed sample of the
-  basis is valid. The double-precision reference solution uses the same rows.
-* The diagonally loaded pivot of a positive semidefinite Gram matrix is never
-  below ``2^-LAMBDA G_ii``, so a limit on the pivot relative to ``G_ii`` alone
-  can never trip once LAMBDA is small enough. A pivot ``d_i`` rejects the
-  iteration with reason PIVOT when ``d_i < PIVOT_FACTOR 2^-LAMBDA G_ii``, with
-  PIVOT_FACTOR a power of two from 2 to 256. Its default is set from
-  measured healthy and degenerate captures when the solve is built.
-* DPD_CTRL.BUILD builds the LUT from ``c_new``, which firmware writes through
-  the coefficient window. ``c_cur`` takes ``c_new`` only when the swap is
-  acknowledged, as after an adaptation build, so a rejected BUILD leaves
-  ``c_cur`` unchanged and never reaches a later damped update.
+=====  ========  ==========================================================
+PHASE  name      activity
+=====  ========  ==========================================================
+0      IDLE      no run or build
+1      WAIT      waiting for transmission, unity guard gain and the settle time
+2      CAPTURE   capturing
+3      ALIGN     alignment
+4      ACCUM     Gram accumulation
+5      SOLVE     solve and damped update
+6      BUILD     LUT build and checks
+7      SWAP      waiting for the swap
+=====  ========  ==========================================================
+
+Coefficients
+~~~~~~~~~~~~
+
+The predistorter polynomial of branch *b* is
+``P_b(r) = sum_o c_{b,o} (r / 2^15)^(o + e_b)`` for *o* from 0 to 3, with
+``e_b = 0`` for the diagonal branches and ``e_b = 1`` for the cross-term
+branches. Coefficient *i* is ``c_{b,o}`` with ``i = 4 b + o``, from 0 to
+``8 M - 1``. Each coefficient is complex, with 32-bit signed I and Q and 24
+fractional bits, so the identity is ``c_{0,0} = 2^24`` and every other
+coefficient zero.
+
+Three vectors are kept: ``c_cur`` (u = 0, read-only), the accepted
+coefficients, ``c_new`` (u = 1, read-write), the candidate, and ``c_ls``
+(u = 2, read-only), the last least-squares solution. After reset ``c_cur``
+and ``c_new`` are the identity and ``c_ls`` is zero. Coefficient addresses at
+or above ``8 M`` and vectors above 2 are not mapped.
+
+Capture
+~~~~~~~
+
+A run or BUILD written while the coefficient vectors still take their reset
+values keeps PHASE at IDLE, with ADAPT_BUSY or BUILD_BUSY set, until they have
+them, and then enters WAIT or BUILD. ABORT in that time rejects it with
+ABORTED.
+
+In WAIT the sequencer waits until ``tdd_tx_on`` is high, GUARD_STATUS.UNITY is
+set and the guard is neither tripped nor muted. ADAPT_STATUS.PHASE changes to
+CAPTURE once these conditions have held for SETTLE + 1 cycles in a row, and the
+capture starts with the first valid pair on the predistorter's branch-sum
+output *v* from then on. That pair is on *v* in cycle *k0*, and CAPTURE_TS is
+set to the index of its lane-0 sample, which is the value of SAMPLE_COUNT in
+cycle *k0*. If the conditions fail before *k0*, the iteration returns to WAIT
+without a restart.
+
+With ``D = OBS_DELAY / 2`` and ``W = CAPTURE_LEN / 2``, the reference capture
+stores the pairs of *v* of cycles *k0* to ``k0 + W - 1``, and the observation
+capture stores the pairs on ``obs_data`` of cycles ``k0 + D`` to
+``k0 + D + W - 1``. The pair of the *w*-th of these cycles is word *w* of its
+capture RAM, so observation sample *n* is taken OBS_DELAY samples after
+reference sample *n*. The capture is running from cycle *k0* to cycle
+``k0 + D + W - 1``.
+
+If ``tdd_tx_on``, ``obs_valid`` or the valid of *v* is low in a cycle in which
+the capture is running, the capture is discarded, RESTART_COUNT increments and
+the iteration returns to WAIT, where the settle time starts again. The restart
+that would be the (RESTART_LIMIT + 1)-th of the iteration rejects it with
+RESTART_LIMIT instead.
+
+DC removal. A DC estimate ``d`` per component, with 16 fractional bits, is
+zero after reset and held at zero while OBS_CTRL.DC_ENABLE is low. Otherwise
+every valid observation pair ``(y0, y1)`` of a cycle in which no capture is
+running updates it once, per component:
+
+``d <- d + (((y0 + y1) 2^15 - d) >> DC_SHIFT)``
+
+with an arithmetic shift. The update by the pair of cycle *c* applies from
+the pair of cycle ``c + 1`` on, and the estimate stays frozen while a capture
+runs. A stored observation sample is ``sat(y - round(d, 16))`` per component,
+with the rounding of the transmit path and symmetric saturation to -8191 to
+8191, sign-extended to 16 bits in the capture RAM.
+
+An observation sample is saturated when its raw I or Q is -8192, -8191 or
+8191. CAPTURE_SAT counts the saturated samples among the CAPTURE_LEN stored
+ones, ``CAPTURE_POWER = (sum y_I^2 + y_Q^2) >> log2(CAPTURE_LEN)`` and
+CAPTURE_PEAK is the largest ``y_I^2 + y_Q^2``, both on the stored samples. The
+three registers are cleared in cycle *k0* and hold their final values from
+the end of the capture until the next capture starts. A capture with
+``CAPTURE_SAT > SAT_LIMIT`` rejects the iteration with SATURATED, and
+otherwise one with ``CAPTURE_POWER < SILENT_LIMIT`` with SILENT. Alignment
+starts six cycles after cycle ``k0 + D + W - 1``.
+
+Alignment
+~~~~~~~~~
+
+Alignment estimates the delay of the observation against the reference,
+resamples the observation at that delay and scales it by a complex gain. The
+result ``y'`` has 16-bit I and Q and replaces the observation capture in place,
+so that ``y'[n]`` lines up with ``v[n]``. Below, *N* is CAPTURE_LEN, ``v[n]``
+and ``y[n]`` are the reference and observation samples for *n* from 0 to
+N-1, and ``round`` and ``sat`` are the operations of the transmit path, applied
+per component.
+
+Integer delay. The envelope measure of a sample with components *I* and *Q* is
+``M = max(|I|, |Q|) + floor(min(|I|, |Q|) / 4) + floor(min(|I|, |Q|) / 8)``.
+The envelopes are ``e_v[n] = floor(M(v[n]) / 16)`` and
+``e_y[n] = floor(M(y[n]) / 4)``, both at most 12 bits, with ``e_y[n] = 0``
+outside 0 to N-1. For every lag *d* from -64 to +64 the correlation is
+
+``C(d) = sum e_v[m] e_y[m + d]`` for *m* from 64 to N-65,
+
+so every lag sums over the same reference samples. The integer delay *D* is
+the lag with the largest ``C(d)``, and of equal values the lowest lag is
+taken. A positive *D* means that the observation is late. When *D* is -64 or
++64, alignment rejects the iteration with ALIGN_RANGE and leaves the
+observation capture unchanged.
+
+Fractional delay. With ``a = C(D-1)``, ``b = C(D)`` and ``c = C(D+1)``, the
+vertex of the parabola through the three values is
+
+``r = floor((floor(|c - a| 2^16 / (2 (2b - a - c))) + 1) / 2)``
+
+and the fraction is ``delta = r`` when ``c >= a`` and ``-r`` otherwise. The
+divisor is positive because *b* is larger than *a* and not smaller than *c*,
+so *delta* lies from -2^14 to +2^14 and has 15 fractional bits. The delay of
+the observation is ``D + delta / 2^15`` samples. For the filter it is split
+into a base ``B = D`` and a position ``mu = delta`` when *delta* is
+non-negative, and ``B = D - 1`` and ``mu = delta + 2^15`` otherwise, so *mu*
+lies from 0 to 2^15 - 1.
+
+Farrow filter. Tap *k* of the 8-tap filter is a cubic in *mu* with the
+coefficients ``F[k][p]`` of the table below, 18-bit signed integers with 16
+fractional bits. The taps are evaluated once, on integers, by Horner's rule:
+``h_k = F[k][3]``, then ``h_k = F[k][p] + floor((h_k mu + 2^14) / 2^15)`` for
+*p* = 2, 1, 0. Every ``h_k`` and every intermediate value fits 18 bits. The
+filtered observation is
+
+``f[n] = sat(round(sum h_k y[n + B - 3 + k], 15))`` for *k* from 0 to 7
+
+for *n* from ``n_first = max(0, 3 - B)`` to ``n_last = min(N - 1, N - 5 - B)``,
+the samples whose taps all lie in the capture, and ``f[n] = 0`` for the other
+*n*. Note that *f* carries one more fractional bit than *y*.
+
+===  ======  =======  =======  =======
+k    p = 0   p = 1    p = 2    p = 3
+===  ======  =======  =======  =======
+0    11      -1349    1657     -310
+1    -76     10299    -13536   3251
+2    169     -46783   69614    -22882
+3    65405   -10344   -109657  54557
+4    -39     65987    54013    -54557
+5    117     -23798   968      22882
+6    -61     7018     -3782    -3251
+7    10      -1035    727      310
+===  ======  =======  =======  =======
+
+The table is a least-squares fit of the filter response to the ideal delay
+over *mu* from 0 to 1 and normalized frequencies up to 0.2, weighted ten times
+up to 0.07, made by ``rtl/gen/hmp_align_farrow.py``. Its worst error is
+-56.7 dB up to 0.2 and -88.5 dB up to 0.07.
+
+Gain. Over all *n*, ``P = sum (f_I^2 + f_Q^2)``, ``X_I = sum (v_I f_I + v_Q f_Q)``
+and ``X_Q = sum (v_Q f_I - v_I f_Q)``, so that *X* is ``sum v conj(f)``. Each
+component ``g_c`` of the gain, with 12 fractional bits, is 0 when *P* is 0.
+Otherwise its magnitude is 32767 when ``|X_c| >= 8P``, and else
+``min(32767, floor((floor(|X_c| 2^13 / P) + 1) / 2))``, with the sign of
+``X_c``. The aligned observation is
+
+``y'_I[n] = sat(round(g_I f_I[n] - g_Q f_Q[n], 12))``,
+``y'_Q[n] = sat(round(g_I f_Q[n] + g_Q f_I[n], 12))``,
+
+which is zero outside ``n_first`` to ``n_last``.
+
+Results. ALIGN_DELAY holds *D* and *delta*, ALIGN_GAIN holds ``g_I`` and
+``g_Q``, and ALIGN_RANGE holds ``n_first`` and ``n_last``. *D* is written when
+the lag search ends, also when it rejects, *delta* and the range after the fit
+and the gain at the end, and all of them hold until the next alignment. After
+an ALIGN_RANGE reject the other fields keep the values of the last alignment.
+An abort during alignment leaves the results and the observation capture
+undefined. Alignment takes the same number of cycles for every capture of a
+given length, which must be at most 60,000 at the default length.
+
+Accumulation and solve
+~~~~~~~~~~~~~~~~~~~~~~
+
+With ``r[n] = floor(sqrt(y'_I^2 + y'_Q^2))`` the basis is
+
+* ``phi_{m,o}[n] = y'[n-m] (r[n-m] / 2^15)^o`` for the diagonal branch *m*,
+* ``phi_{M+j,o}[n] = y'[n] (r[n-j-1] / 2^15)^(o+1)`` for the cross-term
+  branch ``M + j``,
+
+with *m* and *j* from 0 to M-1 and *o* from 0 to 3. Row *n* is used when
+``n - M >= n_first`` and ``n <= n_last``. With ``Phi`` the matrix of the
+basis over these rows, ``G = Phi^H Phi`` and the reference samples ``v[n]`` of
+the same rows as integers, the solve computes
+
+``c_ls = argmin ||v - Phi c||^2 + 2^-LAMBDA sum_i G_ii |c_i|^2``
+
+which is the least-squares solution of ``Phi`` stacked with the loading rows
+``sqrt(2^-LAMBDA G_ii)`` and *v* stacked with zeros. The result must lie
+within -40 dB normalized error of the double-precision solution of the same
+problem, ``|c_ls - c_ref|^2 <= 10^-4 |c_ref|^2``. Then
+
+``c_new = c_cur + ((c_ls - c_cur) MU) >> 15``
+
+per component, with an arithmetic shift and saturation to 32 bits, so MU has
+15 fractional bits.
+
+The solve factors the loaded matrix as ``L D L^H``. A pivot ``d_i`` rejects
+the iteration with reason PIVOT when ``d_i < PIVOT_FACTOR 2^-LAMBDA G_ii``,
+with ``PIVOT_FACTOR = 2^PIVOT_LOG2``, and also when ``d_i`` is not positive,
+which a basis that is zero over the capture gives. The loaded pivot of a
+positive semidefinite matrix is never below ``2^-LAMBDA G_ii``, so the limit
+must be a multiple of the loading term to be reachable. A rejected solve
+leaves ``c_cur``, ``c_new`` and ``c_ls`` as they were, and an aborted one may
+leave ``c_ls`` and ``c_new`` partly written.
+
+The defaults LAMBDA = 14 and PIVOT_LOG2 = 1 come from the solve's unit
+testbench on Gram matrices of 4,096-sample captures with the default build.
+The worst normalized error against the double-precision solution was -67.6 dB
+for wideband captures and -54.4 dB for narrowband ones at LAMBDA 14, and
+-42.4 dB for narrowband ones at LAMBDA 16, so 14 is the largest value with a
+margin of 10 dB. At LAMBDA 14 the smallest pivot over its loading term was 17
+for wideband and 5.0 for narrowband captures and 1.05 for a constant-envelope
+capture, whose orders are collinear, so a factor of 2 rejects the last and
+passes the others.
+
+``c_ls`` is ``c_i`` rounded half up to 24 fractional bits and saturated to
+32 bits per component.
+
+The accumulation works on a scaled basis ``phi~_i``, an 18-bit integer per
+component that approximates ``phi_i 2^(E_k - 2)``. Here *k* is the power of
+``r`` in ``phi_i`` (``o`` for a diagonal branch, ``o + 1`` for a cross-term
+branch) and ``E_k`` from 0 to 15 is PRESCALE field *k*. The scales follow from
+the peak magnitude ``R``, the largest ``r[n]`` for ``n_first <= n <= n_last``,
+and from *L*, the bit length of ``max(R, 1)``:
+
+* ``u = r 2^(17 - L)``, the magnitude normalized below ``2^17``,
+* ``rho_0 = 2^16``, ``rho_1 = u`` and ``rho_k = round(rho_(k-1) u, 17)`` for
+  *k* from 2 to 4,
+* ``c_0 = 18`` and ``c_k = 19 + k (15 - L)`` for *k* from 1 to 4,
+* ``E_k = min(15, max(0, 17 + c_k - B_k))``, where ``B_k`` is the bit length of
+  ``(R + 1) rho_k`` taken at ``r = R``,
+* ``t_k = c_k - E_k``.
+
+``round(a, s)`` is the rounding of the transmit path, ``round(a, 0) = a``. The
+scaled basis of a sample *y* with the powers ``rho_k`` of a magnitude is
+``sat(round(y rho_k, t_k))`` per component, where ``sat`` clamps to -131071
+and 131071:
+
+* ``phi~_{m,o}[n]`` takes ``y'[n-m]`` and the powers of ``r[n-m]``,
+* ``phi~_{M+j,o}[n]`` takes ``y'[n]`` and the powers of ``r[n-j-1]``, with
+  ``k = o + 1``.
+
+Because ``|y'| < R + 1`` and ``rho_k`` grows with ``r``, the largest magnitude
+of power *k* lies in ``[2^16, 2^17)`` unless ``E_k`` was clamped, so its
+largest component lies in ``[2^15, 2^17)``. A silent range (``R = 0``) gives
+``E_k = 15`` and a zero basis.
+
+The Gram RAM holds ``G~_pq = sum conj(phi~_p) phi~_q`` for ``p <= q`` at word
+``p N - p (p - 1) / 2 + (q - p)``, with ``N = 8 M``, and the cross vector
+``sum conj(phi~_p) v`` at word ``528 + p``, each as a complex 48-bit integer (I
+in bits 47 to 0, Q in bits 95 to 48). The sums are exact over the rows and
+never wrap. When no row is valid (``n_last < n_first + M``) every entry and
+cross-vector word is zero. The solve returns ``c_i = c~_i 2^(E_k - 2)`` from
+the solution ``c~`` of the scaled problem. Coefficient vector *u* is held at
+words ``560 + 32 u + i``, I in bits 31 to 0 and Q in bits 63 to 32. The
+other words of the RAM hold no defined value.
+
+The Gram window shows slice *s* of word *w* as bits ``32 s + 31`` to
+``32 s``:
+
+=====  ==========================================================
+slice  contents of a Gram or cross-vector word
+=====  ==========================================================
+0      I [31:0]
+1      I [47:32] in bits 15 to 0, Q [15:0] in bits 31 to 16
+2      Q [47:16]
+=====  ==========================================================
+
+A coefficient word shows I in slice 0 and Q in slice 1.
+The vectors take their reset values in the 96 cycles after reset. A read of a
+vector word in that time, through either window, returns its reset value, and
+a write to the coefficient window gets PSLVERR.
+
+LUT build
+~~~~~~~~~
+
+The build evaluates every branch polynomial of ``c_new`` at every grid point
+``x = i S`` (``S`` as in the predistorter section) by Horner's rule, on
+integers with 24 fractional bits and arithmetic shifts:
+
+* ``a = c_{b,3}``, then ``a = c_{b,o} + ((a x) >> 15)`` for *o* = 2, 1, 0,
+* for a cross-term branch once more ``a = (a x) >> 15``,
+* the entry is ``e_b[i] = round(a, 10)``, per component.
+
+If any component of any entry lies outside -32768 to 32767, the build rejects
+with LUT_OVERFLOW. Otherwise, if ``s_I^2 + s_Q^2 > GAIN_BOUND^2`` at any grid
+point, with ``s = sum_b e_b[i]``, it rejects with GAIN_BOUND. A build that
+passes has written ``L_b[i] = e_b[i]`` into the shadow bank of every branch and
+clears the stale mark. A build that rejects has also written every entry, the
+low 16 bits of each component, and marks the shadow bank stale, as does an
+abort at any time before the grant. The sequencer then grants the swap, the shadow bank is
+copied into the active bank as for LUT_SWAP (SWAP_TS, SWAP_DONE), and ``c_cur``
+takes ``c_new``. The grant is the point at which an iteration is accepted.
+
+A write of DPD_CTRL with BUILD set runs the same build from ``c_new`` as
+firmware wrote it, followed by the grant, the swap and the copy into
+``c_cur``. STATUS.BUILD_BUSY is high until the copy is made. A failing BUILD
+raises IRQ_STATUS.ADAPT_REJECT with its reason, and a passing one ends with the
+swap. A rejected BUILD leaves ``c_cur`` unchanged, so it never reaches a later
+damped update. Firmware builds the identity LUT this way before it sets
+DPD_CTRL.ENABLE.
+
+Rejects and aborts
+~~~~~~~~~~~~~~~~~~
+
+A reject ends the run. The shadow bank is marked stale when the reject or
+abort comes during the build, and is left as it was otherwise. Neither the
+swap nor the copy into ``c_cur`` happens, so a rejected update never reaches
+the actuator.
+
+A guard trip or a firmware mute present in any cycle from the start of WAIT
+until the grant rejects the iteration with GUARD. A trip after the grant
+leaves the swap and the acceptance of that iteration unchanged, and rejects
+the next iteration when its WAIT starts. Trips and mutes have no effect on a
+BUILD.
+
+A write of DPD_CTRL with ABORT set stops a running phase within 64 cycles and
+rejects the run or build with ABORTED. ABORT after the grant lets the swap and
+the copy into ``c_cur`` finish, so that iteration is accepted and counted in
+ITERATION, and then rejects the run with ABORTED. ABORT with no run or build
+active has no effect.
+
+ABORT takes precedence over a guard trip in the same cycle, and both take
+precedence over a phase's answer, the end of a capture or a restart in that
+cycle, so the answer is discarded. The windows become free and
+IRQ_STATUS.ADAPT_REJECT is set only after the running phase has stopped.
+
+Windows and refusals
+~~~~~~~~~~~~~~~~~~~~
+
+The capture windows show the reference capture and the observation capture
+(``y'`` after alignment, the stored observation before it), 16-bit I and Q,
+sign-extended from 14 bits before alignment. Samples at or above CAPTURE_LEN
+are not mapped. The Gram window shows the words of the Gram RAM. The capture
+windows are busy during a run, and the Gram and coefficient windows during a
+run or build, because the build reads ``c_new`` from the Gram RAM and writes
+``c_cur`` into it. A busy window answers PSLVERR, and so does a write to a
+read-only window. Window reads are held with wait states until the owner
+answers, at most 8 cycles.
+
+While a run or build is active, writes of OBS_DELAY, SETTLE, RESTART_LIMIT,
+SOLVE_CTRL, GAIN_BOUND, OBS_CTRL, SAT_LIMIT and SILENT_LIMIT and writes to the
+LUT window get PSLVERR, so a run works with one set of settings. A DPD_CTRL
+write during a run or build that is not refused changes ENABLE and leaves
+ITER_COUNT and MU unchanged.
+
+A DPD_CTRL write gets PSLVERR, with no side effect at all, when:
+
+* ADAPT is set while a run or build is active, or with ITER_COUNT zero,
+* BUILD is set while a run or build is active,
+* two or more of LUT_SWAP, BUILD and ADAPT are set,
+* ABORT is set together with LUT_SWAP, BUILD or ADAPT,
+* LUT_SWAP is set against the LUT swap rules.
+
+ABORT may be written alone or with ENABLE.
+
+Reject reasons
+~~~~~~~~~~~~~~
 
 =====  ===============  ======================================================
 code   reason           cause
@@ -547,7 +948,7 @@ code   reason           cause
 0      NONE             no reject
 1      SATURATED        the capture saturated
 2      SILENT           the capture was near silent
-3      RESTART_LIMIT    ``tdd_tx_on`` fell during RESTART_LIMIT captures
+3      RESTART_LIMIT    a capture was discarded once more than RESTART_LIMIT
 4      ALIGN_RANGE      the correlation peak lay at the end of the lag range
 5      PIVOT            an ill-conditioned pivot
 6      GAIN_BOUND       the LUT gain bound was exceeded

@@ -2,6 +2,10 @@ hmp_pkg.sv
 hmp_iq_if.sv
 hmp_win_if.sv
 hmp_phase_if.sv
+hmp_adapt_cfg_if.sv
+hmp_ram_port_if.sv
+hmp_mac_if.sv
+hmp_lut_if.sv
 hmp_car_cfg_if.sv
 hmp_cfr_cfg_if.sv
 hmp_dpd_cfg_if.sv

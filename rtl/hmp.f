@@ -3,4 +3,5 @@
 -F cfr.f
 -F dpd.f
 -F regs.f
+-F adapt.f
 hmp_top.sv

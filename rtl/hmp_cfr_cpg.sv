@@ -30,10 +30,10 @@ module hmp_cfr_cpg
   localparam int unsigned TREE_TERMS = 1 << TREE_LEVELS;
   localparam int unsigned USED_LEVELS = $clog2(NUM_CPG + 1);
   localparam int unsigned SAT_DELAY = TREE_LEVELS - USED_LEVELS + 1;
-  localparam int unsigned ACC_WIDTH = TERM_WIDTH + TREE_LEVELS;
+  localparam int unsigned TREE_WIDTH = TERM_WIDTH + TREE_LEVELS;
   localparam int unsigned CHANNELS = 2 * LANES;
   localparam int unsigned OUT_SHIFT = PULSE_FRAC;
-  localparam logic [ACC_WIDTH-1:0] ROUND_HALF = ACC_WIDTH'(1 << (OUT_SHIFT - 1));
+  localparam logic [TREE_WIDTH-1:0] ROUND_HALF = TREE_WIDTH'(1 << (OUT_SHIFT - 1));
   localparam int unsigned OUT_DELAY = MAIN_DELAY + TREE_LEVELS + 2;
 
   // table banks and write tracking
@@ -261,7 +261,7 @@ module hmp_cfr_cpg
   end
 
   // adder tree per lane and component, term 0 is the main path
-  logic signed [ACC_WIDTH-1:0] tree[CHANNELS][TREE_LEVELS+1][TREE_TERMS];
+  logic signed [TREE_WIDTH-1:0] tree[CHANNELS][TREE_LEVELS+1][TREE_TERMS];
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
     localparam int unsigned LANE = channel / 2;
@@ -271,11 +271,11 @@ module hmp_cfr_cpg
 
     assign main_sample = valid_pipe[MAIN_DELAY-1] ?
         (IS_Q ? delay_word[LANE][IQ_WIDTH-1:SAMPLE_WIDTH] : delay_word[LANE][SAMPLE_WIDTH-1:0]) : '0;
-    assign tree[channel][0][0] = (ACC_WIDTH'(main_sample) <<< PULSE_FRAC) | ROUND_HALF;
+    assign tree[channel][0][0] = (TREE_WIDTH'(main_sample) <<< PULSE_FRAC) | ROUND_HALF;
 
     for (genvar term = 1; term < TREE_TERMS; term++) begin : g_leaf
       if (term <= NUM_CPG) begin : g_used
-        assign tree[channel][0][term] = IS_Q ? ACC_WIDTH'(term_q[term-1][LANE]) : ACC_WIDTH'(term_i[term-1][LANE]);
+        assign tree[channel][0][term] = IS_Q ? TREE_WIDTH'(term_q[term-1][LANE]) : TREE_WIDTH'(term_i[term-1][LANE]);
       end else begin : g_unused
         assign tree[channel][0][term] = '0;
       end
@@ -291,7 +291,7 @@ module hmp_cfr_cpg
         assign sum = NODE_WIDTH'(tree[channel][level][2*node] + tree[channel][level][2*node+1]);
 
         always_ff @(posedge clk) begin
-          tree[channel][level+1][node] <= ACC_WIDTH'(sum);
+          tree[channel][level+1][node] <= TREE_WIDTH'(sum);
         end
       end
       for (genvar node = NODES; node < TREE_TERMS; node++) begin : g_pad

@@ -10,8 +10,30 @@ interface hmp_phase_if (
   logic abort;
   logic abort_ack;
 
-  modport sequencer(output start, input done, input reject, input reason, output abort, input abort_ack);
-  modport phase(input start, output done, output reject, output reason, input abort, output abort_ack);
+  // swap grant, used by the build phase only
+  logic grant;
+  logic swapped;
+
+  modport sequencer(
+      output start,
+      input done,
+      input reject,
+      input reason,
+      output abort,
+      input abort_ack,
+      output grant,
+      input swapped
+  );
+  modport phase(
+      input start,
+      output done,
+      output reject,
+      output reason,
+      input abort,
+      output abort_ack,
+      input grant,
+      output swapped
+  );
   modport monitor(
       input clk,
       input rst_n,
@@ -20,7 +42,9 @@ interface hmp_phase_if (
       input reject,
       input reason,
       input abort,
-      input abort_ack
+      input abort_ack,
+      input grant,
+      input swapped
   );
 
 endinterface

@@ -36,6 +36,55 @@ package hmp_pkg;
   localparam int unsigned HIST_COUNT_WIDTH = 24;
   localparam int unsigned POWER_WIDTH = 31;
 
+  // adaptation
+  localparam int unsigned COEF_PER_BRANCH = 4;
+  localparam int unsigned MAX_MEM_DEPTH = 4;
+  localparam int unsigned MAX_BRANCHES = 2 * MAX_MEM_DEPTH;
+  localparam int unsigned MAX_COEFS = COEF_PER_BRANCH * MAX_BRANCHES;
+  localparam int unsigned VEC_WIDTH = 32;
+  localparam int unsigned VEC_FRAC = 24;
+  localparam int unsigned BASIS_WIDTH = 18;
+  localparam int unsigned MAC_LANES = 4;
+  localparam int unsigned MAC_WIDTH = 18;
+  localparam int unsigned ACC_WIDTH = 48;
+  localparam int unsigned RAM_READ_LATENCY = 2;
+  localparam int unsigned CAP_DATA_WIDTH = LANES * IQ_WIDTH;
+  localparam int unsigned CAP_ADDR_WIDTH = 11;
+  localparam int unsigned GRAM_WORDS = 1024;
+  localparam int unsigned GRAM_ADDR_WIDTH = 10;
+  localparam int unsigned GRAM_DATA_WIDTH = 96;
+  localparam int unsigned ALIGN_MAX_LAG = 64;
+  localparam int unsigned OBS_DELAY_WIDTH = 12;
+  localparam int unsigned SETTLE_WIDTH = 20;
+  localparam int unsigned GAIN_BOUND_WIDTH = 18;
+  localparam int unsigned OBS_POWER_WIDTH = 28;
+  localparam int unsigned PRESCALE_WIDTH = 4;
+  localparam int unsigned POWERS = 5;
+  localparam int unsigned MU_FRAC = 15;
+  localparam int unsigned MAC_LATENCY = 4;
+  localparam int unsigned GRAM_VEC_BASE = 560;
+  localparam int unsigned VEC_CUR = 0;
+  localparam int unsigned VEC_NEW = 1;
+  localparam int unsigned VEC_LS = 2;
+
+  typedef enum logic [2:0] {
+    PHASE_IDLE = 3'd0,
+    PHASE_WAIT = 3'd1,
+    PHASE_CAPTURE = 3'd2,
+    PHASE_ALIGN = 3'd3,
+    PHASE_ACCUM = 3'd4,
+    PHASE_SOLVE = 3'd5,
+    PHASE_BUILD = 3'd6,
+    PHASE_SWAP = 3'd7
+  } phase_e;
+
+  // operations of the shared arithmetic array
+  typedef enum logic [1:0] {
+    MAC_MUL = 2'd0,
+    MAC_MUL_CONJ = 2'd1,
+    MAC_CORR = 2'd2
+  } mac_op_e;
+
   // counters and timestamps
   localparam int unsigned COUNT_WIDTH = 32;
   localparam int unsigned STAMP_WIDTH = 32;
@@ -77,6 +126,30 @@ package hmp_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_DPD_STATUS = 16'h0088;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_DAC_SAT_COUNT = 16'h008C;
 
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_ADAPT_STATUS = 16'h00A0;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_OBS_DELAY = 16'h00A4;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SETTLE = 16'h00A8;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_RESTART_LIMIT = 16'h00AC;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SOLVE_CTRL = 16'h00B0;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_GAIN_BOUND = 16'h00B4;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_OBS_CTRL = 16'h00B8;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SAT_LIMIT = 16'h00BC;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SILENT_LIMIT = 16'h00C0;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CAPTURE_POWER = 16'h00C4;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CAPTURE_PEAK = 16'h00C8;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CAPTURE_SAT = 16'h00CC;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_ALIGN_DELAY = 16'h00D0;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_ALIGN_GAIN = 16'h00D4;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_ALIGN_RANGE = 16'h00D8;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_PRESCALE = 16'h00DC;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CYCLES_WAIT = 16'h00E0;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CYCLES_CAPTURE = 16'h00E4;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CYCLES_ALIGN = 16'h00E8;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CYCLES_ACCUM = 16'h00EC;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CYCLES_SOLVE = 16'h00F0;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CYCLES_BUILD = 16'h00F4;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CYCLES_ITER = 16'h00F8;
+
   localparam logic [APB_ADDR_WIDTH-1:0] REG_GUARD_CTRL = 16'h0100;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_GUARD_POWER_LIMIT = 16'h0104;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_GUARD_PEAK_LIMIT = 16'h0108;
@@ -94,6 +167,10 @@ package hmp_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] WIN_LUT_BASE = 16'h1000;
   localparam logic [APB_ADDR_WIDTH-1:0] WIN_PULSE1_BASE = 16'h2000;
   localparam logic [APB_ADDR_WIDTH-1:0] WIN_PULSE2_BASE = 16'h2400;
+  localparam logic [APB_ADDR_WIDTH-1:0] WIN_COEF_BASE = 16'h3000;
+  localparam logic [APB_ADDR_WIDTH-1:0] WIN_REF_CAPTURE_BASE = 16'h4000;
+  localparam logic [APB_ADDR_WIDTH-1:0] WIN_OBS_CAPTURE_BASE = 16'h8000;
+  localparam logic [APB_ADDR_WIDTH-1:0] WIN_GRAM_BASE = 16'hC000;
 
   // register fields
   localparam int unsigned CTRL_COMMIT_BIT = 0;
@@ -178,6 +255,27 @@ package hmp_pkg;
 
   function automatic logic saturates(logic signed [63:0] value);
     return (value > 64'sd32767) || (value < -64'sd32767);
+  endfunction
+
+  // Squares sum the folded partial products, because each cross product a_i a_j occurs twice in a
+  // full multiplier. This halves the adder cells of a square.
+  function automatic logic [2*SAMPLE_WIDTH-1:0] fold_square(logic [SAMPLE_WIDTH-1:0] magnitude);
+    logic [2*SAMPLE_WIDTH-1:0] total;
+    total = '0;
+    for (int row = 0; row < SAMPLE_WIDTH; row++) begin
+      logic [2*SAMPLE_WIDTH-1:0] partial;
+      partial = '0;
+      partial[2*row] = magnitude[row];
+      for (int column = row + 1; column < SAMPLE_WIDTH; column++) begin
+        partial[row+column+1] = magnitude[row] & magnitude[column];
+      end
+      total = total + partial;
+    end
+    return total;
+  endfunction
+
+  function automatic logic [SAMPLE_WIDTH-1:0] sample_magnitude(sample_t value);
+    return value[SAMPLE_WIDTH-1] ? SAMPLE_WIDTH'(-value) : SAMPLE_WIDTH'(value);
   endfunction
 
 endpackage

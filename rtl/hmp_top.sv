@@ -110,6 +110,86 @@ module hmp_top #(
       .rst_n(rst_n)
   );
 
+  // adaptation path
+  hmp_adapt_cfg_if adapt_cfg (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_win_if coef_win (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_win_if cap_win (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_win_if gram_win (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_phase_if align_phase (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_phase_if gram_phase (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_phase_if solve_phase (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_phase_if build_phase (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_ram_port_if align_ref_ram (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_ram_port_if align_obs_ram (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_ram_port_if gram_ref_ram (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_ram_port_if gram_obs_ram (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_ram_port_if #(
+      .ADDR_WIDTH(GRAM_ADDR_WIDTH),
+      .DATA_WIDTH(GRAM_DATA_WIDTH)
+  ) solve_gram_ram (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_ram_port_if #(
+      .ADDR_WIDTH(GRAM_ADDR_WIDTH),
+      .DATA_WIDTH(GRAM_DATA_WIDTH)
+  ) lutgen_gram_ram (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_mac_if align_mac (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_mac_if solve_mac (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_mac_if lutgen_mac (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+  hmp_lut_if lut_build (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   // carrier ports
   assign carrier_tvalid = {s1_axis_tvalid, s0_axis_tvalid};
   assign carrier_tdata = {s1_axis_tdata, s0_axis_tdata};
@@ -144,7 +224,11 @@ module hmp_top #(
       .guard_cfg(guard_cfg),
       .lut_win(lut_win),
       .pulse1_win(pulse1_win),
-      .pulse2_win(pulse2_win)
+      .pulse2_win(pulse2_win),
+      .adapt_cfg(adapt_cfg),
+      .coef_win(coef_win),
+      .cap_win(cap_win),
+      .gram_win(gram_win)
   );
 
   hmp_carrier #(
@@ -198,7 +282,8 @@ module hmp_top #(
       .out(act_out),
       .ref_out(act_ref),
       .cfg(dpd_cfg),
-      .lut_win(lut_win)
+      .lut_win(lut_win),
+      .lut_build(lut_build)
   );
 
   hmp_guard u_guard (
@@ -215,8 +300,80 @@ module hmp_top #(
       .pa_mute(pa_mute)
   );
 
-  // the adaptation units take these ports and the reference stream
-  logic unused_adaptation;
-  assign unused_adaptation = ^{obs_data, obs_valid, tdd_tx_on, act_ref.valid, act_ref.data, act_ref.mark};
+  hmp_obs #(
+      .CAPTURE_LEN(CAPTURE_LEN)
+  ) u_obs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .obs_data(obs_data),
+      .obs_valid(obs_valid),
+      .tdd_tx_on(tdd_tx_on),
+      .ref_in(act_ref),
+      .cfg(adapt_cfg),
+      .align_phase(align_phase),
+      .gram_phase(gram_phase),
+      .solve_phase(solve_phase),
+      .build_phase(build_phase),
+      .align_ref_ram(align_ref_ram),
+      .align_obs_ram(align_obs_ram),
+      .gram_ref_ram(gram_ref_ram),
+      .gram_obs_ram(gram_obs_ram),
+      .cap_win(cap_win)
+  );
+
+  hmp_align #(
+      .CAPTURE_LEN(CAPTURE_LEN)
+  ) u_align (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(align_phase),
+      .cfg(adapt_cfg),
+      .ref_ram(align_ref_ram),
+      .obs_ram(align_obs_ram),
+      .mac(align_mac)
+  );
+
+  hmp_gram #(
+      .MEM_DEPTH(MEM_DEPTH),
+      .CAPTURE_LEN(CAPTURE_LEN)
+  ) u_gram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(gram_phase),
+      .cfg(adapt_cfg),
+      .ref_ram(gram_ref_ram),
+      .obs_ram(gram_obs_ram),
+      .align_mac(align_mac),
+      .solve_mac(solve_mac),
+      .lutgen_mac(lutgen_mac),
+      .solve_ram(solve_gram_ram),
+      .lutgen_ram(lutgen_gram_ram),
+      .gram_win(gram_win),
+      .coef_win(coef_win)
+  );
+
+  hmp_solve #(
+      .MEM_DEPTH(MEM_DEPTH)
+  ) u_solve (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(solve_phase),
+      .cfg(adapt_cfg),
+      .gram_ram(solve_gram_ram),
+      .mac(solve_mac)
+  );
+
+  hmp_lutgen #(
+      .MEM_DEPTH(MEM_DEPTH),
+      .LUT_ENTRIES(LUT_ENTRIES)
+  ) u_lutgen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(build_phase),
+      .cfg(adapt_cfg),
+      .gram_ram(lutgen_gram_ram),
+      .mac(lutgen_mac),
+      .lut(lut_build)
+  );
 
 endmodule

@@ -35,6 +35,29 @@
 #define HMP_DPD_STATUS 0x088u
 #define HMP_DAC_SAT_COUNT 0x08Cu
 
+#define HMP_ADAPT_STATUS 0x0A0u
+#define HMP_OBS_DELAY 0x0A4u
+#define HMP_SETTLE 0x0A8u
+#define HMP_RESTART_LIMIT 0x0ACu
+#define HMP_SOLVE_CTRL 0x0B0u
+#define HMP_GAIN_BOUND 0x0B4u
+#define HMP_OBS_CTRL 0x0B8u
+#define HMP_SAT_LIMIT 0x0BCu
+#define HMP_SILENT_LIMIT 0x0C0u
+#define HMP_CAPTURE_POWER 0x0C4u
+#define HMP_CAPTURE_PEAK 0x0C8u
+#define HMP_CAPTURE_SAT 0x0CCu
+#define HMP_ALIGN_DELAY 0x0D0u
+#define HMP_ALIGN_GAIN 0x0D4u
+#define HMP_ALIGN_RANGE 0x0D8u
+#define HMP_PRESCALE 0x0DCu
+#define HMP_CYCLES_WAIT 0x0E0u
+#define HMP_CYCLES_CAPTURE 0x0E4u
+#define HMP_CYCLES_ALIGN 0x0E8u
+#define HMP_CYCLES_ACCUM 0x0ECu
+#define HMP_CYCLES_SOLVE 0x0F0u
+#define HMP_CYCLES_BUILD 0x0F4u
+#define HMP_CYCLES_ITER 0x0F8u
 #define HMP_GUARD_CTRL 0x100u
 #define HMP_GUARD_POWER_LIMIT 0x104u
 #define HMP_GUARD_PEAK_LIMIT 0x108u
@@ -54,6 +77,14 @@
 #define HMP_PULSE_TAP(stage, tap) (0x2000u + 0x400u * (uint32_t)(stage) + 4u * (uint32_t)(tap))
 #define HMP_PULSE_TAPS 255u
 #define HMP_PULSE_CENTER 127u
+#define HMP_COEF(vector, index, part) (0x3000u + 0x100u * (uint32_t)(vector) + 8u * (uint32_t)(index) + 4u * (uint32_t)(part))
+#define HMP_REF_CAPTURE(sample) (0x4000u + 4u * (uint32_t)(sample))
+#define HMP_OBS_CAPTURE(sample) (0x8000u + 4u * (uint32_t)(sample))
+#define HMP_GRAM_WORD(slice, word) (0xC000u + 0x1000u * (uint32_t)(slice) + 4u * (uint32_t)(word))
+#define HMP_VEC_CUR 0u
+#define HMP_VEC_NEW 1u
+#define HMP_VEC_LS 2u
+#define HMP_COEF_FRAC 24u
 
 /* CTRL */
 #define HMP_CTRL_COMMIT (1u << 0)
@@ -106,6 +137,29 @@
 #define HMP_DPD_STATUS_ENABLED (1u << 2)
 #define HMP_DPD_STATUS_LAST_REJECT(value) (((value) >> 4) & 0xFu)
 
+/* ADAPT_STATUS */
+#define HMP_ADAPT_PHASE(value) ((value) & 0x7u)
+#define HMP_ADAPT_ITERATION(value) (((value) >> 8) & 0xFFu)
+#define HMP_PHASE_IDLE 0u
+#define HMP_PHASE_WAIT 1u
+#define HMP_PHASE_CAPTURE 2u
+#define HMP_PHASE_ALIGN 3u
+#define HMP_PHASE_ACCUM 4u
+#define HMP_PHASE_SOLVE 5u
+#define HMP_PHASE_BUILD 6u
+#define HMP_PHASE_SWAP 7u
+/* SOLVE_CTRL and OBS_CTRL */
+#define HMP_SOLVE_LAMBDA(lambda) ((uint32_t)(lambda) & 0x1Fu)
+#define HMP_SOLVE_PIVOT_LOG2(log2) (((uint32_t)(log2) & 0x7u) << 8)
+#define HMP_SOLVE_LAMBDA_DEFAULT 14u
+#define HMP_SOLVE_PIVOT_LOG2_DEFAULT 1u
+#define HMP_OBS_DC_SHIFT(shift) ((uint32_t)(shift) & 0x1Fu)
+#define HMP_OBS_DC_ENABLE (1u << 8)
+/* ALIGN_DELAY and ALIGN_RANGE */
+#define HMP_ALIGN_INTEGER(value) ((int32_t)(int8_t)((value) & 0xFFu))
+#define HMP_ALIGN_FRACTION(value) ((int32_t)(int16_t)((value) >> 16))
+#define HMP_ALIGN_N_FIRST(value) ((value) & 0x1FFFu)
+#define HMP_ALIGN_N_LAST(value) (((value) >> 16) & 0x1FFFu)
 /* GUARD_CTRL */
 #define HMP_GUARD_ENABLE (1u << 0)
 #define HMP_GUARD_MUTE (1u << 1)
