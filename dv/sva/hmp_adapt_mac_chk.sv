@@ -1,0 +1,45 @@
+module hmp_adapt_mac_chk
+  import hmp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic acc_valid,
+    input logic [MAC_LANES-1:0][ACC_WIDTH-1:0] acc_re,
+    input logic [MAC_LANES-1:0][ACC_WIDTH-1:0] acc_im
+);
+
+  logic [MAC_LATENCY-1:0] issued_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+    end else begin
+      issued_q <= {issued_q[MAC_LATENCY-2:0], enable};
+    end
+  end
+
+  // a result appears exactly MAC_LATENCY cycles after its issue, and only then
+  valid_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid == issued_q[MAC_LATENCY-1]);
+
+  // accumulators hold between results
+  acc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !acc_valid && !$past(
+      !rst_n
+  ) |-> $stable(
+      acc_re
+  ) && $stable(
+      acc_im
+  ));
+
+endmodule
+
+bind hmp_adapt_mac hmp_adapt_mac_chk u_adapt_mac_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(mac.enable),
+    .acc_valid(mac.acc_valid),
+    .acc_re(mac.acc_re),
+    .acc_im(mac.acc_im)
+);

@@ -1,0 +1,1022 @@
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <fstream>
+#include <functional>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "Vtb_gram.h"
+#include "verilated.h"
+
+#ifndef HMP_MEM_DEPTH
+#define HMP_MEM_DEPTH 4
+#endif
+#ifndef HMP_CAPTURE_LEN
+#define HMP_CAPTURE_LEN 4096
+#endif
+
+namespace {
+
+constexpr int kDepth = HMP_MEM_DEPTH;
+constexpr int kCapture = HMP_CAPTURE_LEN;
+constexpr int kWords = kCapture / 2;
+constexpr int kBranches = 2 * kDepth;
+constexpr int kCoefs = 4 * kBranches;
+constexpr int kGramEntries = kCoefs * (kCoefs + 1) / 2;
+constexpr int kCrossBase = 528;
+constexpr int kVectorBase = 560;
+constexpr int kPowers = 5;
+constexpr int kLanes = 4;
+constexpr int kMacWidth = 18;
+constexpr int kAccWidth = 48;
+constexpr int kMacLatency = 4;
+constexpr int kWindowLimit = 8;
+constexpr int kAbortLimit = 64;
+constexpr int kBasisMax = 131071;
+constexpr uint64_t kDefaultBudget = 600000;
+
+// phase codes of the specification
+constexpr int kPhaseIdle = 0;
+constexpr int kPhaseAlign = 3;
+constexpr int kPhaseAccum = 4;
+constexpr int kPhaseSolve = 5;
+constexpr int kPhaseBuild = 6;
+constexpr int kPhaseSwap = 7;
+
+constexpr int kOpMul = 0;
+constexpr int kOpMulConj = 1;
+constexpr int kOpCorr = 2;
+
+std::string cases_path = "build/unit/cases/gram.txt";
+
+struct Abort : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+struct Complex {
+  int64_t re = 0;
+  int64_t im = 0;
+  bool operator==(const Complex& other) const { return re == other.re && im == other.im; }
+};
+
+std::string text(const Complex& value) {
+  return "(" + std::to_string(value.re) + ", " + std::to_string(value.im) + ")";
+}
+
+int64_t wrap(int64_t value, int width) {
+  const uint64_t mask = (width == 64) ? ~0ULL : ((1ULL << width) - 1);
+  uint64_t bits = static_cast<uint64_t>(value) & mask;
+  if (width < 64 && (bits >> (width - 1)) & 1) {
+    bits |= ~mask;
+  }
+  return static_cast<int64_t>(bits);
+}
+
+// wide port helpers
+template <typename Wide>
+void put_bits(Wide& port, int offset, int width, uint64_t value) {
+  for (int k = 0; k < width; ++k) {
+    const int bit = offset + k;
+    const uint32_t mask = 1u << (bit % 32);
+    if ((value >> k) & 1) {
+      port[bit / 32] |= mask;
+    } else {
+      port[bit / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename Wide>
+uint64_t get_bits(const Wide& port, int offset, int width) {
+  uint64_t value = 0;
+  for (int k = 0; k < width; ++k) {
+    const int bit = offset + k;
+    value |= static_cast<uint64_t>((port[bit / 32] >> (bit % 32)) & 1) << k;
+  }
+  return value;
+}
+
+// ---------------------------------------------------------------------------
+// fixed-point basis and Gram matrix, written from the specification
+
+int bit_length(uint64_t value) {
+  int length = 0;
+  while (value != 0) {
+    ++length;
+    value >>= 1;
+  }
+  return length;
+}
+
+int64_t round_shift(int64_t value, int shift) {
+  if (shift == 0) {
+    return value;
+  }
+  if (shift > 40) {
+    return 0;
+  }
+  return (value + (int64_t{1} << (shift - 1))) >> shift;
+}
+
+int64_t saturate_basis(int64_t value) { return std::clamp<int64_t>(value, -kBasisMax, kBasisMax); }
+
+uint32_t floor_sqrt(uint64_t value) {
+  uint64_t root = static_cast<uint64_t>(std::sqrt(static_cast<double>(value)));
+  while (root * root > value) {
+    --root;
+  }
+  while ((root + 1) * (root + 1) <= value) {
+    ++root;
+  }
+  return static_cast<uint32_t>(root);
+}
+
+struct Sample {
+  int32_t i = 0;
+  int32_t q = 0;
+};
+
+struct Scale {
+  int peak = 0;
+  int length = 1;
+  std::array<int, kPowers> exponent{};
+  std::array<int, kPowers> shift{};
+};
+
+// rho_0 = 2^16, rho_1 = u, rho_k = round(rho_(k-1) u, 17)
+std::array<int64_t, kPowers> powers_of(int magnitude, int length) {
+  std::array<int64_t, kPowers> rho{};
+  const int64_t unit = static_cast<int64_t>(magnitude) << (17 - length);
+  rho[0] = 1 << 16;
+  rho[1] = unit;
+  for (int k = 2; k < kPowers; ++k) {
+    rho[k] = round_shift(rho[k - 1] * unit, 17);
+  }
+  return rho;
+}
+
+Scale choose_scale(const std::vector<uint32_t>& magnitude, int first, int last) {
+  Scale scale;
+  for (int n = first; n <= last; ++n) {
+    scale.peak = std::max<int>(scale.peak, static_cast<int>(magnitude[n]));
+  }
+  scale.length = bit_length(static_cast<uint64_t>(std::max(scale.peak, 1)));
+  const auto rho = powers_of(scale.peak, scale.length);
+  for (int k = 0; k < kPowers; ++k) {
+    const int offset = (k == 0) ? 18 : 19 + k * (15 - scale.length);
+    const int bits = bit_length(static_cast<uint64_t>(scale.peak + 1) * static_cast<uint64_t>(rho[k]));
+    scale.exponent[k] = std::clamp(17 + offset - bits, 0, 15);
+    scale.shift[k] = offset - scale.exponent[k];
+  }
+  return scale;
+}
+
+struct Reference {
+  Scale scale;
+  std::vector<Complex> gram;   // upper triangle, word order
+  std::vector<Complex> cross;  // per coefficient
+  int rows = 0;
+};
+
+int gram_word(int p, int q) { return p * kCoefs - p * (p - 1) / 2 + (q - p); }
+
+Reference reference_model(const std::vector<Sample>& y, const std::vector<Sample>& v, int first, int last) {
+  Reference result;
+  std::vector<uint32_t> magnitude(y.size());
+  for (size_t n = 0; n < y.size(); ++n) {
+    magnitude[n] = floor_sqrt(static_cast<uint64_t>(int64_t{y[n].i} * y[n].i + int64_t{y[n].q} * y[n].q));
+  }
+  result.scale = choose_scale(magnitude, first, last);
+  const Scale& scale = result.scale;
+  result.gram.assign(kGramEntries, Complex{});
+  result.cross.assign(kCoefs, Complex{});
+  std::vector<std::array<int64_t, kPowers>> rho(y.size());
+  for (int n = first; n <= last; ++n) {
+    rho[n] = powers_of(static_cast<int>(magnitude[n]), scale.length);
+  }
+  std::vector<Complex> phi(kCoefs);
+  for (int n = first + kDepth; n <= last; ++n) {
+    ++result.rows;
+    for (int b = 0; b < kBranches; ++b) {
+      for (int o = 0; o < 4; ++o) {
+        int sample = n;
+        int rho_sample = n;
+        int power = o;
+        if (b < kDepth) {
+          sample = n - b;
+          rho_sample = n - b;
+        } else {
+          rho_sample = n - (b - kDepth) - 1;
+          power = o + 1;
+        }
+        const int64_t factor = rho[rho_sample][power];
+        phi[4 * b + o].re = saturate_basis(round_shift(y[sample].i * factor, scale.shift[power]));
+        phi[4 * b + o].im = saturate_basis(round_shift(y[sample].q * factor, scale.shift[power]));
+      }
+    }
+    for (int p = 0; p < kCoefs; ++p) {
+      const Complex& a = phi[p];
+      for (int q = p; q < kCoefs; ++q) {
+        const Complex& b = phi[q];
+        Complex& entry = result.gram[gram_word(p, q)];
+        entry.re += a.re * b.re + a.im * b.im;
+        entry.im += a.re * b.im - a.im * b.re;
+      }
+      Complex& cross = result.cross[p];
+      cross.re += a.re * v[n].i + a.im * v[n].q;
+      cross.im += a.re * v[n].q - a.im * v[n].i;
+    }
+  }
+  return result;
+}
+
+// ---------------------------------------------------------------------------
+
+class Bench {
+ public:
+  Bench(const std::string& name, uint64_t seed, bool random_init) : name_(name), rng(seed) {
+    context = std::make_unique<VerilatedContext>();
+    context->fatalOnError(false);
+    if (random_init) {
+      context->randReset(2);
+      context->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
+    }
+    top = std::make_unique<Vtb_gram>(context.get(), "tb");
+    clear_inputs();
+  }
+
+  ~Bench() { top->final(); }
+
+  void fail(const std::string& message) {
+    if (errors.size() < 40) {
+      errors.push_back(message);
+    }
+  }
+
+  void expect(bool condition, const std::string& message) {
+    if (!condition) {
+      fail(message);
+    }
+  }
+
+  void clear_inputs() {
+    top->rst_n = 0;
+    top->phase_start = 0;
+    top->phase_abort = 0;
+    top->phase_grant = 0;
+    top->cfg_phase = kPhaseIdle;
+    top->cfg_n_first = 0;
+    top->cfg_n_last = kCapture - 1;
+    top->load_enable = 0;
+    top->load_obs = 0;
+    top->load_addr = 0;
+    top->load_data = 0;
+    top->ram_garbage = 0xA5A5'5A5A'F00D'BEEFULL;
+    top->mac_client = 0;
+    top->mac_spoil = 0;
+    top->mac_enable = 0;
+    top->mac_op = 0;
+    top->mac_clear = 0;
+    top->solve_enable = 0;
+    top->solve_write = 0;
+    top->lutgen_enable = 0;
+    top->lutgen_write = 0;
+    top->gram_req = 0;
+    top->gram_write = 0;
+    top->coef_req = 0;
+    top->coef_write = 0;
+  }
+
+  // one cycle: inputs settle, outputs are observed, then the rising edge
+  void cycle() {
+    top->clk = 0;
+    top->eval();
+    observe();
+    top->clk = 1;
+    top->eval();
+    ++cycles;
+    if (context->gotError()) {
+      fail("assertion failed at cycle " + std::to_string(cycles));
+      context->gotError(false);
+      context->gotFinish(false);
+    }
+    if (cycles > watchdog) {
+      throw Abort("watchdog at cycle " + std::to_string(cycles));
+    }
+  }
+
+  void run(int count) {
+    for (int k = 0; k < count; ++k) {
+      cycle();
+    }
+  }
+
+  void reset() {
+    top->rst_n = 0;
+    run(4);
+    top->rst_n = 1;
+  }
+
+  void observe() {
+    if (top->phase_done) {
+      ++done_count;
+    }
+    if (top->phase_reject) {
+      ++reject_count;
+    }
+    if (top->phase_abort_ack) {
+      ++abort_ack_count;
+    }
+    if (top->rst_n && top->capture_write) {
+      fail_once(capture_write_reported, "capture ram written or addressed out of range at cycle " +
+                                            std::to_string(cycles));
+    }
+    if (observer) {
+      observer();
+    }
+  }
+
+  void fail_once(bool& flag, const std::string& message) {
+    if (!flag) {
+      fail(message);
+      flag = true;
+    }
+  }
+
+  // capture rams
+  void load(const std::vector<Sample>& samples, bool observation) {
+    top->load_enable = 1;
+    top->load_obs = observation ? 1 : 0;
+    for (int w = 0; w < kWords; ++w) {
+      const uint64_t low = pack(samples[2 * w]);
+      const uint64_t high = pack(samples[2 * w + 1]);
+      top->load_addr = w;
+      top->load_data = low | (high << 32);
+      cycle();
+    }
+    top->load_enable = 0;
+  }
+
+  static uint64_t pack(const Sample& sample) {
+    return static_cast<uint64_t>(static_cast<uint16_t>(sample.i)) |
+           (static_cast<uint64_t>(static_cast<uint16_t>(sample.q)) << 16);
+  }
+
+  // gram ram through the solve port, one read a cycle
+  std::vector<Complex> read_words(const std::vector<int>& words) {
+    top->cfg_phase = kPhaseSolve;
+    std::vector<Complex> values(words.size());
+    for (size_t k = 0; k < words.size() + 2; ++k) {
+      top->solve_enable = k < words.size();
+      top->solve_write = 0;
+      top->solve_addr = k < words.size() ? words[k] : 0;
+      top->clk = 0;
+      top->eval();
+      if (k >= 2) {
+        values[k - 2].re = wrap(static_cast<int64_t>(get_bits(top->solve_rdata, 0, 48)), 48);
+        values[k - 2].im = wrap(static_cast<int64_t>(get_bits(top->solve_rdata, 48, 48)), 48);
+      }
+      cycle();
+    }
+    top->solve_enable = 0;
+    top->cfg_phase = kPhaseIdle;
+    cycle();
+    return values;
+  }
+
+  // one window access, answered within the limit
+  struct WindowResult {
+    bool err = false;
+    uint32_t data = 0;
+    int wait = 0;
+  };
+
+  WindowResult window(bool gram, bool write, uint32_t addr, uint32_t data = 0) {
+    WindowResult result;
+    if (gram) {
+      top->gram_req = 1;
+      top->gram_write = write;
+      top->gram_addr = addr;
+    } else {
+      top->coef_req = 1;
+      top->coef_write = write;
+      top->coef_addr = addr;
+      top->coef_wdata = data;
+    }
+    bool acked = false;
+    for (int k = 0; k <= kWindowLimit && !acked; ++k) {
+      top->clk = 0;
+      top->eval();
+      const bool ack = gram ? top->gram_ack : top->coef_ack;
+      const bool other_ack = gram ? top->coef_ack : top->gram_ack;
+      expect(!other_ack, "acknowledge on the idle window");
+      if (ack) {
+        acked = true;
+        result.err = gram ? top->gram_err : top->coef_err;
+        result.data = gram ? top->gram_rdata : top->coef_rdata;
+        result.wait = k;
+      }
+      cycle();
+    }
+    top->gram_req = 0;
+    top->coef_req = 0;
+    top->gram_write = 0;
+    top->coef_write = 0;
+    if (!acked) {
+      fail("window access to " + std::to_string(addr) + " not answered within " + std::to_string(kWindowLimit) +
+           " cycles");
+    }
+    cycle();
+    return result;
+  }
+
+  uint32_t coef_addr(int vector, int index, int part) { return (vector << 6) | (index << 1) | part; }
+  uint32_t gram_addr(int slice, int word) { return (slice << 10) | word; }
+
+  void wait_init() {
+    int count = 0;
+    while (top->cfg_vec_init) {
+      cycle();
+      if (++count > 200) {
+        throw Abort("vec_init still high 200 cycles after reset");
+      }
+    }
+  }
+
+  // accumulation phase from start to done
+  uint64_t accumulate(int first, int last) {
+    top->cfg_n_first = first;
+    top->cfg_n_last = last;
+    top->cfg_phase = kPhaseAccum;
+    cycle();
+    const int done_before = done_count;
+    top->phase_start = 1;
+    cycle();
+    top->phase_start = 0;
+    const uint64_t started = cycles;
+    while (done_count == done_before) {
+      cycle();
+    }
+    const uint64_t elapsed = cycles - started;
+    expect(reject_count == 0, "reject from the accumulation");
+    top->cfg_phase = kPhaseIdle;
+    cycle();
+    return elapsed;
+  }
+
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vtb_gram> top;
+  std::string name_;
+  std::mt19937_64 rng;
+  std::vector<std::string> errors;
+  std::string note;
+  uint64_t cycles = 0;
+  uint64_t watchdog = 20'000'000;
+  int done_count = 0;
+  int reject_count = 0;
+  int abort_ack_count = 0;
+  bool capture_write_reported = false;
+  std::function<void()> observer;
+};
+
+// ---------------------------------------------------------------------------
+// stimulus
+
+enum class Signal { uniform, full_scale, small, gaussian, silent };
+
+std::vector<Sample> make_signal(std::mt19937_64& rng, Signal kind) {
+  std::vector<Sample> samples(kCapture);
+  std::uniform_int_distribution<int32_t> uniform(-32768, 32767);
+  std::uniform_int_distribution<int32_t> tiny(-24, 24);
+  std::uniform_real_distribution<double> angle(0.0, 2.0 * M_PI);
+  std::normal_distribution<double> normal(0.0, 5000.0);
+  for (auto& sample : samples) {
+    switch (kind) {
+      case Signal::uniform:
+        sample = {uniform(rng), uniform(rng)};
+        break;
+      case Signal::full_scale: {
+        // corners and the full-scale circle
+        const int pick = static_cast<int>(rng() % 4);
+        if (pick == 0) {
+          sample = {-32768, -32768};
+        } else if (pick == 1) {
+          sample = {32767, -32768};
+        } else {
+          const double phase = angle(rng);
+          sample = {static_cast<int32_t>(std::lround(32767.0 * std::cos(phase))),
+                    static_cast<int32_t>(std::lround(32767.0 * std::sin(phase)))};
+        }
+        break;
+      }
+      case Signal::small:
+        sample = {tiny(rng), tiny(rng)};
+        break;
+      case Signal::gaussian:
+        sample = {std::clamp<int32_t>(static_cast<int32_t>(std::lround(normal(rng))), -32768, 32767),
+                  std::clamp<int32_t>(static_cast<int32_t>(std::lround(normal(rng))), -32768, 32767)};
+        break;
+      case Signal::silent:
+        sample = {0, 0};
+        break;
+    }
+  }
+  return samples;
+}
+
+// one accumulation checked word by word, returns the cycle count
+uint64_t check_accumulation(Bench& bench, const std::vector<Sample>& y, const std::vector<Sample>& v, int first,
+                            int last, const std::string& label) {
+  bench.load(y, true);
+  bench.load(v, false);
+  const uint64_t elapsed = bench.accumulate(first, last);
+  const Reference expected = reference_model(y, v, first, last);
+
+  const uint32_t prescale = bench.top->cfg_prescale;
+  for (int k = 0; k < kPowers; ++k) {
+    const int got = static_cast<int>((prescale >> (4 * k)) & 0xF);
+    bench.expect(got == expected.scale.exponent[k], label + ": PRESCALE " + std::to_string(k) + " is " +
+                                                        std::to_string(got) + ", expected " +
+                                                        std::to_string(expected.scale.exponent[k]));
+  }
+
+  std::vector<int> words;
+  for (int w = 0; w < kGramEntries; ++w) {
+    words.push_back(w);
+  }
+  for (int p = 0; p < kCoefs; ++p) {
+    words.push_back(kCrossBase + p);
+  }
+  const auto values = bench.read_words(words);
+  int mismatches = 0;
+  for (size_t k = 0; k < words.size(); ++k) {
+    const Complex& want =
+        (words[k] < kCrossBase) ? expected.gram[words[k]] : expected.cross[words[k] - kCrossBase];
+    if (!(values[k] == want)) {
+      if (++mismatches <= 4) {
+        bench.fail(label + ": word " + std::to_string(words[k]) + " is " + text(values[k]) + ", expected " +
+                   text(want));
+      }
+    }
+  }
+  if (mismatches > 4) {
+    bench.fail(label + ": " + std::to_string(mismatches) + " words differ");
+  }
+
+  // a few words again through the gram window
+  for (int k = 0; k < 6; ++k) {
+    const int index = static_cast<int>(bench.rng() % words.size());
+    const int word = words[index];
+    const Complex& want = (word < kCrossBase) ? expected.gram[word] : expected.cross[word - kCrossBase];
+    const uint64_t low = static_cast<uint64_t>(want.re) & ((1ULL << 48) - 1);
+    const uint64_t high = static_cast<uint64_t>(want.im) & ((1ULL << 48) - 1);
+    const uint32_t slices[3] = {static_cast<uint32_t>(low), static_cast<uint32_t>((low >> 32) | (high << 16)),
+                                static_cast<uint32_t>(high >> 16)};
+    for (int slice = 0; slice < 3; ++slice) {
+      const auto result = bench.window(true, false, bench.gram_addr(slice, word));
+      bench.expect(!result.err && result.data == slices[slice],
+                   label + ": gram window word " + std::to_string(word) + " slice " + std::to_string(slice));
+    }
+  }
+
+  if (expected.rows >= kCapture / 2) {
+    const int entries = kGramEntries + kCoefs;
+    const double minimum = static_cast<double>(entries) * expected.rows / kLanes;
+    bench.note = "accumulation " + std::to_string(elapsed) + " cycles, " +
+                 std::to_string(100.0 * (static_cast<double>(elapsed) / minimum - 1.0)).substr(0, 4) +
+                 " % over the MAC minimum";
+  }
+  return elapsed;
+}
+
+// ---------------------------------------------------------------------------
+// tests
+
+void test_reset_vectors(Bench& bench) {
+  bench.reset();
+  // an access in the first cycle after reset sees the reset values
+  const auto first = bench.window(false, false, bench.coef_addr(0, 0, 0));
+  bench.expect(!first.err && first.data == (1u << 24), "c_cur[0].I right after reset");
+  const auto early_write = bench.window(false, true, bench.coef_addr(1, 3, 0), 0x1234);
+  bench.expect(early_write.err || !bench.top->cfg_vec_init, "c_new write during the vector reset accepted");
+  bench.wait_init();
+  for (int vector = 0; vector < 3; ++vector) {
+    for (int index = 0; index < kCoefs; ++index) {
+      for (int part = 0; part < 2; ++part) {
+        const auto result = bench.window(false, false, bench.coef_addr(vector, index, part));
+        const uint32_t want = (vector < 2 && index == 0 && part == 0) ? (1u << 24) : 0;
+        bench.expect(!result.err && result.data == want,
+                     "vector " + std::to_string(vector) + " index " + std::to_string(index) + " part " +
+                         std::to_string(part) + " after reset is " + std::to_string(result.data));
+      }
+    }
+  }
+}
+
+void test_windows(Bench& bench) {
+  bench.reset();
+  bench.wait_init();
+  std::vector<uint32_t> written(2 * kCoefs);
+  for (int index = 0; index < kCoefs; ++index) {
+    for (int part = 0; part < 2; ++part) {
+      written[2 * index + part] = static_cast<uint32_t>(bench.rng());
+      const auto result = bench.window(false, true, bench.coef_addr(1, index, part), written[2 * index + part]);
+      bench.expect(!result.err, "c_new write refused");
+    }
+  }
+  for (int index = 0; index < kCoefs; ++index) {
+    for (int part = 0; part < 2; ++part) {
+      const auto result = bench.window(false, false, bench.coef_addr(1, index, part));
+      bench.expect(!result.err && result.data == written[2 * index + part], "c_new read back");
+    }
+    // the other vectors are untouched
+    const auto current = bench.window(false, false, bench.coef_addr(0, index, 1));
+    bench.expect(current.data == 0, "c_cur changed by a c_new write");
+  }
+  // the coefficient vector seen through the gram window
+  const auto slice0 = bench.window(true, false, bench.gram_addr(0, kVectorBase + 32 + 5));
+  const auto slice1 = bench.window(true, false, bench.gram_addr(1, kVectorBase + 32 + 5));
+  bench.expect(slice0.data == written[10] && slice1.data == written[11], "c_new through the gram window");
+
+  // refusals
+  bench.expect(bench.window(false, true, bench.coef_addr(0, 1, 0), 5).err, "c_cur write not refused");
+  bench.expect(bench.window(false, true, bench.coef_addr(2, 1, 0), 5).err, "c_ls write not refused");
+  bench.expect(bench.window(false, false, bench.coef_addr(3, 0, 0)).err, "vector 3 not refused");
+  if (kCoefs < 32) {
+    bench.expect(bench.window(false, false, bench.coef_addr(0, kCoefs, 0)).err, "index past 8 M not refused");
+  }
+  bench.expect(bench.window(true, false, bench.gram_addr(3, 0)).err, "gram slice 3 not refused");
+  bench.expect(bench.window(true, true, bench.gram_addr(0, 0)).err, "gram window write not refused");
+  bench.top->cfg_phase = kPhaseSolve;
+  bench.expect(bench.window(true, false, bench.gram_addr(0, 0)).err, "gram window outside IDLE not refused");
+  bench.top->cfg_phase = kPhaseIdle;
+
+  // solve and lutgen ports write whole words in their phases only
+  const uint64_t pattern = 0x0123'4567'89AB'CDEFULL;
+  bench.top->cfg_phase = kPhaseBuild;
+  bench.top->lutgen_enable = 1;
+  bench.top->lutgen_write = 1;
+  bench.top->lutgen_addr = 700;
+  put_bits(bench.top->lutgen_wdata, 0, 64, pattern);
+  put_bits(bench.top->lutgen_wdata, 64, 32, 0x5555AAAA);
+  bench.top->solve_enable = 1;
+  bench.top->solve_write = 1;
+  bench.top->solve_addr = 700;
+  put_bits(bench.top->solve_wdata, 0, 64, 0);
+  put_bits(bench.top->solve_wdata, 64, 32, 0);
+  bench.cycle();
+  bench.top->lutgen_enable = 0;
+  bench.top->solve_enable = 0;
+  bench.top->lutgen_write = 0;
+  bench.top->solve_write = 0;
+  bench.top->cfg_phase = kPhaseIdle;
+  bench.cycle();
+  const auto word = bench.read_words({700});
+  bench.expect(static_cast<uint64_t>(word[0].re) == (pattern & ((1ULL << 48) - 1)),
+               "lutgen port write, or a solve write outside SOLVE taken");
+  const auto high = bench.window(true, false, bench.gram_addr(2, 700));
+  bench.expect(high.data == 0x5555AAAA, "lutgen write slice 2");
+}
+
+// one lane result of the array
+Complex mac_product(int op, const Complex& a, const Complex& b, const Complex& c) {
+  switch (op) {
+    case kOpMul:
+      return {a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re};
+    case kOpMulConj:
+      return {a.re * b.re + a.im * b.im, a.im * b.re - a.re * b.im};
+    default:
+      return {a.re * b.re + a.im * b.im, a.re * c.re + a.im * c.im};
+  }
+}
+
+void test_array(Bench& bench) {
+  bench.reset();
+  bench.wait_init();
+  std::uniform_int_distribution<int64_t> operand(-(1 << 17), (1 << 17) - 1);
+  std::array<Complex, kLanes> model{};
+  struct Issue {
+    uint64_t cycle;
+    std::array<Complex, kLanes> acc;
+    int client;
+  };
+  std::deque<Issue> pending;
+  std::array<Complex, kLanes> last_visible{};
+  bool have_visible = false;
+  int checked = 0;
+
+  bench.observer = [&]() {
+    const int client = bench.top->mac_client;
+    const bool valid = (bench.top->mac_valid >> client) & 1;
+    const bool any_valid = bench.top->mac_valid != 0;
+    bool expected_valid = false;
+    if (!pending.empty() && pending.front().cycle + kMacLatency == bench.cycles) {
+      expected_valid = pending.front().client == client;
+      last_visible = pending.front().acc;
+      have_visible = true;
+      pending.pop_front();
+    }
+    if (valid != expected_valid || (any_valid && !expected_valid)) {
+      bench.fail_once(bench.capture_write_reported, "acc_valid wrong at cycle " + std::to_string(bench.cycles));
+    }
+    if (have_visible) {
+      for (int lane = 0; lane < kLanes; ++lane) {
+        const Complex got{wrap(static_cast<int64_t>(get_bits(bench.top->mac_acc_re, lane * kAccWidth, kAccWidth)),
+                               kAccWidth),
+                          wrap(static_cast<int64_t>(get_bits(bench.top->mac_acc_im, lane * kAccWidth, kAccWidth)),
+                               kAccWidth)};
+        if (!(got == last_visible[lane])) {
+          bench.fail("lane " + std::to_string(lane) + " accumulator " + text(got) + ", expected " +
+                     text(last_visible[lane]) + " at cycle " + std::to_string(bench.cycles));
+          have_visible = false;
+        }
+      }
+      ++checked;
+    }
+  };
+
+  const int phases[4] = {kPhaseAlign, kPhaseSolve, kPhaseBuild, kPhaseSwap};
+  const int clients[4] = {0, 1, 2, 2};
+  for (int round = 0; round < 8; ++round) {
+    const int owner = round % 4;
+    bench.top->cfg_phase = phases[owner];
+    bench.top->mac_client = clients[owner];
+    bench.cycle();
+    for (int k = 0; k < 600; ++k) {
+      const bool enable = (bench.rng() % 4) != 0;
+      const int op = static_cast<int>(bench.rng() % 3);
+      const uint32_t clear = static_cast<uint32_t>(bench.rng() % 16 == 0 ? bench.rng() % 16 : 0);
+      bench.top->mac_enable = enable;
+      bench.top->mac_op = op;
+      bench.top->mac_clear = k == 0 ? 0xF : clear;
+      bench.top->mac_spoil = (bench.rng() % 2) != 0;
+      std::array<Complex, kLanes> a{}, b{}, c{};
+      for (int lane = 0; lane < kLanes; ++lane) {
+        // extremes often, so the 48-bit wrap and the sign paths are reached
+        auto draw = [&]() {
+          const int pick = static_cast<int>(bench.rng() % 8);
+          if (pick == 0) {
+            return int64_t{-(1 << 17)};
+          }
+          if (pick == 1) {
+            return int64_t{(1 << 17) - 1};
+          }
+          return operand(bench.rng);
+        };
+        a[lane] = {draw(), draw()};
+        b[lane] = {draw(), draw()};
+        c[lane] = {draw(), draw()};
+        put_bits(bench.top->mac_a_re, lane * kMacWidth, kMacWidth, static_cast<uint64_t>(a[lane].re));
+        put_bits(bench.top->mac_a_im, lane * kMacWidth, kMacWidth, static_cast<uint64_t>(a[lane].im));
+        put_bits(bench.top->mac_b_re, lane * kMacWidth, kMacWidth, static_cast<uint64_t>(b[lane].re));
+        put_bits(bench.top->mac_b_im, lane * kMacWidth, kMacWidth, static_cast<uint64_t>(b[lane].im));
+        put_bits(bench.top->mac_c_re, lane * kMacWidth, kMacWidth, static_cast<uint64_t>(c[lane].re));
+        put_bits(bench.top->mac_c_im, lane * kMacWidth, kMacWidth, static_cast<uint64_t>(c[lane].im));
+      }
+      if (enable) {
+        for (int lane = 0; lane < kLanes; ++lane) {
+          const Complex product = mac_product(op, a[lane], b[lane], c[lane]);
+          const bool cleared = ((bench.top->mac_clear >> lane) & 1) != 0;
+          model[lane].re = wrap((cleared ? 0 : model[lane].re) + product.re, kAccWidth);
+          model[lane].im = wrap((cleared ? 0 : model[lane].im) + product.im, kAccWidth);
+        }
+        pending.push_back({bench.cycles, model, clients[owner]});
+      }
+      bench.cycle();
+    }
+    bench.top->mac_enable = 0;
+    bench.top->mac_spoil = 0;
+    bench.run(kMacLatency + 2);
+  }
+
+  // a client outside its phase, and the array during IDLE and ACCUM, change nothing
+  const int idle_phases[2] = {kPhaseIdle, kPhaseAccum};
+  for (int phase : idle_phases) {
+    bench.top->cfg_phase = phase;
+    bench.top->mac_client = 0;
+    bench.top->mac_enable = 1;
+    bench.top->mac_spoil = 1;
+    bench.top->mac_clear = 0xF;
+    bench.run(20);
+  }
+  bench.top->mac_enable = 0;
+  bench.top->mac_spoil = 0;
+  bench.top->cfg_phase = kPhaseIdle;
+  bench.run(8);
+  bench.observer = nullptr;
+  bench.expect(checked > 1000, "too few array results checked");
+}
+
+void run_signal(Bench& bench, Signal kind, int first, int last, const std::string& label) {
+  const auto y = make_signal(bench.rng, kind);
+  const auto v = make_signal(bench.rng, kind == Signal::silent ? Signal::uniform : kind);
+  check_accumulation(bench, y, v, first, last, label);
+}
+
+void test_accum_random(Bench& bench) {
+  bench.reset();
+  bench.wait_init();
+  const uint64_t elapsed = check_accumulation(bench, make_signal(bench.rng, Signal::uniform),
+                                              make_signal(bench.rng, Signal::uniform), 0, kCapture - 1, "uniform");
+  // budget: the MAC minimum plus less than 5 %, and the stated figure in the default build
+  const int rows = kCapture - kDepth;
+  const double minimum = static_cast<double>(kGramEntries + kCoefs) * rows / kLanes;
+  bench.expect(static_cast<double>(elapsed) < 1.05 * minimum,
+               "accumulation took " + std::to_string(elapsed) + " cycles, more than 5 % over " +
+                   std::to_string(static_cast<uint64_t>(minimum)));
+  if (kDepth == 4 && kCapture == 4096) {
+    bench.expect(elapsed <= kDefaultBudget, "accumulation took " + std::to_string(elapsed) + " cycles, over " +
+                                                std::to_string(kDefaultBudget));
+  }
+}
+
+void test_accum_full_scale(Bench& bench) {
+  bench.reset();
+  bench.wait_init();
+  run_signal(bench, Signal::full_scale, 0, kCapture - 1, "full scale");
+}
+
+void test_accum_small(Bench& bench) {
+  bench.reset();
+  bench.wait_init();
+  run_signal(bench, Signal::small, 1, kCapture - 2, "small");
+}
+
+void test_accum_gaussian_edges(Bench& bench) {
+  bench.reset();
+  bench.wait_init();
+  // odd and even ends of the aligned range
+  run_signal(bench, Signal::gaussian, 77, kCapture - 64, "gaussian odd first");
+  run_signal(bench, Signal::gaussian, 64, kCapture - 63, "gaussian odd last");
+  run_signal(bench, Signal::gaussian, kCapture / 2, kCapture / 2 + kDepth + 3, "gaussian short range");
+}
+
+void test_accum_degenerate(Bench& bench) {
+  bench.reset();
+  bench.wait_init();
+  // a single row, no rows at all, and a silent capture
+  run_signal(bench, Signal::uniform, 100, 100 + kDepth, "one row");
+  run_signal(bench, Signal::uniform, 101, 100 + kDepth, "no rows");
+  run_signal(bench, Signal::silent, 0, kCapture - 1, "silent");
+}
+
+void test_abort(Bench& bench) {
+  bench.reset();
+  bench.wait_init();
+  // idle: the acknowledge follows in the next cycle
+  bench.top->phase_abort = 1;
+  bench.cycle();
+  bench.top->clk = 0;
+  bench.top->eval();
+  bench.expect(bench.top->phase_abort_ack, "no abort_ack in the cycle after abort while idle");
+  bench.cycle();
+  bench.top->phase_abort = 0;
+  bench.run(4);
+  bench.expect(bench.abort_ack_count == 1, "abort while idle acknowledged " + std::to_string(bench.abort_ack_count) +
+                                               " times");
+
+  const auto y = make_signal(bench.rng, Signal::gaussian);
+  const auto v = make_signal(bench.rng, Signal::gaussian);
+  bench.load(y, true);
+  bench.load(v, false);
+  const int first = 3;
+  const int last = kCapture - 5;
+  const int rows = last - first + 1 - kDepth;
+  const uint64_t full = static_cast<uint64_t>((kGramEntries + kCoefs) / kLanes) * rows;
+  const uint64_t delays[] = {5, 40, static_cast<uint64_t>(kCapture) + 30, static_cast<uint64_t>(kCapture) + 45,
+                             full / 3, full - 200};
+  for (uint64_t delay : delays) {
+    bench.top->cfg_n_first = first;
+    bench.top->cfg_n_last = last;
+    bench.top->cfg_phase = kPhaseAccum;
+    const int done_before = bench.done_count;
+    const int acks_before = bench.abort_ack_count;
+    bench.top->phase_start = 1;
+    bench.cycle();
+    bench.top->phase_start = 0;
+    bench.run(static_cast<int>(delay));
+    bench.top->phase_abort = 1;
+    int waited = 0;
+    while (bench.abort_ack_count == acks_before && waited <= kAbortLimit + 2) {
+      bench.cycle();
+      ++waited;
+    }
+    bench.expect(waited <= kAbortLimit, "abort after " + std::to_string(delay) + " cycles acknowledged after " +
+                                            std::to_string(waited));
+    bench.top->phase_abort = 0;
+    bool quiet = true;
+    for (int k = 0; k < 300; ++k) {
+      bench.top->clk = 0;
+      bench.top->eval();
+      quiet = quiet && !bench.top->obs_enable && !bench.top->ref_enable && !bench.top->mac_valid;
+      bench.cycle();
+    }
+    bench.expect(quiet, "capture ram or array active after abort_ack");
+    bench.expect(bench.done_count == done_before, "done after abort_ack");
+    bench.expect(bench.abort_ack_count == acks_before + 1, "abort acknowledged more than once");
+    bench.top->cfg_phase = kPhaseIdle;
+    bench.cycle();
+  }
+  // a later run is unaffected
+  check_accumulation(bench, y, v, first, last, "after aborts");
+}
+
+void test_random_init(Bench& bench) {
+  bench.reset();
+  bench.wait_init();
+  run_signal(bench, Signal::uniform, 9, kCapture - 10, "random initial state");
+}
+
+struct Test {
+  const char* name;
+  uint64_t seed;
+  bool random_init;
+  void (*body)(Bench&);
+};
+
+const Test kTests[] = {
+    {"reset_vectors", 1, false, test_reset_vectors},
+    {"windows", 2, false, test_windows},
+    {"array", 3, false, test_array},
+    {"accum_random", 4, false, test_accum_random},
+    {"accum_full_scale", 5, false, test_accum_full_scale},
+    {"accum_small", 6, false, test_accum_small},
+    {"accum_gaussian_edges", 7, false, test_accum_gaussian_edges},
+    {"accum_degenerate", 8, false, test_accum_degenerate},
+    {"abort", 9, false, test_abort},
+    {"random_init", 10, true, test_random_init},
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::vector<std::string> selected;
+  for (int k = 1; k < argc; ++k) {
+    const std::string arg = argv[k];
+    if (arg == "--test" && k + 1 < argc) {
+      selected.push_back(argv[++k]);
+    } else if (arg == "--cases" && k + 1 < argc) {
+      cases_path = argv[++k];
+    } else if (arg == "--list") {
+      for (const auto& test : kTests) {
+        std::printf("%s\n", test.name);
+      }
+      return 0;
+    } else {
+      std::fprintf(stderr, "unknown argument %s\n", arg.c_str());
+      return 2;
+    }
+  }
+
+  int passed = 0;
+  int failed = 0;
+  for (const auto& test : kTests) {
+    if (!selected.empty() && std::find(selected.begin(), selected.end(), test.name) == selected.end()) {
+      continue;
+    }
+    std::vector<std::string> errors;
+    std::string note;
+    try {
+      Bench bench(test.name, test.seed, test.random_init);
+      try {
+        test.body(bench);
+      } catch (const Abort& abort) {
+        bench.fail(std::string("aborted: ") + abort.what());
+      }
+      errors = bench.errors;
+      note = bench.note.empty() ? "" : ", " + bench.note;
+    } catch (const std::exception& error) {
+      errors.push_back(std::string("exception: ") + error.what());
+    }
+    if (errors.empty()) {
+      ++passed;
+      std::printf("PASS %s (MEM_DEPTH %d, CAPTURE_LEN %d%s)\n", test.name, kDepth, kCapture, note.c_str());
+    } else {
+      ++failed;
+      std::printf("FAIL %s (MEM_DEPTH %d, CAPTURE_LEN %d): %s%s\n", test.name, kDepth, kCapture,
+                  errors.front().c_str(),
+                  errors.size() > 1 ? (" (and " + std::to_string(errors.size() - 1) + " more in the cases file)").c_str()
+                                    : "");
+      std::ofstream file(cases_path, std::ios::app);
+      file << "failures of " << test.name << " (MEM_DEPTH " << kDepth << ", CAPTURE_LEN " << kCapture << "):\n";
+      for (const auto& error : errors) {
+        file << "  " << error << "\n";
+      }
+      file << "\n";
+    }
+    std::fflush(stdout);
+  }
+  if (!selected.empty() && passed + failed != static_cast<int>(selected.size())) {
+    std::printf("unknown test name\n");
+    ++failed;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,226 @@
+module hmp_gram_basis
+  import hmp_pkg::*;
+#(
+    parameter int unsigned MEM_DEPTH = 4,
+    parameter int unsigned SLOTS = 4,
+    parameter int unsigned SHIFT_WIDTH = 6,
+    localparam int unsigned SAMPLE_SELECT_WIDTH = $clog2(MEM_DEPTH + 1),
+    localparam int unsigned POWER_SELECT_WIDTH = $clog2(POWERS),
+    localparam int unsigned PRODUCT_WIDTH = 2 * BASIS_WIDTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // observation words from the capture ram
+    input logic early_arrival,
+    input logic late_arrival,
+    input logic [CAP_DATA_WIDTH-1:0] ram_word,
+
+    // scale of the magnitude and the powers
+    input logic [4:0] norm_shift,
+    input logic [POWERS-1:0][SHIFT_WIDTH-1:0] power_shift,
+    input logic inject,
+    input logic [SAMPLE_WIDTH-1:0] inject_peak,
+
+    // sample and power of every slot
+    input logic [SLOTS-1:0][SAMPLE_SELECT_WIDTH-1:0] slot_sample_y,
+    input logic [SLOTS-1:0][SAMPLE_SELECT_WIDTH-1:0] slot_sample_rho,
+    input logic [SLOTS-1:0][POWER_SELECT_WIDTH-1:0] slot_power,
+
+    output logic [SAMPLE_WIDTH-1:0] magnitude,
+    output logic signed [SLOTS-1:0][PRODUCT_WIDTH-1:0] slot_product,
+    output logic signed [SLOTS-1:0][BASIS_WIDTH-1:0] basis_re,
+    output logic signed [SLOTS-1:0][BASIS_WIDTH-1:0] basis_im
+);
+
+  localparam int unsigned RHO_WIDTH = BASIS_WIDTH - 1;
+  localparam int unsigned RHO_PRODUCT_WIDTH = 2 * RHO_WIDTH;
+  localparam int unsigned RHO_FRAC = RHO_WIDTH;
+  localparam int unsigned ROUND_WIDTH = PRODUCT_WIDTH + 1;
+  localparam int unsigned CHAIN_POWERS = POWERS - 1;
+  localparam logic [RHO_WIDTH-1:0] RHO_UNITY = RHO_WIDTH'(1) << (RHO_WIDTH - 1);
+  localparam logic signed [BASIS_WIDTH-1:0] BASIS_MAX = BASIS_WIDTH'((1 << (BASIS_WIDTH - 1)) - 1);
+
+  typedef logic [RHO_WIDTH-1:0] rho_t;
+  typedef logic signed [BASIS_WIDTH-1:0] basis_t;
+  typedef logic signed [PRODUCT_WIDTH-1:0] product_t;
+
+  iq_t early_q;
+  iq_t early_high_q;
+  iq_t late_q;
+  iq_t late_high_q;
+  logic [SAMPLE_WIDTH-1:0] root;
+  logic [RHO_WIDTH-1:0] root_scaled;
+
+  rho_t unit_q[4];
+  rho_t square_q[3];
+  rho_t cube_q[2];
+  rho_t fourth_q;
+  logic [RHO_PRODUCT_WIDTH-1:0] square_full;
+  logic [RHO_PRODUCT_WIDTH-1:0] cube_full;
+  logic [RHO_PRODUCT_WIDTH-1:0] fourth_full;
+
+  iq_t y_window[MEM_DEPTH];
+  rho_t rho_tap[CHAIN_POWERS][MEM_DEPTH+1];
+
+  basis_t slot_y_re_q[SLOTS];
+  basis_t slot_y_im_q[SLOTS];
+  basis_t slot_rho_q[SLOTS];
+  logic [POWER_SELECT_WIDTH-1:0] slot_power_q[SLOTS];
+  product_t product_re_q[SLOTS];
+  product_t product_im_q[SLOTS];
+  logic [SHIFT_WIDTH-1:0] product_shift_q[SLOTS];
+  basis_t basis_re_q[SLOTS];
+  basis_t basis_im_q[SLOTS];
+
+  // sample registers, the high sample of a word follows the low one
+  always_ff @(posedge clk) begin
+    if (early_arrival) begin
+      early_q <= ram_word[IQ_WIDTH-1:0];
+      early_high_q <= ram_word[CAP_DATA_WIDTH-1:IQ_WIDTH];
+    end else begin
+      early_q <= early_high_q;
+    end
+    if (late_arrival) begin
+      late_q <= ram_word[IQ_WIDTH-1:0];
+      late_high_q <= ram_word[CAP_DATA_WIDTH-1:IQ_WIDTH];
+    end else begin
+      late_q <= late_high_q;
+    end
+  end
+
+  logic magnitude_valid;
+  logic magnitude_tag;
+  logic unused_magnitude;
+
+  hmp_magnitude #(
+      .WIDTH(SAMPLE_WIDTH),
+      .TAG_WIDTH(1)
+  ) u_magnitude (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(1'b0),
+      .in_i(early_q.i),
+      .in_q(early_q.q),
+      .in_tag(1'b0),
+      .out_valid(magnitude_valid),
+      .magnitude(root),
+      .out_tag(magnitude_tag)
+  );
+
+  assign unused_magnitude = magnitude_valid ^ magnitude_tag;
+  assign magnitude = root;
+
+  // normalized magnitude and its powers
+  assign root_scaled = {1'b0, inject ? inject_peak : root} << norm_shift;
+  assign square_full = unit_q[0] * unit_q[0];
+  assign cube_full = square_q[0] * unit_q[1];
+  assign fourth_full = cube_q[0] * unit_q[2];
+
+  always_ff @(posedge clk) begin
+    unit_q[0] <= root_scaled;
+    for (int stage = 1; stage < 4; stage++) begin
+      unit_q[stage] <= unit_q[stage-1];
+    end
+    square_q[0] <= rho_round(square_full);
+    square_q[1] <= square_q[0];
+    square_q[2] <= square_q[1];
+    cube_q[0] <= rho_round(cube_full);
+    cube_q[1] <= cube_q[0];
+    fourth_q <= rho_round(fourth_full);
+  end
+
+  // sample windows, entry d holds sample n - d of the row n
+  assign rho_tap[0][0] = unit_q[3];
+  assign rho_tap[1][0] = square_q[2];
+  assign rho_tap[2][0] = cube_q[1];
+  assign rho_tap[3][0] = fourth_q;
+
+  always_ff @(posedge clk) begin
+    y_window[0] <= late_q;
+    for (int depth = 1; depth < MEM_DEPTH; depth++) begin
+      y_window[depth] <= y_window[depth-1];
+    end
+    for (int power = 0; power < CHAIN_POWERS; power++) begin
+      for (int depth = 1; depth <= MEM_DEPTH; depth++) begin
+        rho_tap[power][depth] <= rho_tap[power][depth-1];
+      end
+    end
+  end
+
+  // slot operands, products and rounding
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    iq_t y_select;
+    rho_t rho_select;
+    logic signed [ROUND_WIDTH-1:0] shifted_re;
+    logic signed [ROUND_WIDTH-1:0] shifted_im;
+    logic signed [ROUND_WIDTH-1:0] rounded_re;
+    logic signed [ROUND_WIDTH-1:0] rounded_im;
+
+    always_comb begin
+      y_select = y_window[0];
+      for (int depth = 1; depth < MEM_DEPTH; depth++) begin
+        if (32'(slot_sample_y[slot]) == depth) begin
+          y_select = y_window[depth];
+        end
+      end
+      rho_select = RHO_UNITY;
+      for (int power = 1; power < POWERS; power++) begin
+        for (int depth = 0; depth <= MEM_DEPTH; depth++) begin
+          if (32'(slot_power[slot]) == power && 32'(slot_sample_rho[slot]) == depth) begin
+            rho_select = rho_tap[power-1][depth];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (inject) begin
+        slot_y_re_q[slot] <= BASIS_WIDTH'(inject_peak) + BASIS_WIDTH'(1);
+        slot_y_im_q[slot] <= '0;
+      end else begin
+        slot_y_re_q[slot] <= BASIS_WIDTH'(y_select.i);
+        slot_y_im_q[slot] <= BASIS_WIDTH'(y_select.q);
+      end
+      slot_rho_q[slot]   <= BASIS_WIDTH'(rho_select);
+      slot_power_q[slot] <= slot_power[slot];
+    end
+
+    always_ff @(posedge clk) begin
+      product_re_q[slot] <= slot_y_re_q[slot] * slot_rho_q[slot];
+      product_im_q[slot] <= slot_y_im_q[slot] * slot_rho_q[slot];
+      product_shift_q[slot] <= power_shift[slot_power_q[slot]];
+    end
+
+    // round half up by t: shift the doubled product by t, add one, halve
+    assign shifted_re = $signed({product_re_q[slot], 1'b0}) >>> product_shift_q[slot];
+    assign shifted_im = $signed({product_im_q[slot], 1'b0}) >>> product_shift_q[slot];
+    assign rounded_re = (shifted_re + ROUND_WIDTH'(1)) >>> 1;
+    assign rounded_im = (shifted_im + ROUND_WIDTH'(1)) >>> 1;
+
+    always_ff @(posedge clk) begin
+      basis_re_q[slot] <= basis_saturate(rounded_re);
+      basis_im_q[slot] <= basis_saturate(rounded_im);
+    end
+
+    assign slot_product[slot] = product_re_q[slot];
+    assign basis_re[slot] = basis_re_q[slot];
+    assign basis_im[slot] = basis_im_q[slot];
+  end
+
+  // the rounded power stays below 2^17 because both factors are below 2^17
+  function automatic rho_t rho_round(logic [RHO_PRODUCT_WIDTH-1:0] value);
+    return RHO_WIDTH'((value + (RHO_PRODUCT_WIDTH'(1) << (RHO_FRAC - 1))) >> RHO_FRAC);
+  endfunction
+
+  function automatic basis_t basis_saturate(logic signed [ROUND_WIDTH-1:0] value);
+    if (value > ROUND_WIDTH'(BASIS_MAX)) begin
+      return BASIS_MAX;
+    end
+    if (value < -ROUND_WIDTH'(BASIS_MAX)) begin
+      return -BASIS_MAX;
+    end
+    return value[BASIS_WIDTH-1:0];
+  endfunction
+
+endmodule
