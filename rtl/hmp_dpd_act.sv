@@ -9,13 +9,13 @@ module hmp_dpd_act #(
     hmp_iq_if.source out,
     hmp_iq_if.source ref_out,
     hmp_dpd_cfg_if.unit cfg,
-    hmp_win_if.slave lut_win
+    hmp_win_if.slave lut_win,
+    hmp_lut_if.act lut_build
 );
 
   import hmp_pkg::*;
 
   localparam int unsigned BRANCHES = 2 * MEM_DEPTH;
-  localparam int unsigned MAX_MEM_DEPTH = 4;
 
   // sample window: position k holds sample 2j + 1 - k of pair j
   localparam int unsigned WINDOW = MEM_DEPTH + 2;
@@ -93,6 +93,9 @@ module hmp_dpd_act #(
   logic lut_write;
   logic win_ack_q;
   logic win_err_q;
+  logic build_write;
+  logic [INDEX_WIDTH-1:0] shadow_index;
+  logic [IQ_WIDTH-1:0] shadow_data;
 
   // swap and status
   logic swap_do_q;
@@ -212,29 +215,41 @@ module hmp_dpd_act #(
   assign lut_win.err   = win_err_q;
   assign lut_win.rdata = '0;
 
-  // write tracking
+  // write tracking, and the stale mark of the build port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      written_q <= '0;
+      stale_q   <= 1'b1;
+    end else if (lut_build.mark_stale) begin
       written_q <= '0;
       stale_q   <= 1'b1;
     end else begin
       if (lut_write) begin
         written_q[win_branch[$clog2(BRANCHES)-1:0]][win_entry[INDEX_WIDTH-1:0]] <= 1'b1;
       end
-      if (&written_q) begin
+      if ((&written_q) || lut_build.build_pass) begin
         stale_q <= 1'b0;
       end
     end
   end
 
-  // swap, never in a cycle with a window request
+  // shadow writes of the build port, which never meet a window write
+  assign build_write = rst_n && lut_build.write;
+  assign shadow_index = build_write ? lut_build.entry[INDEX_WIDTH-1:0] : win_entry[INDEX_WIDTH-1:0];
+  assign shadow_data = build_write ? lut_build.wdata : lut_win.wdata;
+
+  logic unused_build_entry;
+  assign unused_build_entry = ^lut_build.entry;
+
+  // swap, never in a cycle with a window request or a build write
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       swap_do_q <= 1'b0;
       swap_pending_q <= 1'b0;
       active_valid_q <= 1'b0;
     end else begin
-      swap_do_q <= cfg.swap_req && !swap_do_q && !lut_win.req;
+      swap_do_q <= (cfg.swap_req || lut_build.swap_req) && !swap_do_q && !lut_win.req &&
+          !lut_build.write;
       swap_pending_q <= (swap_do_q || swap_pending_q) && !ctrl_q[STAGE_INDEX].valid;
       if (swap_do_q) begin
         active_valid_q <= 1'b1;
@@ -243,6 +258,7 @@ module hmp_dpd_act #(
   end
 
   assign cfg.swap_ack = swap_do_q;
+  assign lut_build.swap_ack = swap_do_q;
   assign cfg.active_valid = active_valid_q;
   assign cfg.stale = stale_q;
 
@@ -378,9 +394,10 @@ module hmp_dpd_act #(
     ) u_lut (
         .clk(clk),
         .rst_n(rst_n),
-        .write_enable(lut_write && (win_branch == WIN_BRANCH_WIDTH'(branch))),
-        .write_index(win_entry[INDEX_WIDTH-1:0]),
-        .write_data(lut_win.wdata),
+        .write_enable((lut_write && (win_branch == WIN_BRANCH_WIDTH'(branch))) ||
+                      (build_write && (32'(lut_build.branch) == branch))),
+        .write_index(shadow_index),
+        .write_data(shadow_data),
         .copy(swap_do_q),
         .even_index(even_index_q),
         .odd_index(odd_index_q),

@@ -13,6 +13,10 @@ module hmp_dpd_act_chk #(
     input logic ref_mark,
     input logic read_valid,
     input logic lut_write,
+    input logic build_write,
+    input logic build_mark_stale,
+    input logic build_pass,
+    input logic build_swap_req,
     input logic swap_req,
     input logic swap_ack,
     input logic swap_mark,
@@ -78,10 +82,12 @@ module hmp_dpd_act_chk #(
     end
   end
 
-  // entries written since reset
+  // entries written since the shadow bank last became stale, all of them after a passing build
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || build_mark_stale) begin
       seen <= '0;
+    end else if (build_pass) begin
+      seen <= '1;
     end else if (win_req && win_write && win_ack && !win_err) begin
       seen[win_addr[ENTRY_WIDTH+:BRANCH_INDEX_WIDTH]][win_addr[ENTRY_INDEX_WIDTH-1:0]] <= 1'b1;
     end
@@ -112,13 +118,26 @@ module hmp_dpd_act_chk #(
 
   // swap handshake, copy and first new pair
   swap_ack_with_req :
-  assert property (@(posedge clk) disable iff (!rst_n) swap_ack |-> swap_req);
+  assert property (@(posedge clk) disable iff (!rst_n) swap_ack |-> (swap_req || build_swap_req));
 
   swap_ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) swap_ack |=> !swap_ack);
 
   no_write_in_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) swap_ack |-> !lut_write);
+  assert property (@(posedge clk) disable iff (!rst_n) swap_ack |-> !(lut_write || build_write));
+
+  // the register file refuses window writes and LUT_SWAP during a run or build
+  build_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) build_write |-> !win_req);
+
+  build_swap_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) build_swap_req |-> !swap_req);
+
+  stale_on_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) build_mark_stale |=> stale);
+
+  fresh_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) (build_pass && !build_mark_stale) |=> !stale);
 
   swap_mark_travels :
   assert property (@(posedge clk) disable iff (!rst_n) swap_mark == first_history[READ_TO_OUT-1]);
@@ -154,7 +173,7 @@ module hmp_dpd_act_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !stale |-> all_seen);
 
   stale_falls :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(all_seen) |-> !stale);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(all_seen && !build_mark_stale) |-> !stale);
 
 endmodule
 
@@ -173,6 +192,10 @@ bind hmp_dpd_act hmp_dpd_act_chk #(
     .ref_mark(ref_out.mark),
     .read_valid(ctrl_q[STAGE_INDEX].valid),
     .lut_write(lut_write),
+    .build_write(build_write),
+    .build_mark_stale(lut_build.mark_stale),
+    .build_pass(lut_build.build_pass),
+    .build_swap_req(lut_build.swap_req),
     .swap_req(cfg.swap_req),
     .swap_ack(cfg.swap_ack),
     .swap_mark(cfg.swap_mark),

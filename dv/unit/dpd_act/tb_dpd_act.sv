@@ -66,6 +66,19 @@ module tb_dpd_act #(
       .clk  (clk),
       .rst_n(rst_n)
   );
+  hmp_lut_if lut_build (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // the LUT build port is idle in this testbench
+  assign lut_build.write = 1'b0;
+  assign lut_build.branch = '0;
+  assign lut_build.entry = '0;
+  assign lut_build.wdata = '0;
+  assign lut_build.mark_stale = 1'b0;
+  assign lut_build.build_pass = 1'b0;
+  assign lut_build.swap_req = 1'b0;
 
   assign in_stream.valid = in_valid;
   assign in_stream.data = in_data;
@@ -106,7 +119,8 @@ module tb_dpd_act #(
       .out(out_stream),
       .ref_out(ref_stream),
       .cfg(cfg),
-      .lut_win(lut_win)
+      .lut_win(lut_win),
+      .lut_build(lut_build)
   );
 
 endmodule

@@ -1,0 +1,103 @@
+module hmp_top_chk #(
+    parameter int unsigned MEM_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic build_start,
+    input logic build_write,
+    input logic window_write,
+    input logic copy,
+    input logic mark_stale,
+    input logic build_pass,
+    input logic build_swap_req,
+    input logic swap_ack,
+    input logic lutgen_ram_enable,
+    input logic lutgen_ram_write,
+    input logic [hmp_pkg::GRAM_ADDR_WIDTH-1:0] lutgen_ram_addr,
+    input logic solve_ram_enable,
+    input logic solve_ram_write,
+    input logic [hmp_pkg::GRAM_ADDR_WIDTH-1:0] solve_ram_addr
+);
+
+  import hmp_pkg::*;
+
+  localparam int unsigned CUR_FIRST = GRAM_VEC_BASE + VEC_CUR * 32;
+  localparam int unsigned COEFS = COEF_PER_BRANCH * 2 * MEM_DEPTH;
+
+  logic passed;
+  logic acked;
+
+  function automatic logic in_current(logic [GRAM_ADDR_WIDTH-1:0] addr);
+    return (32'(addr) >= CUR_FIRST) && (32'(addr) < CUR_FIRST + COEFS);
+  endfunction
+
+  // a passing build not yet followed by a reject or abort, and its swap acknowledge
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      passed <= 1'b0;
+      acked  <= 1'b0;
+    end else begin
+      if (build_pass) begin
+        passed <= 1'b1;
+      end
+      if (mark_stale || build_start) begin
+        passed <= 1'b0;
+      end
+      if (build_start) begin
+        acked <= 1'b0;
+      end
+      if (build_swap_req && swap_ack) begin
+        acked <= 1'b1;
+      end
+    end
+  end
+
+  // Every output sample comes from one bank: the active bank is copied whole in one cycle,
+  // and never in a cycle in which either source writes the shadow bank.
+  copy_without_write :
+  assert property (@(posedge clk) disable iff (!rst_n) copy |-> !(build_write || window_write));
+
+  one_shadow_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(build_write && window_write));
+
+  // a rejected update never reaches the actuator
+  swap_only_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) build_swap_req |-> passed);
+
+  no_stale_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_stale |=> !build_swap_req);
+
+  current_after_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lutgen_ram_enable && lutgen_ram_write && in_current(
+      lutgen_ram_addr
+  )) |-> acked);
+
+  solve_keeps_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (solve_ram_enable && solve_ram_write) |-> !in_current(
+      solve_ram_addr
+  ));
+
+endmodule
+
+bind hmp_top hmp_top_chk #(
+    .MEM_DEPTH(MEM_DEPTH)
+) u_top_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .build_start(build_phase.start),
+    .build_write(lut_build.write),
+    .window_write(u_dpd_act.lut_write),
+    .copy(u_dpd_act.swap_do_q),
+    .mark_stale(lut_build.mark_stale),
+    .build_pass(lut_build.build_pass),
+    .build_swap_req(lut_build.swap_req),
+    .swap_ack(lut_build.swap_ack),
+    .lutgen_ram_enable(lutgen_gram_ram.enable),
+    .lutgen_ram_write(lutgen_gram_ram.write),
+    .lutgen_ram_addr(lutgen_gram_ram.addr),
+    .solve_ram_enable(solve_gram_ram.enable),
+    .solve_ram_write(solve_gram_ram.write),
+    .solve_ram_addr(solve_gram_ram.addr)
+);

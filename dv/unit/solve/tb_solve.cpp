@@ -1,0 +1,1029 @@
+#include <Eigen/Dense>
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <cstdio>
+#include <fstream>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "Vtb_solve.h"
+#include "verilated.h"
+
+#ifndef HMP_MEM_DEPTH
+#define HMP_MEM_DEPTH 4
+#endif
+#ifndef HMP_LUT_ENTRIES
+#define HMP_LUT_ENTRIES 32
+#endif
+
+namespace {
+
+constexpr int kDepth = HMP_MEM_DEPTH;
+constexpr int kEntries = HMP_LUT_ENTRIES;
+constexpr int kBranches = 2 * kDepth;
+constexpr int kCoefs = 4 * kBranches;
+constexpr int kCrossBase = 528;
+constexpr int kVecBase = 560;
+constexpr int kCurBase = kVecBase;
+constexpr int kNewBase = kVecBase + 32;
+constexpr int kLsBase = kVecBase + 64;
+constexpr int kSolveBudget = 40000;
+constexpr int kBuildBudget = 4000;
+constexpr int kAbortLimit = 64;
+constexpr int kPhaseSolve = 5;
+constexpr int kPhaseBuild = 6;
+constexpr int kPhaseSwap = 7;
+constexpr int kPhaseIdle = 0;
+constexpr int kReasonPivot = 5;
+constexpr int kReasonGainBound = 6;
+constexpr int kReasonOverflow = 9;
+constexpr double kErrorLimitDb = -40.0;
+
+using Complex = std::complex<double>;
+using Cint = std::complex<int64_t>;
+
+std::string cases_path = "build/unit/cases/solve.txt";
+
+int64_t sign_extend(uint64_t value, int bits) {
+  const uint64_t mask = (bits == 64) ? ~0ull : ((1ull << bits) - 1);
+  value &= mask;
+  if (bits < 64 && (value >> (bits - 1)) & 1) {
+    value |= ~mask;
+  }
+  return static_cast<int64_t>(value);
+}
+
+int64_t clamp_bits(int64_t value, int bits) {
+  const int64_t high = (int64_t{1} << (bits - 1)) - 1;
+  const int64_t low = -(int64_t{1} << (bits - 1));
+  return std::min(high, std::max(low, value));
+}
+
+struct Word {
+  uint32_t part[3] = {0, 0, 0};
+};
+
+Word pack48(int64_t re, int64_t im) {
+  const uint64_t r = static_cast<uint64_t>(re) & ((1ull << 48) - 1);
+  const uint64_t i = static_cast<uint64_t>(im) & ((1ull << 48) - 1);
+  Word word;
+  word.part[0] = static_cast<uint32_t>(r);
+  word.part[1] = static_cast<uint32_t>(r >> 32) | static_cast<uint32_t>(i << 16);
+  word.part[2] = static_cast<uint32_t>(i >> 16);
+  return word;
+}
+
+Word pack_coef(Cint value) {
+  Word word;
+  word.part[0] = static_cast<uint32_t>(value.real());
+  word.part[1] = static_cast<uint32_t>(value.imag());
+  return word;
+}
+
+Cint unpack_coef(const Word& word) {
+  return Cint(static_cast<int32_t>(word.part[0]), static_cast<int32_t>(word.part[1]));
+}
+
+// a capture and its scaled basis, Gram matrix and cross vector as the accumulation leaves them
+struct Problem {
+  std::vector<Cint> gram;  // full N x N, Hermitian
+  std::vector<Cint> cross;
+  int prescale[5] = {0, 0, 0, 0, 0};
+};
+
+int basis_power(int index) {
+  const int branch = index / 4;
+  const int order = index % 4;
+  return branch < kDepth ? order : order + 1;
+}
+
+// power-of-two prescale so the largest component of the scaled basis lies in [2^15, 2^17)
+Problem build_problem(const std::vector<Complex>& y, const std::vector<Complex>& v) {
+  const int length = static_cast<int>(y.size());
+  std::vector<double> r(length);
+  for (int n = 0; n < length; ++n) {
+    const double yi = std::round(y[n].real());
+    const double yq = std::round(y[n].imag());
+    r[n] = std::floor(std::sqrt(yi * yi + yq * yq));
+  }
+  Problem problem;
+  for (int power = 0; power < 5; ++power) {
+    double largest = 0.0;
+    for (int n = 0; n < length; ++n) {
+      const Complex value = y[n] * std::pow(r[n] / 32768.0, power);
+      largest = std::max({largest, std::abs(value.real()), std::abs(value.imag())});
+    }
+    int exponent = 15;
+    while (exponent > 0 && largest * std::ldexp(1.0, exponent - 2) >= 131072.0) {
+      --exponent;
+    }
+    problem.prescale[power] = exponent;
+  }
+  const int count = kCoefs;
+  problem.gram.assign(count * count, Cint(0, 0));
+  problem.cross.assign(count, Cint(0, 0));
+  std::vector<Cint> phi(count);
+  for (int n = kDepth; n < length; ++n) {
+    for (int index = 0; index < count; ++index) {
+      const int branch = index / 4;
+      const int order = index % 4;
+      const int power = basis_power(index);
+      Complex value;
+      if (branch < kDepth) {
+        value = y[n - branch] * std::pow(r[n - branch] / 32768.0, order);
+      } else {
+        value = y[n] * std::pow(r[n - (branch - kDepth) - 1] / 32768.0, order + 1);
+      }
+      value *= std::ldexp(1.0, problem.prescale[power] - 2);
+      phi[index] = Cint(clamp_bits(std::llround(value.real()), 18), clamp_bits(std::llround(value.imag()), 18));
+    }
+    const Cint target(std::llround(v[n].real()), std::llround(v[n].imag()));
+    for (int p = 0; p < count; ++p) {
+      const Cint conj_p = std::conj(phi[p]);
+      for (int q = p; q < count; ++q) {
+        problem.gram[p * count + q] += conj_p * phi[q];
+      }
+      problem.cross[p] += conj_p * target;
+    }
+  }
+  for (int p = 0; p < count; ++p) {
+    for (int q = 0; q < p; ++q) {
+      problem.gram[p * count + q] = std::conj(problem.gram[q * count + p]);
+    }
+  }
+  return problem;
+}
+
+// double-precision solution of the same regularized problem, in coefficient units
+std::vector<Complex> reference_solution(const Problem& problem, int lambda, double* min_pivot_ratio) {
+  const int count = kCoefs;
+  Eigen::MatrixXcd matrix(count, count);
+  Eigen::VectorXcd rhs(count);
+  for (int p = 0; p < count; ++p) {
+    for (int q = 0; q < count; ++q) {
+      const Cint value = problem.gram[p * count + q];
+      matrix(p, q) = Complex(static_cast<double>(value.real()), static_cast<double>(value.imag()));
+    }
+    rhs(p) = Complex(static_cast<double>(problem.cross[p].real()), static_cast<double>(problem.cross[p].imag()));
+  }
+  Eigen::MatrixXcd loaded = matrix;
+  for (int p = 0; p < count; ++p) {
+    loaded(p, p) += std::ldexp(matrix(p, p).real(), -lambda);
+  }
+  // pivots of the unpivoted LDL^H relative to the loading term
+  if (min_pivot_ratio != nullptr) {
+    Eigen::MatrixXcd work = loaded;
+    double ratio = 1e300;
+    for (int j = 0; j < count; ++j) {
+      const double pivot = work(j, j).real();
+      const double load = std::ldexp(matrix(j, j).real(), -lambda);
+      ratio = std::min(ratio, load > 0 ? pivot / load : 0.0);
+      if (pivot <= 0) {
+        break;
+      }
+      for (int i = j + 1; i < count; ++i) {
+        const Complex factor = work(i, j) / pivot;
+        for (int k = j + 1; k < count; ++k) {
+          work(i, k) -= factor * work(j, k);
+        }
+      }
+    }
+    *min_pivot_ratio = ratio;
+  }
+  const Eigen::VectorXcd scaled = loaded.fullPivLu().solve(rhs);
+  std::vector<Complex> result(count);
+  for (int i = 0; i < count; ++i) {
+    result[i] = scaled(i) * std::ldexp(1.0, problem.prescale[basis_power(i)] - 2);
+  }
+  return result;
+}
+
+double error_db(const std::vector<Complex>& value, const std::vector<Complex>& reference) {
+  double error = 0.0;
+  double norm = 0.0;
+  for (size_t i = 0; i < value.size(); ++i) {
+    error += std::norm(value[i] - reference[i]);
+    norm += std::norm(reference[i]);
+  }
+  return 10.0 * std::log10(std::max(error, 1e-300) / std::max(norm, 1e-300));
+}
+
+// damped update of the specification, per component
+int64_t damped(int64_t ls, int64_t cur, int mu) {
+  const int64_t step = ((ls - cur) * mu) >> 15;
+  return clamp_bits(cur + step, 32);
+}
+
+struct BuildResult {
+  std::vector<std::vector<Cint>> entries;
+  bool overflow = false;
+  bool gain_fail = false;
+};
+
+// LUT build of the specification, written apart from the RTL
+BuildResult reference_build(const std::vector<Cint>& coef, int gain_bound) {
+  BuildResult result;
+  const int shift = 15 - static_cast<int>(std::log2(kEntries));
+  result.entries.assign(kBranches, std::vector<Cint>(kEntries));
+  for (int b = 0; b < kBranches; ++b) {
+    for (int i = 0; i < kEntries; ++i) {
+      const int64_t x = static_cast<int64_t>(i) << shift;
+      int64_t ar = coef[4 * b + 3].real();
+      int64_t ai = coef[4 * b + 3].imag();
+      for (int o = 2; o >= 0; --o) {
+        ar = coef[4 * b + o].real() + ((ar * x) >> 15);
+        ai = coef[4 * b + o].imag() + ((ai * x) >> 15);
+      }
+      if (b >= kDepth) {
+        ar = (ar * x) >> 15;
+        ai = (ai * x) >> 15;
+      }
+      const int64_t er = (ar + 512) >> 10;
+      const int64_t ei = (ai + 512) >> 10;
+      if (er < -32768 || er > 32767 || ei < -32768 || ei > 32767) {
+        result.overflow = true;
+      }
+      result.entries[b][i] = Cint(er, ei);
+    }
+  }
+  for (int i = 0; i < kEntries; ++i) {
+    int64_t sr = 0;
+    int64_t si = 0;
+    for (int b = 0; b < kBranches; ++b) {
+      sr += result.entries[b][i].real();
+      si += result.entries[b][i].imag();
+    }
+    if (sr * sr + si * si > static_cast<int64_t>(gain_bound) * gain_bound) {
+      result.gain_fail = true;
+    }
+  }
+  return result;
+}
+
+class Bench {
+ public:
+  Bench(const std::string& name, uint64_t seed) : name_(name), rng(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->randReset(2);
+    top = std::make_unique<Vtb_solve>(context_.get(), "top");
+    top->clk = 0;
+    top->rst_n = 0;
+    top->cfg_lambda = 14;
+    top->cfg_pivot_log2 = 1;
+    top->cfg_mu = 0x4000;
+    top->cfg_gain_bound = 0x8000;
+    reset();
+  }
+
+  void fail(const std::string& message) { errors.push_back(name_ + ": " + message); }
+
+  void expect(bool condition, const std::string& message) {
+    if (!condition) {
+      fail(message);
+    }
+  }
+
+  void tick() {
+    top->clk = 0;
+    top->eval();
+    top->clk = 1;
+    context_->timeInc(1);
+    top->eval();
+    ++cycle;
+    if (top->ram_both_enabled) {
+      fail("both units drive the Gram RAM in cycle " + std::to_string(cycle));
+    }
+    const int phase = top->cfg_phase;
+    if (top->solve_ram_enable && phase != kPhaseSolve) {
+      fail("solve RAM access outside its phase");
+    }
+    if (top->solve_mac_enable && phase != kPhaseSolve) {
+      fail("solve array use outside its phase");
+    }
+    if ((top->build_ram_enable || top->build_mac_enable) && phase != kPhaseBuild && phase != kPhaseSwap) {
+      fail("build RAM or array use outside its phase");
+    }
+    if (top->lut_swap_req && !granted) {
+      fail("swap request before the grant");
+    }
+    if (top->lut_write) {
+      writes.push_back({top->lut_branch, top->lut_entry, top->lut_wdata});
+    }
+    if (top->lut_mark_stale) {
+      ++mark_stale;
+    }
+    if (top->lut_build_pass) {
+      ++build_pass;
+    }
+  }
+
+  void reset() {
+    top->rst_n = 0;
+    clear_inputs();
+    for (int k = 0; k < 4; ++k) {
+      tick();
+    }
+    top->rst_n = 1;
+    tick();
+  }
+
+  void clear_inputs() {
+    top->solve_start = 0;
+    top->solve_abort = 0;
+    top->build_start = 0;
+    top->build_abort = 0;
+    top->build_grant = 0;
+    top->lut_swap_ack = 0;
+    top->host_write = 0;
+    top->cfg_phase = kPhaseIdle;
+  }
+
+  void write_word(int addr, const Word& word) {
+    top->host_write = 1;
+    top->host_addr = addr;
+    top->host_wdata[0] = word.part[0];
+    top->host_wdata[1] = word.part[1];
+    top->host_wdata[2] = word.part[2];
+    tick();
+    top->host_write = 0;
+  }
+
+  Word read_word(int addr) {
+    top->host_addr = addr;
+    top->eval();
+    Word word;
+    word.part[0] = top->host_rdata[0];
+    word.part[1] = top->host_rdata[1];
+    word.part[2] = top->host_rdata[2];
+    return word;
+  }
+
+  void load_problem(const Problem& problem) {
+    const int count = kCoefs;
+    for (int p = 0; p < count; ++p) {
+      for (int q = p; q < count; ++q) {
+        const int addr = p * count - p * (p - 1) / 2 + (q - p);
+        const Cint value = problem.gram[p * count + q];
+        write_word(addr, pack48(value.real(), value.imag()));
+      }
+      write_word(kCrossBase + p, pack48(problem.cross[p].real(), problem.cross[p].imag()));
+    }
+    int prescale = 0;
+    for (int power = 0; power < 5; ++power) {
+      prescale |= problem.prescale[power] << (4 * power);
+    }
+    top->cfg_prescale = prescale;
+  }
+
+  void load_vector(int base, const std::vector<Cint>& vector) {
+    for (int i = 0; i < kCoefs; ++i) {
+      write_word(base + i, pack_coef(vector[i]));
+    }
+  }
+
+  std::vector<Cint> read_vector(int base) {
+    std::vector<Cint> vector(kCoefs);
+    for (int i = 0; i < kCoefs; ++i) {
+      vector[i] = unpack_coef(read_word(base + i));
+    }
+    return vector;
+  }
+
+  // one solve phase, returns the cycles from start to the answer or -1
+  int run_solve(bool* rejected, int* reason) {
+    top->cfg_phase = kPhaseSolve;
+    top->solve_start = 1;
+    tick();
+    top->solve_start = 0;
+    int cycles = 1;
+    while (cycles < 4 * kSolveBudget) {
+      tick();
+      ++cycles;
+      if (top->solve_done || top->solve_reject) {
+        *rejected = top->solve_reject;
+        *reason = top->solve_reason;
+        tick();
+        expect(!top->solve_done && !top->solve_reject, "done or reject longer than one cycle");
+        top->cfg_phase = kPhaseIdle;
+        return cycles;
+      }
+    }
+    fail("solve gave no answer");
+    top->cfg_phase = kPhaseIdle;
+    return -1;
+  }
+
+  int abort_phase(bool solve) {
+    if (solve) {
+      top->solve_abort = 1;
+    } else {
+      top->build_abort = 1;
+    }
+    int waited = 0;
+    while (waited < 4 * kAbortLimit) {
+      tick();
+      ++waited;
+      if (solve ? top->solve_abort_ack : top->build_abort_ack) {
+        break;
+      }
+      if (solve ? (top->solve_done || top->solve_reject) : (top->build_done || top->build_reject)) {
+        fail("done or reject during the abort");
+      }
+    }
+    top->solve_abort = 0;
+    top->build_abort = 0;
+    for (int k = 0; k < 100; ++k) {
+      tick();
+      if (top->solve_ram_enable || top->solve_mac_enable || top->build_ram_enable || top->build_mac_enable) {
+        fail("RAM or array enable after the abort acknowledge");
+        break;
+      }
+      if (top->solve_done || top->solve_reject || top->build_done || top->build_reject || top->solve_abort_ack ||
+          top->build_abort_ack) {
+        fail("answer after the abort acknowledge");
+        break;
+      }
+    }
+    return waited;
+  }
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_solve> top;
+  std::vector<std::string> errors;
+  std::string note;
+  std::mt19937_64 rng;
+  uint64_t cycle = 0;
+  bool granted = false;
+  int mark_stale = 0;
+  int build_pass = 0;
+  struct LutWrite {
+    int branch;
+    int entry;
+    uint32_t data;
+  };
+  std::vector<LutWrite> writes;
+
+ private:
+  std::string name_;
+};
+
+// stimuli
+std::vector<Complex> ofdm_like(std::mt19937_64& rng, int length, double rms, double bandwidth) {
+  std::normal_distribution<double> normal(0.0, 1.0);
+  const int taps = 33;
+  std::vector<double> filter(taps);
+  double energy = 0.0;
+  for (int k = 0; k < taps; ++k) {
+    const double t = k - (taps - 1) / 2.0;
+    const double sinc = (t == 0) ? 1.0 : std::sin(M_PI * bandwidth * t) / (M_PI * bandwidth * t);
+    const double window = 0.54 - 0.46 * std::cos(2.0 * M_PI * k / (taps - 1));
+    filter[k] = sinc * window;
+    energy += filter[k] * filter[k];
+  }
+  std::vector<Complex> white(length + taps);
+  for (auto& value : white) {
+    value = Complex(normal(rng), normal(rng)) / std::sqrt(2.0);
+  }
+  std::vector<Complex> out(length);
+  for (int n = 0; n < length; ++n) {
+    Complex sum = 0.0;
+    for (int k = 0; k < taps; ++k) {
+      sum += filter[k] * white[n + k];
+    }
+    sum *= rms / std::sqrt(energy);
+    out[n] = Complex(std::clamp(std::round(sum.real()), -32767.0, 32767.0),
+                     std::clamp(std::round(sum.imag()), -32767.0, 32767.0));
+  }
+  return out;
+}
+
+// a postinverse-like reference with odd-order and memory terms and a little noise
+std::vector<Complex> pa_inverse(std::mt19937_64& rng, const std::vector<Complex>& y) {
+  std::normal_distribution<double> normal(0.0, 1.0);
+  std::vector<Complex> v(y.size());
+  for (size_t n = 0; n < y.size(); ++n) {
+    const double r = std::abs(y[n]) / 32768.0;
+    Complex value = y[n] * Complex(1.0 + 0.35 * r * r, 0.12 * r) ;
+    if (n >= 1) {
+      value += 0.05 * y[n - 1] * Complex(0.3, -0.2) + 0.04 * y[n - 1] * std::abs(y[n - 1]) / 32768.0;
+    }
+    if (n >= 2) {
+      value += Complex(0.01, 0.02) * y[n - 2];
+    }
+    value += Complex(normal(rng), normal(rng)) * 4.0;
+    v[n] = Complex(std::clamp(std::round(value.real()), -32767.0, 32767.0),
+                   std::clamp(std::round(value.imag()), -32767.0, 32767.0));
+  }
+  return v;
+}
+
+std::vector<Complex> constant_envelope(std::mt19937_64& rng, int length, double amplitude) {
+  std::uniform_real_distribution<double> step(-0.4, 0.4);
+  std::vector<Complex> out(length);
+  double angle = 0.0;
+  for (int n = 0; n < length; ++n) {
+    angle += step(rng);
+    out[n] = Complex(std::round(amplitude * std::cos(angle)), std::round(amplitude * std::sin(angle)));
+  }
+  return out;
+}
+
+std::vector<Cint> random_coefs(std::mt19937_64& rng, double spread) {
+  std::uniform_real_distribution<double> unit(-1.0, 1.0);
+  std::vector<Cint> coef(kCoefs);
+  for (int i = 0; i < kCoefs; ++i) {
+    const double scale = (i == 0) ? 0.0 : spread;
+    coef[i] = Cint(std::llround((i == 0 ? 1.0 : 0.0) * 16777216.0 + scale * unit(rng) * 16777216.0),
+                   std::llround(scale * unit(rng) * 16777216.0));
+  }
+  return coef;
+}
+
+struct SolveOutcome {
+  bool rejected = false;
+  int reason = 0;
+  int cycles = 0;
+  double error = 0.0;
+  double min_pivot_ratio = 0.0;
+};
+
+SolveOutcome solve_case(Bench& bench, const Problem& problem, int lambda, int pivot_log2, int mu, bool check_update) {
+  SolveOutcome outcome;
+  bench.top->cfg_lambda = lambda;
+  bench.top->cfg_pivot_log2 = pivot_log2;
+  bench.top->cfg_mu = mu;
+  bench.load_problem(problem);
+  const std::vector<Cint> current = random_coefs(bench.rng, 0.05);
+  bench.load_vector(kCurBase, current);
+  bench.load_vector(kNewBase, current);
+  outcome.cycles = bench.run_solve(&outcome.rejected, &outcome.reason);
+  const std::vector<Complex> reference = reference_solution(problem, lambda, &outcome.min_pivot_ratio);
+  if (outcome.rejected) {
+    return outcome;
+  }
+  const std::vector<Cint> ls = bench.read_vector(kLsBase);
+  std::vector<Complex> solved(kCoefs);
+  for (int i = 0; i < kCoefs; ++i) {
+    solved[i] = Complex(static_cast<double>(ls[i].real()), static_cast<double>(ls[i].imag())) / 16777216.0;
+  }
+  outcome.error = error_db(solved, reference);
+  double largest = 0.0;
+  for (const auto& value : reference) {
+    largest = std::max(largest, std::abs(value));
+  }
+  // a reference outside the coefficient format cannot be met and makes the stimulus invalid
+  bench.expect(largest < 127.0, "stimulus gives a reference coefficient of " + std::to_string(largest));
+  if (check_update) {
+    const std::vector<Cint> updated = bench.read_vector(kNewBase);
+    int wrong = 0;
+    for (int i = 0; i < kCoefs; ++i) {
+      const Cint expected(damped(ls[i].real(), current[i].real(), mu), damped(ls[i].imag(), current[i].imag(), mu));
+      if (expected != updated[i]) {
+        ++wrong;
+      }
+    }
+    bench.expect(wrong == 0, "damped update differs in " + std::to_string(wrong) + " coefficients");
+    const std::vector<Cint> kept = bench.read_vector(kCurBase);
+    bench.expect(kept == current, "the solve changed c_cur");
+  }
+  return outcome;
+}
+
+std::string db_text(double value) {
+  char buffer[32];
+  std::snprintf(buffer, sizeof buffer, "%.1f dB", value);
+  return buffer;
+}
+
+void expect_solved(Bench& bench, const SolveOutcome& outcome, const std::string& what) {
+  bench.expect(!outcome.rejected, what + ": rejected with reason " + std::to_string(outcome.reason));
+  if (outcome.rejected) {
+    return;
+  }
+  bench.expect(outcome.error <= kErrorLimitDb, what + ": normalized error " + db_text(outcome.error));
+  bench.expect(outcome.cycles <= kSolveBudget, what + ": " + std::to_string(outcome.cycles) + " cycles");
+}
+
+void test_healthy(Bench& bench) {
+  double worst = -1000.0;
+  int slowest = 0;
+  for (int round = 0; round < 3; ++round) {
+    const auto y = ofdm_like(bench.rng, 4096, 5000.0 + 2000.0 * round, 0.6);
+    const Problem problem = build_problem(y, pa_inverse(bench.rng, y));
+    const SolveOutcome outcome = solve_case(bench, problem, 14, 1, 0x4000 + 0x1000 * round, true);
+    expect_solved(bench, outcome, "capture " + std::to_string(round));
+    worst = std::max(worst, outcome.error);
+    slowest = std::max(slowest, outcome.cycles);
+  }
+  bench.note = "worst " + db_text(worst) + ", " + std::to_string(slowest) + " cycles";
+}
+
+void test_ill_conditioned(Bench& bench) {
+  double worst = -1000.0;
+  for (int round = 0; round < 2; ++round) {
+    // a narrow band makes the memory taps nearly collinear
+    const auto y = ofdm_like(bench.rng, 4096, 2500.0 + 2500.0 * round, 0.12);
+    const Problem problem = build_problem(y, pa_inverse(bench.rng, y));
+    const SolveOutcome outcome = solve_case(bench, problem, 14, 0, 0x8000, true);
+    expect_solved(bench, outcome, "narrowband " + std::to_string(round));
+    worst = std::max(worst, outcome.error);
+  }
+  bench.note = "worst " + db_text(worst);
+}
+
+void test_constant_envelope(Bench& bench) {
+  const auto y = constant_envelope(bench.rng, 4096, 12000.0);
+  const Problem problem = build_problem(y, pa_inverse(bench.rng, y));
+  const SolveOutcome rejected = solve_case(bench, problem, 14, 1, 0x4000, false);
+  bench.expect(rejected.rejected && rejected.reason == kReasonPivot, "constant envelope not rejected for PIVOT");
+  // the loaded problem itself stays solvable when the limit is the loading term
+  const SolveOutcome solved = solve_case(bench, problem, 10, 0, 0x4000, true);
+  if (!solved.rejected) {
+    bench.expect(solved.error <= kErrorLimitDb, "constant envelope at PIVOT_LOG2 0: " + db_text(solved.error));
+  }
+  bench.note = solved.rejected ? "PIVOT_LOG2 0 also rejects" : "PIVOT_LOG2 0 solves to " + db_text(solved.error);
+}
+
+void test_zero_basis(Bench& bench) {
+  std::vector<Complex> y(4096, Complex(0, 0));
+  const auto v = ofdm_like(bench.rng, 4096, 3000.0, 0.6);
+  const Problem problem = build_problem(y, v);
+  const SolveOutcome outcome = solve_case(bench, problem, 14, 2, 0x4000, false);
+  bench.expect(outcome.rejected && outcome.reason == kReasonPivot, "zero basis not rejected for PIVOT");
+}
+
+void test_solve_abort(Bench& bench) {
+  const auto y = ofdm_like(bench.rng, 2048, 6000.0, 0.6);
+  const Problem problem = build_problem(y, pa_inverse(bench.rng, y));
+  bench.load_problem(problem);
+  int worst = 0;
+  for (int delay : {3, 40, 900, 7000, 16000}) {
+    bench.load_problem(problem);
+    bench.top->cfg_phase = kPhaseSolve;
+    bench.top->solve_start = 1;
+    bench.tick();
+    bench.top->solve_start = 0;
+    for (int k = 0; k < delay; ++k) {
+      bench.tick();
+    }
+    const int waited = bench.abort_phase(true);
+    bench.expect(waited <= kAbortLimit, "abort acknowledged after " + std::to_string(waited) + " cycles");
+    worst = std::max(worst, waited);
+    bench.top->cfg_phase = kPhaseIdle;
+  }
+  // a solve after the aborts runs normally
+  const SolveOutcome outcome = solve_case(bench, problem, 14, 2, 0x4000, true);
+  expect_solved(bench, outcome, "solve after aborts");
+  // idle unit answers in the next cycle
+  bench.top->solve_abort = 1;
+  bench.tick();
+  bench.expect(bench.top->solve_abort_ack, "idle abort not acknowledged in the next cycle");
+  bench.top->solve_abort = 0;
+  bench.tick();
+  bench.note = "abort acknowledged within " + std::to_string(worst) + " cycles";
+}
+
+// lambda and pivot sweep behind the defaults in the register map
+void test_sweep(Bench& bench) {
+  std::string text;
+  std::vector<Problem> healthy;
+  for (int round = 0; round < 2; ++round) {
+    const auto y = ofdm_like(bench.rng, 4096, 4000.0 + 3000.0 * round, 0.6);
+    healthy.push_back(build_problem(y, pa_inverse(bench.rng, y)));
+  }
+  std::vector<Problem> narrow;
+  for (int round = 0; round < 2; ++round) {
+    const auto y = ofdm_like(bench.rng, 4096, 2500.0 + 2500.0 * round, 0.12);
+    narrow.push_back(build_problem(y, pa_inverse(bench.rng, y)));
+  }
+  const auto flat = constant_envelope(bench.rng, 4096, 12000.0);
+  const Problem degenerate = build_problem(flat, pa_inverse(bench.rng, flat));
+  for (int lambda : {8, 10, 12, 14, 16, 18, 20, 24}) {
+    double worst = -1000.0;
+    double ratio_healthy = 1e300;
+    double bias = -1000.0;
+    for (const Problem& problem : healthy) {
+      const SolveOutcome outcome = solve_case(bench, problem, lambda, 0, 0x8000, false);
+      worst = std::max(worst, outcome.rejected ? 0.0 : outcome.error);
+      ratio_healthy = std::min(ratio_healthy, outcome.min_pivot_ratio);
+      const auto loaded = reference_solution(problem, lambda, nullptr);
+      const auto plain = reference_solution(problem, 60, nullptr);
+      bias = std::max(bias, error_db(loaded, plain));
+    }
+    double worst_narrow = -1000.0;
+    double ratio_narrow = 1e300;
+    for (const Problem& problem : narrow) {
+      const SolveOutcome outcome = solve_case(bench, problem, lambda, 0, 0x8000, false);
+      worst_narrow = std::max(worst_narrow, outcome.rejected ? 0.0 : outcome.error);
+      ratio_narrow = std::min(ratio_narrow, outcome.min_pivot_ratio);
+    }
+    double ratio_flat = 0.0;
+    reference_solution(degenerate, lambda, &ratio_flat);
+    char line[300];
+    std::snprintf(line, sizeof line,
+                  "LAMBDA %2d: error %.1f dB wideband, %.1f dB narrowband, loading bias %.1f dB, smallest pivot over "
+                  "loading %.3g wideband, %.3g narrowband, %.4g constant envelope\n",
+                  lambda, worst, worst_narrow, bias, ratio_healthy, ratio_narrow, ratio_flat);
+    text += line;
+  }
+  std::printf("%s", text.c_str());
+}
+
+// build tests
+struct BuildRun {
+  bool done = false;
+  bool rejected = false;
+  int reason = 0;
+  int cycles = 0;
+};
+
+BuildRun run_build(Bench& bench, int grant_delay, int ack_delay, bool grant = true) {
+  BuildRun run;
+  bench.writes.clear();
+  bench.granted = false;
+  bench.mark_stale = 0;
+  bench.build_pass = 0;
+  bench.top->cfg_phase = kPhaseBuild;
+  bench.top->build_start = 1;
+  bench.tick();
+  bench.top->build_start = 0;
+  int cycles = 1;
+  while (cycles < 4 * kBuildBudget) {
+    bench.tick();
+    ++cycles;
+    if (bench.top->build_done || bench.top->build_reject) {
+      run.done = bench.top->build_done;
+      run.rejected = bench.top->build_reject;
+      run.reason = bench.top->build_reason;
+      break;
+    }
+  }
+  if (!run.done || !grant) {
+    run.cycles = cycles;
+    bench.top->cfg_phase = kPhaseIdle;
+    return run;
+  }
+  bench.expect(bench.build_pass == 1, "build_pass not given with done");
+  // the sequencer answers the registered done pulse in a later cycle
+  bench.top->cfg_phase = kPhaseSwap;
+  bench.tick();
+  ++cycles;
+  for (int k = 0; k < grant_delay; ++k) {
+    bench.tick();
+    ++cycles;
+  }
+  bench.top->build_grant = 1;
+  bench.granted = true;
+  bench.tick();
+  ++cycles;
+  bench.top->build_grant = 0;
+  int waited = 0;
+  while (!bench.top->lut_swap_req && waited < 16) {
+    bench.tick();
+    ++waited;
+  }
+  bench.expect(bench.top->lut_swap_req, "no swap request after the grant");
+  const auto before = bench.read_vector(kCurBase);
+  for (int k = 0; k < ack_delay; ++k) {
+    bench.expect(bench.top->lut_swap_req, "swap request dropped before the acknowledge");
+    bench.tick();
+    ++cycles;
+  }
+  bench.expect(bench.read_vector(kCurBase) == before, "c_cur changed before the swap acknowledge");
+  bench.top->lut_swap_ack = 1;
+  bench.tick();
+  ++cycles;
+  bench.top->lut_swap_ack = 0;
+  bool swapped = false;
+  for (int k = 0; k < 1000 && !swapped; ++k) {
+    bench.tick();
+    ++cycles;
+    bench.expect(!bench.top->lut_swap_req, "swap request after the acknowledge");
+    swapped = bench.top->build_swapped;
+  }
+  bench.expect(swapped, "no swapped pulse after the copy");
+  run.cycles = cycles;
+  bench.top->cfg_phase = kPhaseIdle;
+  bench.granted = false;
+  return run;
+}
+
+void compare_entries(Bench& bench, const BuildResult& expected) {
+  int wrong = 0;
+  std::vector<std::vector<int>> seen(kBranches, std::vector<int>(kEntries, 0));
+  for (const auto& write : bench.writes) {
+    if (write.branch >= kBranches || write.entry >= kEntries) {
+      bench.fail("write outside the bank");
+      continue;
+    }
+    ++seen[write.branch][write.entry];
+    const Cint value = expected.entries[write.branch][write.entry];
+    const uint32_t word = (static_cast<uint32_t>(value.real()) & 0xFFFF) | (static_cast<uint32_t>(value.imag()) << 16);
+    if (word != write.data) {
+      ++wrong;
+    }
+  }
+  int missing = 0;
+  for (int b = 0; b < kBranches; ++b) {
+    for (int i = 0; i < kEntries; ++i) {
+      missing += seen[b][i] != 1;
+    }
+  }
+  bench.expect(wrong == 0, std::to_string(wrong) + " entries differ from the reference build");
+  bench.expect(missing == 0, std::to_string(missing) + " entries not written exactly once");
+}
+
+void test_build_random(Bench& bench) {
+  int slowest = 0;
+  for (int round = 0; round < 4; ++round) {
+    const auto coef = random_coefs(bench.rng, 0.15);
+    const auto current = random_coefs(bench.rng, 0.05);
+    bench.load_vector(kNewBase, coef);
+    bench.load_vector(kCurBase, current);
+    bench.top->cfg_gain_bound = 0x3FFFF;
+    const BuildResult expected = reference_build(coef, 0x3FFFF);
+    const BuildRun run = run_build(bench, static_cast<int>(bench.rng() % 50), static_cast<int>(bench.rng() % 30));
+    bench.expect(run.done == !expected.overflow, "build outcome differs from the reference");
+    compare_entries(bench, expected);
+    bench.expect(bench.read_vector(kCurBase) == coef, "c_cur is not c_new after the swap");
+    bench.expect(run.cycles <= kBuildBudget, "build and swap took " + std::to_string(run.cycles) + " cycles");
+    slowest = std::max(slowest, run.cycles);
+  }
+  bench.note = std::to_string(slowest) + " cycles with the waits";
+}
+
+void test_build_identity(Bench& bench) {
+  std::vector<Cint> identity(kCoefs, Cint(0, 0));
+  identity[0] = Cint(1 << 24, 0);
+  bench.load_vector(kNewBase, identity);
+  bench.top->cfg_gain_bound = 0x8000;
+  const BuildRun run = run_build(bench, 0, 0);
+  bench.expect(run.done, "identity build not passed");
+  compare_entries(bench, reference_build(identity, 0x8000));
+}
+
+void test_build_overflow(Bench& bench) {
+  auto coef = random_coefs(bench.rng, 0.02);
+  coef[4 * (kBranches - 1) + 3] = Cint(3 << 24, -(3 << 24));
+  bench.load_vector(kNewBase, coef);
+  bench.top->cfg_gain_bound = 0x100;
+  const BuildResult expected = reference_build(coef, 0x100);
+  bench.expect(expected.overflow && expected.gain_fail, "stimulus must overflow and fail the gain bound");
+  const BuildRun run = run_build(bench, 0, 0);
+  bench.expect(run.rejected && run.reason == kReasonOverflow, "no LUT_OVERFLOW reject");
+  bench.expect(bench.mark_stale == 1, "reject without mark_stale");
+  bench.expect(bench.build_pass == 0, "build_pass on a reject");
+  compare_entries(bench, expected);
+}
+
+void test_build_gain_bound(Bench& bench) {
+  const auto coef = random_coefs(bench.rng, 0.02);
+  bench.load_vector(kNewBase, coef);
+  const auto current = bench.read_vector(kCurBase);
+  // a bound just below the largest static gain of the build
+  const BuildResult loose = reference_build(coef, 0x3FFFF);
+  int64_t largest = 0;
+  for (int i = 0; i < kEntries; ++i) {
+    int64_t sr = 0;
+    int64_t si = 0;
+    for (int b = 0; b < kBranches; ++b) {
+      sr += loose.entries[b][i].real();
+      si += loose.entries[b][i].imag();
+    }
+    largest = std::max(largest, sr * sr + si * si);
+  }
+  const int bound = static_cast<int>(std::floor(std::sqrt(static_cast<double>(largest))));
+  bench.top->cfg_gain_bound = bound - 1;
+  BuildRun run = run_build(bench, 0, 0);
+  bench.expect(run.rejected && run.reason == kReasonGainBound, "no GAIN_BOUND reject");
+  bench.expect(bench.mark_stale == 1, "reject without mark_stale");
+  bench.expect(bench.read_vector(kCurBase) == current, "c_cur changed after a reject");
+  // the exact bound passes
+  const bool exact_passes = static_cast<int64_t>(bound + 1) * (bound + 1) > largest;
+  bench.top->cfg_gain_bound = bound + 1;
+  run = run_build(bench, 0, 0);
+  bench.expect(run.done == exact_passes, "bound above the largest gain rejected");
+}
+
+void test_build_abort(Bench& bench) {
+  const auto coef = random_coefs(bench.rng, 0.1);
+  bench.load_vector(kNewBase, coef);
+  const auto current = bench.read_vector(kCurBase);
+  bench.top->cfg_gain_bound = 0x3FFFF;
+  int worst = 0;
+  for (int delay : {1, 17, 300, 800}) {
+    bench.mark_stale = 0;
+    bench.top->cfg_phase = kPhaseBuild;
+    bench.top->build_start = 1;
+    bench.tick();
+    bench.top->build_start = 0;
+    for (int k = 0; k < delay; ++k) {
+      bench.tick();
+    }
+    const int waited = bench.abort_phase(false);
+    worst = std::max(worst, waited);
+    bench.expect(waited <= kAbortLimit, "abort acknowledged after " + std::to_string(waited) + " cycles");
+    bench.expect(bench.mark_stale == 1, "abort without mark_stale");
+  }
+  // abort while waiting for the grant
+  bench.mark_stale = 0;
+  const BuildRun run = run_build(bench, 0, 0, false);
+  bench.expect(run.done, "build before the grant abort did not pass");
+  bench.top->cfg_phase = kPhaseSwap;
+  for (int k = 0; k < 20; ++k) {
+    bench.tick();
+  }
+  bench.abort_phase(false);
+  bench.expect(bench.mark_stale == 1, "abort before the grant without mark_stale");
+  bench.expect(bench.read_vector(kCurBase) == current, "c_cur changed after an abort");
+  bench.top->cfg_phase = kPhaseIdle;
+  bench.note = "abort acknowledged within " + std::to_string(worst) + " cycles";
+}
+
+struct Test {
+  const char* name;
+  void (*body)(Bench&);
+  uint64_t seed;
+};
+
+const Test kTests[] = {
+    {"healthy", test_healthy, 1},
+    {"ill_conditioned", test_ill_conditioned, 2},
+    {"constant_envelope", test_constant_envelope, 3},
+    {"zero_basis", test_zero_basis, 4},
+    {"solve_abort", test_solve_abort, 5},
+    {"build_identity", test_build_identity, 6},
+    {"build_random", test_build_random, 7},
+    {"build_overflow", test_build_overflow, 8},
+    {"build_gain_bound", test_build_gain_bound, 9},
+    {"build_abort", test_build_abort, 10},
+};
+
+const Test kMeasurements[] = {
+    {"sweep", test_sweep, 11},
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::vector<std::string> selected;
+  for (int k = 1; k < argc; ++k) {
+    const std::string arg = argv[k];
+    if (arg == "--test" && k + 1 < argc) {
+      selected.push_back(argv[++k]);
+    } else if (arg == "--cases" && k + 1 < argc) {
+      cases_path = argv[++k];
+    } else {
+      std::fprintf(stderr, "unknown argument %s\n", arg.c_str());
+      return 2;
+    }
+  }
+  int passed = 0;
+  int failed = 0;
+  int matched = 0;
+  auto run = [&](const Test& test) {
+    ++matched;
+    Bench bench(test.name, test.seed);
+    try {
+      test.body(bench);
+    } catch (const std::exception& error) {
+      bench.fail(std::string("exception: ") + error.what());
+    }
+    if (bench.errors.empty()) {
+      ++passed;
+      std::printf("PASS %s (MEM_DEPTH %d, LUT_ENTRIES %d%s%s)\n", test.name, kDepth, kEntries,
+                  bench.note.empty() ? "" : ", ", bench.note.c_str());
+    } else {
+      ++failed;
+      std::printf("FAIL %s (MEM_DEPTH %d, LUT_ENTRIES %d): %s\n", test.name, kDepth, kEntries,
+                  bench.errors.front().c_str());
+      std::ofstream file(cases_path, std::ios::app);
+      file << "failures of " << test.name << ":\n";
+      for (const auto& error : bench.errors) {
+        file << "  " << error << "\n";
+      }
+    }
+    std::fflush(stdout);
+  };
+  for (const auto& test : kTests) {
+    if (selected.empty() || std::find(selected.begin(), selected.end(), test.name) != selected.end()) {
+      run(test);
+    }
+  }
+  for (const auto& test : kMeasurements) {
+    if (std::find(selected.begin(), selected.end(), test.name) != selected.end()) {
+      run(test);
+    }
+  }
+  if (!selected.empty() && matched != static_cast<int>(selected.size())) {
+    std::printf("unknown test name\n");
+    ++failed;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,379 @@
+module hmp_solve_path
+  import hmp_pkg::*;
+  import hmp_solve_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    input logic [ 4:0] lambda,
+    input logic [15:0] mu,
+
+    // slot tags, given in the cycle of the matching read
+    input logic a_slot,
+    input logic a_capture,
+    input product_t b_slot,
+    input logic [GRAM_DATA_WIDTH-1:0] rdata,
+
+    hmp_mac_if.client mac,
+
+    // normalization of a pivot through the result shifter
+    input logic norm_valid,
+    input logic signed [WIDE_WIDTH-1:0] norm_value,
+    input logic signed [SHIFT_WIDTH-1:0] norm_shift,
+
+    output logic [MANT_WIDTH-1:0] reference,
+    output logic pivot_valid,
+    output logic signed [WIDE_WIDTH-1:0] pivot_value,
+    output logic result_valid,
+    output post_t result_post,
+    output logic [GRAM_DATA_WIDTH-1:0] result_wdata,
+    output logic [LENGTH_WIDTH-1:0] result_length
+);
+
+  localparam int unsigned SUM_WIDTH = ACC_WIDTH + 1;
+  localparam int unsigned LOW_WIDTH = 32;
+  localparam int unsigned HIGH_WIDTH = WIDE_WIDTH - LOW_WIDTH;
+  localparam int unsigned ROUND_WIDTH = WIDE_WIDTH + 1;
+  localparam logic signed [MANT_WIDTH-1:0] ONE = MANT_WIDTH'(1) << MANT_FRAC;
+  localparam logic signed [MANT_WIDTH-1:0] UNIT15 = MANT_WIDTH'(1) << MU_FRAC;
+
+  typedef logic signed [FIELD_WIDTH-1:0] field_t;
+  typedef logic signed [MANT_WIDTH-1:0] mant_t;
+  typedef logic signed [WIDE_WIDTH-1:0] wide_t;
+
+  // read tags
+  logic [RAM_READ_LATENCY-1:0] a_slot_q;
+  logic [RAM_READ_LATENCY-1:0] a_capture_q;
+  product_t b_slot_q[RAM_READ_LATENCY];
+  logic [GRAM_DATA_WIDTH-1:0] a_raw_q;
+
+  // operand stage
+  field_t a_re_field;
+  field_t a_im_field;
+  logic [WINDOW_WIDTH-1:0] window;
+  mant_t a_re;
+  mant_t a_im;
+  mant_t b_re;
+  mant_t b_im;
+  mant_t loaded;
+  product_t issue_q;
+  mant_t issue_a_re_q;
+  mant_t issue_a_im_q;
+  mant_t issue_b_re_q;
+  mant_t issue_b_im_q;
+  product_t mac_tag_q[MAC_LATENCY];
+
+  // combine
+  logic combine1_valid_q;
+  post_t combine1_post_q;
+  logic signed [SUM_WIDTH-1:0] middle_q[2];
+  wide_t outer_q[2];
+  logic combine2_valid_q;
+  post_t combine2_post_q;
+  logic [LOW_WIDTH:0] low_q[2];
+  logic signed [LOW_WIDTH-1:0] high_q[2];
+  logic signed [LOW_WIDTH-1:0] high_middle_q[2];
+  logic [PIECE_WIDTH-1:0] bottom_q[2];
+  logic combine3_valid_q;
+  post_t combine3_post_q;
+  wide_t value_q[2];
+
+  // result shift
+  logic shift_valid;
+  post_t shift_post;
+  wide_t shift_in[2];
+  logic shift_valid_q;
+  post_t shift_post_q;
+  wide_t shifted_q[2];
+  logic [1:0] overflow_q;
+  field_t result_field[2];
+  logic [LENGTH_WIDTH-1:0] result_lengths[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      a_slot_q <= '0;
+      a_capture_q <= '0;
+      for (int stage = 0; stage < RAM_READ_LATENCY; stage++) begin
+        b_slot_q[stage] <= '0;
+      end
+    end else begin
+      a_slot_q <= {a_slot_q[RAM_READ_LATENCY-2:0], a_slot};
+      a_capture_q <= {a_capture_q[RAM_READ_LATENCY-2:0], a_slot && a_capture};
+      b_slot_q[0] <= b_slot;
+      for (int stage = 1; stage < RAM_READ_LATENCY; stage++) begin
+        b_slot_q[stage] <= b_slot_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_raw_q   <= '0;
+      reference <= '0;
+    end else begin
+      if (a_slot_q[RAM_READ_LATENCY-1]) begin
+        a_raw_q <= rdata;
+      end
+      if (a_capture_q[RAM_READ_LATENCY-1]) begin
+        reference <= rdata[FIELD_WIDTH+:MANT_WIDTH];
+      end
+    end
+  end
+
+  // operand a
+  always_comb begin
+    a_re_field = a_raw_q[0+:FIELD_WIDTH];
+    a_im_field = a_raw_q[FIELD_WIDTH+:FIELD_WIDTH];
+    case (b_slot_q[RAM_READ_LATENCY-1].a_field)
+      A_REAL_I: a_im_field = '0;
+      A_REAL_Q: begin
+        a_re_field = a_raw_q[FIELD_WIDTH+:FIELD_WIDTH];
+        a_im_field = '0;
+      end
+      A_COEF: begin
+        a_re_field = FIELD_WIDTH'(signed'(a_raw_q[0+:COEF_FIELD_WIDTH]));
+        a_im_field = FIELD_WIDTH'(signed'(a_raw_q[COEF_FIELD_WIDTH+:COEF_FIELD_WIDTH]));
+      end
+      default:  ;
+    endcase
+  end
+
+  always_comb begin
+    logic [WINDOW_WIDTH-1:0] re_window;
+    logic [WINDOW_WIDTH-1:0] im_window;
+    re_window = window_of(length_of(a_re_field));
+    im_window = window_of(length_of(a_im_field));
+    window = b_slot_q[RAM_READ_LATENCY-1].window;
+    if (b_slot_q[RAM_READ_LATENCY-1].auto_window) begin
+      window = (re_window > im_window) ? re_window : im_window;
+    end
+  end
+
+  assign a_re = MANT_WIDTH'(a_re_field >>> window);
+  assign a_im = MANT_WIDTH'(a_im_field >>> window);
+
+  // operand b
+  assign loaded = ONE + ((lambda <= 5'(MANT_FRAC)) ? (MANT_WIDTH'(1) << (MANT_FRAC - 32'(lambda))) : '0);
+
+  always_comb begin
+    b_re = rdata[0+:MANT_WIDTH];
+    b_im = rdata[FIELD_WIDTH+:MANT_WIDTH];
+    case (b_slot_q[RAM_READ_LATENCY-1].b_source)
+      B_REAL_Q: begin
+        b_re = rdata[FIELD_WIDTH+:MANT_WIDTH];
+        b_im = '0;
+      end
+      B_ONE: begin
+        b_re = ONE;
+        b_im = '0;
+      end
+      B_LOADED: begin
+        b_re = loaded;
+        b_im = ONE;
+      end
+      B_MU: begin
+        b_re = MANT_WIDTH'(mu);
+        b_im = '0;
+      end
+      B_UNIT15: begin
+        b_re = UNIT15;
+        b_im = '0;
+      end
+      default: ;
+    endcase
+    if (b_slot_q[RAM_READ_LATENCY-1].negate) begin
+      b_re = -b_re;
+      b_im = -b_im;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      issue_q <= '0;
+    end else begin
+      issue_q <= b_slot_q[RAM_READ_LATENCY-1];
+      issue_q.post.shift <= b_slot_q[RAM_READ_LATENCY-1].post.shift - SHIFT_WIDTH'(window);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issue_a_re_q <= a_re;
+    issue_a_im_q <= a_im;
+    issue_b_re_q <= b_re;
+    issue_b_im_q <= b_im;
+  end
+
+  // Lane l multiplies piece l of the operand pairs, high-high, high-low, low-high and
+  // low-low, and accumulates it over the group. The low pieces are unsigned.
+  assign mac.enable = issue_q.valid;
+  assign mac.op = issue_q.op;
+  assign mac.clear = {MAC_LANES{issue_q.first}};
+
+  always_comb begin
+    for (int lane = 0; lane < MAC_LANES; lane++) begin
+      mac.a_re[lane] = (lane < 2) ? MAC_WIDTH'(signed'(issue_a_re_q[MANT_WIDTH-1:PIECE_WIDTH]))
+                                  : MAC_WIDTH'({1'b0, issue_a_re_q[PIECE_WIDTH-1:0]});
+      mac.a_im[lane] = (lane < 2) ? MAC_WIDTH'(signed'(issue_a_im_q[MANT_WIDTH-1:PIECE_WIDTH]))
+                                  : MAC_WIDTH'({1'b0, issue_a_im_q[PIECE_WIDTH-1:0]});
+      mac.b_re[lane] = (lane % 2 == 0) ? MAC_WIDTH'(signed'(issue_b_re_q[MANT_WIDTH-1:PIECE_WIDTH]))
+                                       : MAC_WIDTH'({1'b0, issue_b_re_q[PIECE_WIDTH-1:0]});
+      mac.b_im[lane] = (lane % 2 == 0) ? MAC_WIDTH'(signed'(issue_b_im_q[MANT_WIDTH-1:PIECE_WIDTH]))
+                                       : MAC_WIDTH'({1'b0, issue_b_im_q[PIECE_WIDTH-1:0]});
+      mac.c_re[lane] = '0;
+      mac.c_im[lane] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      for (int stage = 0; stage < MAC_LATENCY; stage++) begin
+        mac_tag_q[stage] <= '0;
+      end
+    end else begin
+      mac_tag_q[0] <= issue_q;
+      for (int stage = 1; stage < MAC_LATENCY; stage++) begin
+        mac_tag_q[stage] <= mac_tag_q[stage-1];
+      end
+    end
+  end
+
+  // combine the lanes, acc0 2^32 + (acc1 + acc2) 2^16 + acc3, in three stages
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      combine1_valid_q <= 1'b0;
+      combine2_valid_q <= 1'b0;
+      combine3_valid_q <= 1'b0;
+    end else begin
+      combine1_valid_q <= mac_tag_q[MAC_LATENCY-1].valid && mac_tag_q[MAC_LATENCY-1].last;
+      combine2_valid_q <= combine1_valid_q;
+      combine3_valid_q <= combine2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [ACC_WIDTH-1:0] lane_sum[2][MAC_LANES];
+    logic signed [ACC_WIDTH-1:0] outer_high;
+    for (int lane = 0; lane < MAC_LANES; lane++) begin
+      lane_sum[0][lane] = mac.acc_re[lane];
+      lane_sum[1][lane] = mac.acc_im[lane];
+    end
+    combine1_post_q <= mac_tag_q[MAC_LATENCY-1].post;
+    for (int part = 0; part < 2; part++) begin
+      middle_q[part] <= SUM_WIDTH'(lane_sum[part][1]) + SUM_WIDTH'(lane_sum[part][2]);
+      outer_high = lane_sum[part][0] + ACC_WIDTH'(signed'(lane_sum[part][3][ACC_WIDTH-1:LOW_WIDTH]));
+      outer_q[part] <= {HIGH_WIDTH'(outer_high), lane_sum[part][3][LOW_WIDTH-1:0]};
+    end
+
+    combine2_post_q <= combine1_post_q;
+    for (int part = 0; part < 2; part++) begin
+      low_q[part] <= (LOW_WIDTH + 1)'(outer_q[part][PIECE_WIDTH+:LOW_WIDTH]) +
+          (LOW_WIDTH + 1)'(middle_q[part][LOW_WIDTH-1:0]);
+      high_q[part] <= outer_q[part][WIDE_WIDTH-1:PIECE_WIDTH+LOW_WIDTH];
+      high_middle_q[part] <= LOW_WIDTH'(signed'(middle_q[part][SUM_WIDTH-1:LOW_WIDTH]));
+      bottom_q[part] <= outer_q[part][PIECE_WIDTH-1:0];
+    end
+
+    combine3_post_q <= combine2_post_q;
+    for (int part = 0; part < 2; part++) begin
+      value_q[part] <= {
+        high_q[part] + high_middle_q[part] + LOW_WIDTH'(low_q[part][LOW_WIDTH]),
+        low_q[part][LOW_WIDTH-1:0],
+        bottom_q[part]
+      };
+    end
+  end
+
+  logic unused_acc_valid;
+  assign unused_acc_valid = mac.acc_valid;
+
+  // pivots leave here, every other result goes through the shifter
+  assign pivot_valid = combine3_valid_q && (combine3_post_q.dest == DEST_PIVOT);
+  assign pivot_value = value_q[0];
+
+  always_comb begin
+    shift_valid = combine3_valid_q && (combine3_post_q.dest != DEST_PIVOT);
+    shift_post  = combine3_post_q;
+    shift_in[0] = value_q[0];
+    shift_in[1] = value_q[1];
+    if (norm_valid) begin
+      shift_valid = 1'b1;
+      shift_post = '0;
+      shift_post.shift = norm_shift;
+      shift_post.width = WIDTH_MATRIX;
+      shift_post.floor = 1'b1;
+      shift_post.dest = DEST_NORM;
+      shift_in[0] = norm_value;
+      shift_in[1] = '0;
+    end
+  end
+
+  // shift right by k - 1, or left by 1 - k, ahead of the rounding step
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      shift_valid_q <= 1'b0;
+    end else begin
+      shift_valid_q <= shift_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    shift_post_q <= shift_post;
+    for (int part = 0; part < 2; part++) begin
+      if ($signed(shift_post.shift) > 0) begin
+        shifted_q[part]  <= shift_in[part] >>> (shift_post.shift - 1);
+        overflow_q[part] <= 1'b0;
+      end else begin
+        shifted_q[part] <= shift_in[part] <<< (1 - shift_post.shift);
+        overflow_q[part] <= ((shift_in[part] <<< (1 - shift_post.shift)) >>> (1 - shift_post.shift))
+            != shift_in[part];
+      end
+    end
+  end
+
+  // round half up or floor, then saturate to the field
+  for (genvar part = 0; part < 2; part++) begin : g_result
+    logic signed [ROUND_WIDTH-1:0] biased;
+    logic signed [WIDE_WIDTH-1:0] rounded;
+    logic signed [WIDE_WIDTH-1:0] limit;
+    logic fits;
+
+    assign biased  = ROUND_WIDTH'(shifted_q[part]) + ROUND_WIDTH'(!shift_post_q.floor);
+    assign rounded = WIDE_WIDTH'(biased >>> 1);
+
+    always_comb begin
+      case (shift_post_q.width)
+        WIDTH_VECTOR: limit = WIDE_WIDTH'(1) <<< (FIELD_WIDTH - 1);
+        WIDTH_COEF: limit = WIDE_WIDTH'(1) <<< (COEF_FIELD_WIDTH - 1);
+        default: limit = WIDE_WIDTH'(1) <<< (MANT_WIDTH - 1);
+      endcase
+      fits = !overflow_q[part] && (rounded < limit) && (rounded >= -limit);
+      if (fits) begin
+        result_field[part] = FIELD_WIDTH'(rounded);
+      end else if (overflow_q[part] ? shifted_q[part][WIDE_WIDTH-1] : rounded[WIDE_WIDTH-1]) begin
+        result_field[part] = FIELD_WIDTH'(-limit);
+      end else begin
+        result_field[part] = FIELD_WIDTH'(limit - 1);
+      end
+    end
+
+    assign result_lengths[part] = length_of(result_field[part]);
+  end
+
+  assign result_valid = shift_valid_q;
+  assign result_post = shift_post_q;
+  assign result_length = (result_lengths[0] > result_lengths[1]) ? result_lengths[0] : result_lengths[1];
+
+  always_comb begin
+    if (shift_post_q.width == WIDTH_COEF) begin
+      result_wdata = {
+        COEF_FIELD_WIDTH'(0),
+        result_field[1][COEF_FIELD_WIDTH-1:0],
+        result_field[0][COEF_FIELD_WIDTH-1:0]
+      };
+    end else begin
+      result_wdata = {result_field[1], result_field[0]};
+    end
+  end
+
+endmodule
