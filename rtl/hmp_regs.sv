@@ -30,7 +30,11 @@ module hmp_regs #(
     hmp_guard_cfg_if.regs guard_cfg,
     hmp_win_if.master lut_win,
     hmp_win_if.master pulse1_win,
-    hmp_win_if.master pulse2_win
+    hmp_win_if.master pulse2_win,
+    hmp_adapt_cfg_if.regs adapt_cfg,
+    hmp_win_if.master coef_win,
+    hmp_win_if.master cap_win,
+    hmp_win_if.master gram_win
 );
 
   import hmp_pkg::*;
@@ -164,6 +168,21 @@ module hmp_regs #(
   logic [DATA_WIDTH-1:0] dpd_status_value;
   logic [DATA_WIDTH-1:0] guard_status_value;
 
+  // adaptation block and windows
+  logic adapt_mapped;
+  logic adapt_writable;
+  logic adapt_refused;
+  logic [DATA_WIDTH-1:0] adapt_rdata;
+  logic adapt_active;
+  logic adapt_dpd_refused;
+  logic adapt_win_space;
+  logic adapt_win_refused;
+  logic adapt_win_request;
+  logic adapt_win_ack;
+  logic adapt_win_err;
+  logic [DATA_WIDTH-1:0] adapt_win_rdata;
+  logic dpd_ctrl_write;
+
   logic unused_pprot;
   assign unused_pprot = ^pprot;
 
@@ -197,8 +216,8 @@ module hmp_regs #(
   assign table_valid = {cfr2_cfg.table_valid, cfr1_cfg.table_valid};
   assign status_value = {
     22'd0,
-    1'b0,
-    1'b0,
+    adapt_cfg.build_busy,
+    adapt_cfg.adapt_busy,
     table_valid,
     table_error_status_q,
     dpd_cfg.active_valid,
@@ -207,7 +226,7 @@ module hmp_regs #(
     commit_state_q == COMMIT_ARMED
   };
   assign dpd_status_value = {
-    24'd0, REJECT_NONE, 1'b0, dpd_enable_q, dpd_cfg.active_valid, dpd_cfg.stale
+    24'd0, adapt_cfg.reason, 1'b0, dpd_enable_q, dpd_cfg.active_valid, dpd_cfg.stale
   };
   assign guard_status_value = {
     25'd0, guard_cfg.cause, guard_cfg.unity, guard_cfg.ramping, guard_cfg.muted, guard_cfg.tripped
@@ -367,7 +386,11 @@ module hmp_regs #(
         end
         REG_HIST_STATUS: reg_rdata = {30'd0, guard_cfg.hist_busy, hist_done_q};
         REG_HIST_TS: reg_rdata = guard_cfg.hist_stamp;
-        default: reg_mapped = 1'b0;
+        default: begin
+          reg_mapped   = adapt_mapped;
+          reg_writable = adapt_writable;
+          reg_rdata    = adapt_rdata;
+        end
       endcase
     end
   end
@@ -375,12 +398,12 @@ module hmp_regs #(
   // refusals, none of which has a side effect
   assign commit_busy = commit_state_q != COMMIT_IDLE;
   assign ctrl_refused = sel_ctrl && pwdata[CTRL_COMMIT_BIT] && commit_busy;
-  assign dpd_ctrl_refused = sel_dpd_ctrl && (pwdata[DPD_BUILD_BIT] || pwdata[DPD_ADAPT_BIT]
+  assign dpd_ctrl_refused = sel_dpd_ctrl && (adapt_dpd_refused
       || (pwdata[DPD_ENABLE_BIT] && !dpd_cfg.active_valid)
       || (pwdata[DPD_LUT_SWAP_BIT] && dpd_cfg.stale));
   assign guard_ctrl_refused = sel_guard_ctrl && pwdata[GUARD_MUTE_BIT] && pwdata[GUARD_RELEASE_BIT];
   assign reg_refused = !reg_mapped || (pwrite && (!reg_writable || (reg_committed && commit_busy)
-      || ctrl_refused || dpd_ctrl_refused || guard_ctrl_refused));
+      || ctrl_refused || dpd_ctrl_refused || guard_ctrl_refused || adapt_refused));
 
   always_comb begin
     local_error = 1'b1;
@@ -389,9 +412,11 @@ module hmp_regs #(
     end else if (reg_space) begin
       local_error = reg_refused;
     end else if (lut_space) begin
-      local_error = !pwrite || !lut_mapped;
+      local_error = !pwrite || !lut_mapped || adapt_active;
     end else if (pulse_space) begin
       local_error = (pulse_tap == TAP_WIDTH'(PULSE_TAPS)) || (pwrite && commit_busy);
+    end else if (adapt_win_space) begin
+      local_error = adapt_win_refused;
     end
   end
 
@@ -402,6 +427,7 @@ module hmp_regs #(
   assign pulse2_request = access && pulse_space && pulse_stage && !local_error;
   assign swap_request = access && reg_space && sel_dpd_ctrl && pwrite && pwdata[DPD_LUT_SWAP_BIT]
       && !local_error;
+  assign adapt_win_request = access && adapt_win_space && !local_error;
 
   assign lut_win.req = lut_request;
   assign lut_win.write = pwrite;
@@ -437,6 +463,10 @@ module hmp_regs #(
       held_rdata = pulse2_win.rdata;
     end else if (swap_request) begin
       held_ack = dpd_cfg.swap_ack;
+    end else if (adapt_win_request) begin
+      held_ack   = adapt_win_ack;
+      held_error = adapt_win_err;
+      held_rdata = adapt_win_rdata;
     end else begin
       held_access = 1'b0;
     end
@@ -558,6 +588,8 @@ module hmp_regs #(
     end else if (reg_write) begin
       if (sel_dpd_ctrl) begin
         dpd_enable_q <= pwdata[DPD_ENABLE_BIT];
+      end
+      if (sel_dpd_ctrl && !adapt_active) begin
         iter_count_q <= pwdata[15:8];
         mu_q <= pwdata[31:16];
       end
@@ -653,6 +685,8 @@ module hmp_regs #(
     irq_event[IRQ_HIST_DONE] = guard_cfg.hist_done;
     irq_event[IRQ_TABLE_ERR] = |(table_error & ~table_error_q);
     irq_event[IRQ_SWAP_DONE] = dpd_cfg.swap_mark;
+    irq_event[IRQ_ADAPT_DONE] = adapt_cfg.adapt_done;
+    irq_event[IRQ_ADAPT_REJECT] = adapt_cfg.adapt_reject;
   end
 
   assign irq_clear = (reg_write && sel_irq_status) ? pwdata[IRQ_COUNT-1:0] : '0;
@@ -690,5 +724,44 @@ module hmp_regs #(
       end
     end
   end
+
+  // adaptation registers and windows
+  assign dpd_ctrl_write = reg_write && sel_dpd_ctrl;
+
+  hmp_regs_adapt #(
+      .MEM_DEPTH  (MEM_DEPTH),
+      .CAPTURE_LEN(CAPTURE_LEN)
+  ) u_adapt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .reg_offset(reg_offset),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .reg_write(reg_write),
+      .dpd_ctrl_write(dpd_ctrl_write),
+      .clear_counters(clear_counters),
+      .sample_count(sample_count_q),
+      .iter_count(iter_count_q),
+      .mu(mu_q),
+      .reg_mapped(adapt_mapped),
+      .reg_writable(adapt_writable),
+      .reg_refused(adapt_refused),
+      .reg_rdata(adapt_rdata),
+      .active(adapt_active),
+      .dpd_ctrl_refused(adapt_dpd_refused),
+      .guard_unity(guard_cfg.unity),
+      .guard_tripped(guard_cfg.tripped || guard_cfg.muted),
+      .win_space(adapt_win_space),
+      .win_refused(adapt_win_refused),
+      .win_go(adapt_win_request),
+      .win_ack(adapt_win_ack),
+      .win_err(adapt_win_err),
+      .win_rdata(adapt_win_rdata),
+      .cfg(adapt_cfg),
+      .coef_win(coef_win),
+      .cap_win(cap_win),
+      .gram_win(gram_win)
+  );
 
 endmodule

@@ -1,2 +1,3 @@
+hmp_regs_adapt.sv
 hmp_regs.sv
 hmp_guard.sv

@@ -2,3 +2,4 @@
 -F cfr.f
 -F dpd.f
 -F regs.f
+-F adapt.f

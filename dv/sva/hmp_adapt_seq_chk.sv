@@ -1,0 +1,133 @@
+module hmp_adapt_seq_chk (
+    input logic clk,
+    input logic rst_n,
+
+    // phase handshakes, align, gram, solve, build
+    input logic [3:0] start,
+    input logic [3:0] done,
+    input logic [3:0] reject,
+    input hmp_pkg::reject_e [3:0] reason,
+    input logic [3:0] abort,
+    input logic [3:0] abort_ack,
+    input logic grant,
+    input logic swapped,
+
+    // commands and status
+    input logic abort_command,
+    input logic adapt_busy,
+    input logic build_busy,
+    input hmp_pkg::phase_e phase,
+    input logic adapt_done,
+    input logic adapt_reject,
+    input hmp_pkg::reject_e last_reason
+);
+
+  import hmp_pkg::*;
+
+  localparam int unsigned UNITS = 4;
+  localparam int unsigned BUILD = 3;
+  localparam int unsigned ABORT_LIMIT = 64;
+
+  logic [UNITS-1:0] running;
+  logic built;
+  logic granted;
+  logic [UNITS-1:0][6:0] abort_wait;
+  phase_e [UNITS-1:0] owner;
+
+  assign owner[0] = PHASE_ALIGN;
+  assign owner[1] = PHASE_ACCUM;
+  assign owner[2] = PHASE_SOLVE;
+  assign owner[3] = PHASE_BUILD;
+
+  // a phase runs from its start until its answer, the build until the copy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= '0;
+      built <= 1'b0;
+      granted <= 1'b0;
+      abort_wait <= '0;
+    end else begin
+      for (int unit = 0; unit < UNITS; unit++) begin
+        if (start[unit]) begin
+          running[unit] <= 1'b1;
+        end else if (abort_ack[unit] || reject[unit]
+            || (unit != BUILD && done[unit]) || (unit == BUILD && swapped)) begin
+          running[unit] <= 1'b0;
+        end
+        abort_wait[unit] <= (abort[unit] && !abort_ack[unit]) ? abort_wait[unit] + 1'b1 : '0;
+      end
+      if (start[BUILD] || abort_ack[BUILD] || swapped) begin
+        built <= 1'b0;
+      end else if (done[BUILD]) begin
+        built <= 1'b1;
+      end
+      if (grant) begin
+        granted <= 1'b1;
+      end else if (swapped || abort_ack[BUILD]) begin
+        granted <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+    // one start at a time, one answer per start
+    assert property (@(posedge clk) disable iff (!rst_n) start[unit] |=> !start[unit]);
+    assert property (@(posedge clk) disable iff (!rst_n) start[unit] |-> !running[unit]);
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {done[unit], reject[unit], abort_ack[unit]}
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n) (done[unit] || reject[unit]) |-> running[unit]);
+    assert property (@(posedge clk) disable iff (!rst_n) reject[unit] |-> reason[unit] != REJECT_NONE);
+
+    // abort is a level held until its acknowledge, answered within the bound
+    assert property (@(posedge clk) disable iff (!rst_n) abort[unit] && !abort_ack[unit] |=> abort[unit]);
+    assert property (@(posedge clk) disable iff (!rst_n) abort_ack[unit] |-> abort[unit]);
+    assert property (@(posedge clk) disable iff (!rst_n) abort_ack[unit] |=> !abort[unit]);
+    assert property (@(posedge clk) disable iff (!rst_n) abort_wait[unit] <= 7'(ABORT_LIMIT));
+    assert property (@(posedge clk) disable iff (!rst_n) !(start[unit] && abort[unit]));
+
+    // a running unit owns its resources under its own phase
+    assert property (@(posedge clk) disable iff (!rst_n)
+        running[unit] |-> phase == owner[unit] || (unit == BUILD && phase == PHASE_SWAP));
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(running));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(start));
+
+  // the grant follows a passing build, and no abort comes after it
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> built && !granted && !abort[BUILD]);
+  assert property (@(posedge clk) disable iff (!rst_n) grant |=> !grant);
+  assert property (@(posedge clk) disable iff (!rst_n) granted |-> !abort[BUILD]);
+  assert property (@(posedge clk) disable iff (!rst_n) swapped |-> granted);
+
+  // run outcome
+  assert property (@(posedge clk) disable iff (!rst_n) !(adapt_busy && build_busy));
+  assert property (@(posedge clk) disable iff (!rst_n) phase != PHASE_IDLE |-> adapt_busy || build_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) !(adapt_busy || build_busy) |-> phase == PHASE_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n) !(adapt_done && adapt_reject));
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_reject |-> last_reason != REJECT_NONE);
+  assert property (@(posedge clk) disable iff (!rst_n) (adapt_done || adapt_reject) |-> phase == PHASE_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_reject |-> running == '0 && |abort == 1'b0);
+  assert property (@(posedge clk) disable iff (!rst_n) abort_command && phase == PHASE_IDLE |=> phase == PHASE_IDLE);
+
+endmodule
+
+bind hmp_adapt_seq hmp_adapt_seq_chk u_adapt_seq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start({build_phase.start, solve_phase.start, gram_phase.start, align_phase.start}),
+    .done({build_phase.done, solve_phase.done, gram_phase.done, align_phase.done}),
+    .reject({build_phase.reject, solve_phase.reject, gram_phase.reject, align_phase.reject}),
+    .reason(unit_reason),
+    .abort({build_phase.abort, solve_phase.abort, gram_phase.abort, align_phase.abort}),
+    .abort_ack(unit_abort_ack),
+    .grant(build_phase.grant),
+    .swapped(build_phase.swapped),
+    .abort_command(abort),
+    .adapt_busy(adapt_busy),
+    .build_busy(build_busy),
+    .phase(phase),
+    .adapt_done(adapt_done),
+    .adapt_reject(adapt_reject),
+    .last_reason(reason)
+);

@@ -1,0 +1,86 @@
+module hmp_obs_chk (
+    input logic clk,
+    input logic rst_n,
+    input hmp_pkg::phase_e phase,
+
+    // capture ram ports of the phases
+    input logic align_enable,
+    input logic gram_enable,
+    input logic ref_enable,
+    input logic ref_write,
+    input logic obs_enable,
+    input logic obs_write,
+
+    // capture
+    input logic capture_start,
+    input logic capture_discard,
+    input logic capture_end,
+    input logic capture_arm,
+
+    // window
+    input logic win_req,
+    input logic win_write,
+    input logic win_ack,
+    input logic win_err,
+    input logic [31:0] win_rdata
+);
+
+  import hmp_pkg::*;
+
+  localparam int unsigned WINDOW_LIMIT = 8;
+
+  logic [3:0] win_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win_wait <= '0;
+    end else begin
+      win_wait <= (win_req && !win_ack) ? win_wait + 1'b1 : '0;
+    end
+  end
+
+  // the capture rams belong to one phase at a time
+  assert property (@(posedge clk) disable iff (!rst_n) align_enable |-> phase == PHASE_ALIGN);
+  assert property (@(posedge clk) disable iff (!rst_n) gram_enable |-> phase == PHASE_ACCUM);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ref_enable || obs_enable) |-> phase != PHASE_WAIT);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((ref_enable && ref_write) || (obs_enable && obs_write))
+      |-> phase inside {PHASE_CAPTURE, PHASE_ALIGN, PHASE_ACCUM});
+
+  // capture events
+  assert property (@(posedge clk) disable iff (!rst_n) capture_start |-> capture_arm);
+  assert property (@(posedge clk) disable iff (!rst_n) capture_start |=> !capture_start);
+  assert property (@(posedge clk) disable iff (!rst_n) !(capture_discard && capture_end));
+  assert property (@(posedge clk) disable iff (!rst_n) (capture_discard || capture_end) |-> phase == PHASE_CAPTURE);
+
+  // window answers
+  assert property (@(posedge clk) disable iff (!rst_n) win_ack |-> win_req);
+  assert property (@(posedge clk) disable iff (!rst_n) win_ack |=> !win_ack);
+  assert property (@(posedge clk) disable iff (!rst_n) win_err |-> win_ack);
+  assert property (@(posedge clk) disable iff (!rst_n) win_req && win_write |-> !win_ack || win_err);
+  assert property (@(posedge clk) disable iff (!rst_n) win_rdata != '0 |-> win_ack && !win_err);
+  assert property (@(posedge clk) disable iff (!rst_n) win_wait < 4'(WINDOW_LIMIT));
+
+endmodule
+
+bind hmp_obs hmp_obs_chk u_obs_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .phase(cfg.phase),
+    .align_enable(align_ref_ram.enable || align_obs_ram.enable),
+    .gram_enable(gram_ref_ram.enable || gram_obs_ram.enable),
+    .ref_enable(ref_enable),
+    .ref_write(ref_write),
+    .obs_enable(obs_enable),
+    .obs_write(obs_write),
+    .capture_start(cfg.capture_start),
+    .capture_discard(capture_discard_q),
+    .capture_end(capture_end_q),
+    .capture_arm(capture_arm),
+    .win_req(cap_win.req),
+    .win_write(cap_win.write),
+    .win_ack(cap_win.ack),
+    .win_err(cap_win.err),
+    .win_rdata(cap_win.rdata)
+);
