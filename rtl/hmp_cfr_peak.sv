@@ -17,28 +17,6 @@ module hmp_cfr_peak
 
   typedef iq_t [LANES-1:0] pair_t;
   typedef logic [POWER_BITS-1:0] power_t;
-  typedef logic [SAMPLE_WIDTH-1:0] magnitude_t;
-
-  // Squares sum the folded partial products, because each cross product a_i a_j occurs twice in a
-  // full multiplier. This halves the adder cells of a square.
-  function automatic power_t square(magnitude_t value);
-    power_t total;
-    total = '0;
-    for (int row = 0; row < SAMPLE_WIDTH; row++) begin
-      power_t partial;
-      partial = '0;
-      partial[2*row] = value[row];
-      for (int column = row + 1; column < SAMPLE_WIDTH; column++) begin
-        partial[row+column+1] = value[row] & value[column];
-      end
-      total = total + partial;
-    end
-    return total;
-  endfunction
-
-  function automatic magnitude_t magnitude(sample_t value);
-    return value[SAMPLE_WIDTH-1] ? magnitude_t'(-value) : magnitude_t'(value);
-  endfunction
 
   // threshold in force, switched at the marker
   logic [THRESH_WIDTH-1:0] thresh_active;
@@ -118,7 +96,8 @@ module hmp_cfr_peak
     data_2   <= data_1;
     thresh_2 <= thresh_1;
     for (int lane = 0; lane < LANES; lane++) begin
-      power_2[lane] <= square(magnitude(data_1[lane].i)) + square(magnitude(data_1[lane].q));
+      power_2[lane] <= fold_square(sample_magnitude(data_1[lane].i)) +
+          fold_square(sample_magnitude(data_1[lane].q));
     end
   end
 
@@ -146,7 +125,7 @@ module hmp_cfr_peak
   always_ff @(posedge clk) begin
     data_3   <= data_2;
     thresh_3 <= thresh_2;
-    limit_3  <= square(thresh_2);
+    limit_3  <= fold_square(thresh_2);
     power_3  <= power_2;
   end
 

@@ -21,7 +21,6 @@ module hmp_guard (
   localparam int unsigned DECISION_DEPTH = 6;
   localparam int unsigned GUARD_LATENCY = DECISION_DEPTH + 2;
   localparam int unsigned GAIN_WIDTH = GAIN_FRAC + 1;
-  localparam int unsigned SQUARE_WIDTH = 2 * SAMPLE_WIDTH;
   localparam int unsigned SAMPLE_POWER_WIDTH = POWER_WIDTH + 1;
   localparam int unsigned PAIR_POWER_WIDTH = SAMPLE_POWER_WIDTH + 1;
   localparam int unsigned MAX_WINDOW_LOG2 = 20;
@@ -36,30 +35,10 @@ module hmp_guard (
   localparam int unsigned CAUSE_FIRMWARE = 2;
   localparam logic [GAIN_WIDTH-1:0] GAIN_UNITY = GAIN_WIDTH'(UNITY_GAIN);
   localparam logic [HIST_COUNT_WIDTH-1:0] BIN_MAX = '1;
-  localparam logic [STAMP_WIDTH-1:0] CFR_STAMP_OFFSET = STAMP_WIDTH'(LANES * ACT_LATENCY);
-  localparam logic [STAMP_WIDTH-1:0] DAC_STAMP_OFFSET = STAMP_WIDTH'(LANES * GUARD_LATENCY);
+  localparam int unsigned FLIGHT_WIDTH = $clog2(ACT_LATENCY + 1);
+  localparam int unsigned GUARD_PAIRS_WIDTH = $clog2(GUARD_LATENCY + 1);
 
-  typedef logic [SQUARE_WIDTH-1:0] square_t;
   typedef logic [SAMPLE_POWER_WIDTH-1:0] power_t;
-
-  // Squares sum the folded partial products of the magnitude, because each cross product a_i a_j
-  // occurs twice in a full multiplier. This halves the adder cells of a square.
-  function automatic square_t square(sample_t value);
-    logic [SAMPLE_WIDTH-1:0] magnitude;
-    square_t total;
-    magnitude = value[SAMPLE_WIDTH-1] ? SAMPLE_WIDTH'(-value) : SAMPLE_WIDTH'(value);
-    total = '0;
-    for (int row = 0; row < SAMPLE_WIDTH; row++) begin
-      square_t partial;
-      partial = '0;
-      partial[2*row] = magnitude[row];
-      for (int column = row + 1; column < SAMPLE_WIDTH; column++) begin
-        partial[row+column+1] = magnitude[row] & magnitude[column];
-      end
-      total = total + partial;
-    end
-    return total;
-  endfunction
 
   function automatic sample_t gain_round(logic [2*SAMPLE_WIDTH-1:0] product);
     logic signed [2*SAMPLE_WIDTH:0] rounded;
@@ -145,6 +124,9 @@ module hmp_guard (
   logic hist_first_q;
   logic [HIST_COUNT_WIDTH-1:0] hist_remaining_q;
   logic [STAMP_WIDTH-1:0] hist_stamp_q;
+  logic [FLIGHT_WIDTH-1:0] act_pairs_q;
+  logic [GUARD_PAIRS_WIDTH-1:0] guard_pairs;
+  logic [STAMP_WIDTH-1:0] hist_index;
   logic hist_take;
   logic [3:1] hist_tag_q;
   logic [3:1] hist_last_q;
@@ -224,8 +206,8 @@ module hmp_guard (
   // stage 2 sample power
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      sample_power_q[lane] <= power_t'(square(stage_data_q[1][lane].i)) +
-          power_t'(square(stage_data_q[1][lane].q));
+      sample_power_q[lane] <= power_t'(fold_square(sample_magnitude(stage_data_q[1][lane].i))) +
+          power_t'(fold_square(sample_magnitude(stage_data_q[1][lane].q)));
     end
   end
 
@@ -409,6 +391,27 @@ module hmp_guard (
   assign hist_data = cfg.hist_source ? dac_q : cfr_out.data;
   assign hist_take = hist_busy_q && !cfg.hist_start && hist_valid && hist_remaining_q != '0;
 
+  // The pairs between the histogram source and the predistorter output are counted, not assumed
+  // from the latency, so that the stamp stays right after reset and across gaps in the stream.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_pairs_q <= '0;
+    end else if (cfr_out.valid != in.valid) begin
+      act_pairs_q <= cfr_out.valid ? act_pairs_q + 1'b1 : act_pairs_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    guard_pairs = GUARD_PAIRS_WIDTH'(product_valid_q) + GUARD_PAIRS_WIDTH'(dac_valid_q);
+    for (int stage = 1; stage <= DECISION_DEPTH; stage++) begin
+      guard_pairs = guard_pairs + GUARD_PAIRS_WIDTH'(stage_valid_q[stage]);
+    end
+  end
+
+  assign hist_index = cfg.hist_source
+      ? cfg.sample_index - STAMP_WIDTH'(LANES) * STAMP_WIDTH'(guard_pairs)
+      : cfg.sample_index + STAMP_WIDTH'(LANES) * STAMP_WIDTH'(act_pairs_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hist_busy_q <= 1'b0;
@@ -433,8 +436,7 @@ module hmp_guard (
           hist_remaining_q <= hist_remaining_q - 1'b1;
           hist_first_q <= 1'b0;
           if (hist_first_q) begin
-            hist_stamp_q <= cfg.hist_source ? cfg.sample_index - DAC_STAMP_OFFSET
-                                            : cfg.sample_index + CFR_STAMP_OFFSET;
+            hist_stamp_q <= hist_index;
           end
         end
         if (hist_busy_q && (hist_last_q[3] || hist_remaining_q == '0 && hist_tag_q == '0)) begin
@@ -448,7 +450,11 @@ module hmp_guard (
   // histogram power and bin
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      hist_sum_q[lane] <= power_t'(square(hist_data[lane].i)) + power_t'(square(hist_data[lane].q));
+      hist_sum_q[lane] <= power_t'(fold_square(
+          sample_magnitude(hist_data[lane].i)
+      )) + power_t'(fold_square(
+          sample_magnitude(hist_data[lane].q)
+      ));
       hist_power_q[lane] <= hist_sum_q[lane];
       hist_bin_q[lane] <= (hist_power_q[lane] >> cfg.hist_shift) > power_t'(HIST_BINS - 1)
           ? BIN_WIDTH'(HIST_BINS - 1) : BIN_WIDTH'(hist_power_q[lane] >> cfg.hist_shift);

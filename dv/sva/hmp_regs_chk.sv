@@ -29,10 +29,21 @@ module hmp_regs_chk (
 
     // counters
     input logic clear_counters,
-    input logic [1:0][hmp_pkg::COUNT_WIDTH-1:0] underflow_count
+    input logic [1:0][hmp_pkg::COUNT_WIDTH-1:0] underflow_count,
+
+    // requests that meet
+    input logic [hmp_pkg::APB_ADDR_WIDTH-1:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [hmp_pkg::IRQ_COUNT-1:0] irq_event,
+    input logic [1:0] underflow,
+    input logic frame_edge,
+    input logic commit_write,
+    input logic guard_mute,
+    input logic guard_release
 );
 
   localparam logic [1:0] COMMIT_IDLE = 2'd0;
+  localparam logic [1:0] COMMIT_ARMED = 2'd1;
   localparam logic [1:0] COMMIT_IN_FLIGHT = 2'd2;
 
   // reset values
@@ -68,6 +79,32 @@ module hmp_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) commit_start |=> !commit_start);
   assert property (@(posedge clk) disable iff (!rst_n) commit_start |-> commit_state == COMMIT_IN_FLIGHT);
 
+  // an event sets its bit even when a W1C clears it in the same cycle
+  for (genvar bit_index = 0; bit_index < hmp_pkg::IRQ_COUNT; bit_index++) begin : g_irq
+    assert property (@(posedge clk) disable iff (!rst_n) irq_event[bit_index] |=> irq_status[bit_index]);
+  end
+
+  // a commit written in the cycle of a frame edge waits for the next edge
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_state == COMMIT_IDLE && commit_write && frame_edge |=> commit_state == COMMIT_ARMED);
+
+  // refused writes
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pready && pwrite && paddr == hmp_pkg::REG_CTRL && pwdata[hmp_pkg::CTRL_COMMIT_BIT]
+      && commit_state != COMMIT_IDLE |-> pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pready && pwrite && paddr == hmp_pkg::REG_GUARD_CTRL && pwdata[hmp_pkg::GUARD_MUTE_BIT]
+      && pwdata[hmp_pkg::GUARD_RELEASE_BIT] |-> pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n) !(guard_mute && guard_release));
+
+  // a clear and an underflow in the same cycle leave the count of that cycle
+  for (genvar carrier = 0; carrier < 2; carrier++) begin : g_clear
+    assert property (@(posedge clk) disable iff (!rst_n)
+        clear_counters |=> underflow_count[carrier] == 32'($past(
+        underflow[carrier]
+    )));
+  end
+
   // counters
   for (genvar carrier = 0; carrier < 2; carrier++) begin : g_underflow
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,5 +136,13 @@ bind hmp_regs hmp_regs_chk u_regs_chk (
     .commit_start(car_cfg.commit_start),
     .shadow(256'({car_enable_q, car_freq_q, car_gain_q, cfr_enable_q, cfr_thresh_q, gain_out_q})),
     .clear_counters(clear_counters),
-    .underflow_count(underflow_count_q)
+    .underflow_count(underflow_count_q),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .irq_event(irq_event),
+    .underflow(underflow),
+    .frame_edge(frame_edge),
+    .commit_write(commit_write),
+    .guard_mute(guard_cfg.mute),
+    .guard_release(guard_cfg.release_mute)
 );

@@ -17,6 +17,7 @@
 
 #include "Vtb_cfr_stage.h"
 #include "hmp_model.h"
+#include "../common/tb_common.h"
 #include "verilated.h"
 
 #ifndef HMP_NUM_CPG
@@ -38,32 +39,12 @@ constexpr uint64_t kWatchdogCycles = 600000;
 
 std::string cases_path = "build/unit/cases/cfr_stage.txt";
 
-struct Abort : std::runtime_error {
-  using std::runtime_error::runtime_error;
-};
-
-uint32_t pack_iq(const Iq& x) {
-  return static_cast<uint32_t>(static_cast<uint16_t>(x.i)) |
-         (static_cast<uint32_t>(static_cast<uint16_t>(x.q)) << 16);
-}
-
-Iq unpack_iq(uint32_t word) {
-  return Iq{static_cast<int16_t>(word & 0xFFFF), static_cast<int16_t>(word >> 16)};
-}
-
-std::string text(const Iq& x) {
-  char buffer[48];
-  std::snprintf(buffer, sizeof buffer, "(%d, %d)", x.i, x.q);
-  return buffer;
-}
-
-int32_t clamp_sample(double value) {
-  return static_cast<int32_t>(std::clamp<long>(std::lround(value), -32767, 32767));
-}
-
-Iq polar(double magnitude, double angle) {
-  return Iq{clamp_sample(magnitude * std::cos(angle)), clamp_sample(magnitude * std::sin(angle))};
-}
+using tb::Abort;
+using tb::expect_stimulus;
+using tb::pack_iq;
+using tb::polar;
+using tb::text;
+using tb::unpack_iq;
 
 int64_t power(const Iq& x) { return int64_t{x.i} * x.i + int64_t{x.q} * x.q; }
 
@@ -641,13 +622,6 @@ class Bench {
   bool table_error_seen = false;
 };
 
-// stimulus checks: a test whose stimulus does not produce its intended case fails
-void expect_stimulus(Bench& bench, bool condition, const std::string& what) {
-  if (!condition) {
-    bench.fail("stimulus did not produce " + what);
-  }
-}
-
 bool has(const std::vector<uint64_t>& list, uint64_t value) {
   return std::find(list.begin(), list.end(), value) != list.end();
 }
@@ -1049,14 +1023,7 @@ void test_random(Bench& bench) {
   expect_stimulus(bench, model.clips > 0 && model.peaks.size() > 100, "peaks and hard clips");
 }
 
-struct Test {
-  const char* name;
-  void (*body)(Bench&);
-  uint64_t seed;
-  bool random_init;
-};
-
-const Test kTests[] = {
+const tb::Test<Bench> kTests[] = {
     {"reset_state", test_reset_state, 1, false},
     {"apb_first_cycle", test_apb_first_cycle, 2, false},
     {"peak_lane0", test_peak_lane0, 3, false},
@@ -1077,65 +1044,5 @@ const Test kTests[] = {
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::vector<std::string> selected;
-  for (int k = 1; k < argc; ++k) {
-    const std::string arg = argv[k];
-    if (arg == "--test" && k + 1 < argc) {
-      selected.push_back(argv[++k]);
-    } else if (arg == "--cases" && k + 1 < argc) {
-      cases_path = argv[++k];
-    } else if (arg == "--list") {
-      for (const auto& test : kTests) {
-        std::printf("%s\n", test.name);
-      }
-      return 0;
-    } else {
-      std::fprintf(stderr, "unknown argument %s\n", arg.c_str());
-      return 2;
-    }
-  }
-
-  int passed = 0;
-  int failed = 0;
-  for (const auto& test : kTests) {
-    if (!selected.empty() && std::find(selected.begin(), selected.end(), test.name) == selected.end()) {
-      continue;
-    }
-    std::vector<std::string> errors;
-    std::string note;
-    try {
-      Bench bench(test.name, test.seed, test.random_init);
-      try {
-        test.body(bench);
-      } catch (const Abort& abort) {
-        bench.fail(std::string("aborted: ") + abort.what());
-      }
-      errors = bench.errors;
-      note = bench.note.empty() ? "" : ", " + bench.note;
-    } catch (const std::exception& error) {
-      errors.push_back(std::string("exception: ") + error.what());
-    }
-    if (errors.empty()) {
-      ++passed;
-      std::printf("PASS %s (NUM_CPG %d%s)\n", test.name, kNumCpg, note.c_str());
-    } else {
-      ++failed;
-      std::printf("FAIL %s (NUM_CPG %d): %s%s\n", test.name, kNumCpg, errors.front().c_str(),
-                  errors.size() > 1 ? (" (and " + std::to_string(errors.size() - 1) + " more in the cases file)").c_str()
-                                    : "");
-      std::ofstream file(cases_path, std::ios::app);
-      file << "failures of " << test.name << ":\n";
-      for (const auto& error : errors) {
-        file << "  " << error << "\n";
-      }
-      file << "\n";
-    }
-    std::fflush(stdout);
-  }
-  if (!selected.empty() && passed + failed != static_cast<int>(selected.size())) {
-    std::printf("unknown test name\n");
-    ++failed;
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return tb::run_tests(argc, argv, kTests, cases_path, "NUM_CPG " + std::to_string(kNumCpg));
 }
