@@ -202,7 +202,15 @@ DpdFit fit_dpd(const Params& params, const PaModel& pa, const std::vector<Iq>& x
       normalized[n] = y[n] * gain;
     }
 
+    const DpdCoefficients previous = fit.coefficients;
     fit.coefficients = dpd_fit(params, normalized, v);
+    double change = 0.0;
+    double size = 0.0;
+    for (size_t k = 0; k < fit.coefficients.size(); ++k) {
+      change += std::norm(fit.coefficients[k] - previous[k]);
+      size += std::norm(fit.coefficients[k]);
+    }
+    fit.step.push_back(std::sqrt(change / std::max(size, 1e-300)));
 
     const std::vector<std::complex<double>> estimate = dpd_actuate(params, fit.coefficients, normalized);
     double error = 0.0;
@@ -214,6 +222,19 @@ DpdFit fit_dpd(const Params& params, const PaModel& pa, const std::vector<Iq>& x
     fit.fit_error_db.push_back(10.0 * std::log10(std::max(error, 1e-300) / reference));
   }
 
+  fit.converged = true;
+  for (const auto& coefficient : fit.coefficients) {
+    if (!std::isfinite(coefficient.real()) || !std::isfinite(coefficient.imag())) {
+      fit.converged = false;
+      fit.failure = "a coefficient is not finite";
+    }
+  }
+  if (fit.converged && (fit.step.empty() || !(fit.step.back() <= kFitStepLimit))) {
+    fit.converged = false;
+    fit.failure = fit.step.empty() ? "no iteration ran"
+                                   : "the last iteration moved the coefficients by " +
+                                         std::to_string(100.0 * fit.step.back()) + "%";
+  }
   fit.bank = dpd_lut(params, fit.coefficients);
   return fit;
 }

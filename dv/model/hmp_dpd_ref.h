@@ -3,6 +3,7 @@
 
 #include <complex>
 #include <cstdint>
+#include <string>
 #include <vector>
 
 #include "hmp_model.h"
@@ -37,10 +38,19 @@ struct DpdFit {
   DpdCoefficients coefficients;
   LutBank bank;
   std::vector<double> fit_error_db;  // per iteration, postinverse residual over the branch sum
+  std::vector<double> step;          // per iteration, coefficient change relative to the new coefficients
+  bool converged = false;
+  std::string failure;  // why the fit did not converge
 };
 
+// largest relative coefficient change of the last iteration of a converged fit
+constexpr double kFitStepLimit = 0.2;
+
 // offline indirect learning against the PA model at the given back-off, on
-// the first 131072 samples of x, starting from identity with full steps
+// the first 131072 samples of x, starting from identity with full steps; the
+// fit has converged when every coefficient is finite and the last iteration
+// moved the coefficients by at most kFitStepLimit, and the last result is
+// returned either way
 DpdFit fit_dpd(const Params& params, const PaModel& pa, const std::vector<Iq>& x, double backoff_db,
                int32_t gain_out, int iterations = 4);
 

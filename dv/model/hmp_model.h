@@ -161,6 +161,17 @@ struct GuardLimits {
 };
 int64_t guard_first_trip(const std::vector<Iq>& z, uint64_t start_pair, const GuardLimits& limits);
 
+// every pair in which a trip rule fires, windows from pair `start`; cause bit 0 is power, bit 1 peak
+struct GuardCondition {
+  uint64_t pair = 0;
+  uint32_t cause = 0;
+};
+std::vector<GuardCondition> guard_conditions(const std::vector<Iq>& z, uint64_t start_pair, const GuardLimits& limits);
+
+// HIST_TS of a histogram started by a write that completes in `start_cycle`, from the cycles in which
+// the source pairs reach the histogram since reset: the first pair counted is the first one after it
+uint64_t histogram_stamp(const std::vector<int64_t>& source_cycles, int64_t start_cycle);
+
 // power histogram of samples [first, first + count)
 std::array<uint32_t, 32> histogram(const std::vector<Iq>& stream, uint64_t first, uint64_t count, int shift);
 

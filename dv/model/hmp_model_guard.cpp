@@ -58,12 +58,22 @@ GuardResult run_guard(const std::vector<Iq>& z, uint32_t ramp_step, const std::v
   return result;
 }
 
-int64_t guard_first_trip(const std::vector<Iq>& z, uint64_t start_pair, const GuardLimits& limits) {
+std::vector<GuardCondition> guard_conditions(const std::vector<Iq>& z, uint64_t start_pair,
+                                             const GuardLimits& limits) {
   const int window_log2 = limits.window_log2;
   const uint64_t window = uint64_t{1} << window_log2;
   const uint64_t power_limit = limits.power_limit & 0x7FFFFFFF;
   const uint64_t peak_limit = limits.peak_limit & 0x7FFFFFFF;
   const uint64_t peak_count = limits.peak_count & 0xFFFF;
+
+  std::vector<GuardCondition> conditions;
+  auto fire = [&](uint64_t pair, uint32_t cause) {
+    if (!conditions.empty() && conditions.back().pair == pair) {
+      conditions.back().cause |= cause;
+    } else {
+      conditions.push_back(GuardCondition{pair, cause});
+    }
+  };
 
   uint64_t sum = 0;
   uint64_t count = 0;
@@ -73,21 +83,31 @@ int64_t guard_first_trip(const std::vector<Iq>& z, uint64_t start_pair, const Gu
     sum += power;
     if (power > peak_limit) {
       ++count;
+      if (count == peak_count + 1) {
+        fire(n / 2, 2);
+      }
     }
     ++filled;
-    if (count > peak_count) {
-      return static_cast<int64_t>(n / 2);
-    }
     if (filled == window) {
       if ((sum >> window_log2) > power_limit) {
-        return static_cast<int64_t>(n / 2);
+        fire(n / 2, 1);
       }
       sum = 0;
       count = 0;
       filled = 0;
     }
   }
-  return -1;
+  return conditions;
+}
+
+int64_t guard_first_trip(const std::vector<Iq>& z, uint64_t start_pair, const GuardLimits& limits) {
+  const std::vector<GuardCondition> conditions = guard_conditions(z, start_pair, limits);
+  return conditions.empty() ? -1 : static_cast<int64_t>(conditions.front().pair);
+}
+
+uint64_t histogram_stamp(const std::vector<int64_t>& source_cycles, int64_t start_cycle) {
+  const auto first = std::upper_bound(source_cycles.begin(), source_cycles.end(), start_cycle);
+  return 2 * static_cast<uint64_t>(first - source_cycles.begin());
 }
 
 std::array<uint32_t, 32> histogram(const std::vector<Iq>& stream, uint64_t first, uint64_t count, int shift) {

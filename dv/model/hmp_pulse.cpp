@@ -5,25 +5,14 @@
 #include <complex>
 #include <stdexcept>
 
+#include "hmp_stimulus.h"
+
 namespace hmp {
 
 namespace {
 
 constexpr double kPi = 3.14159265358979323846;
 constexpr double kWindowBeta = 7.0;
-
-double bessel_i0(double x) {
-  double sum = 1.0;
-  double term = 1.0;
-  for (int k = 1; k < 60; ++k) {
-    term *= (x / (2.0 * k)) * (x / (2.0 * k));
-    sum += term;
-    if (term < 1e-17 * sum) {
-      break;
-    }
-  }
-  return sum;
-}
 
 }  // namespace
 
@@ -33,11 +22,9 @@ PulseTable cfr_pulse(const std::vector<double>& offsets_hz, const std::vector<do
   }
 
   std::vector<std::complex<double>> pulse(kPulseTaps);
-  const double window_norm = bessel_i0(kWindowBeta);
   for (int t = 0; t < kPulseTaps; ++t) {
     const double lag = t - kPulseCenter;
-    const double ratio = lag / kPulseCenter;
-    const double window = bessel_i0(kWindowBeta * std::sqrt(std::max(0.0, 1.0 - ratio * ratio))) / window_norm;
+    const double window = kaiser(lag / kPulseCenter, kWindowBeta);
 
     std::complex<double> sum;
     for (size_t carrier = 0; carrier < offsets_hz.size(); ++carrier) {

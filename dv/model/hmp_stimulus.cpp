@@ -16,27 +16,12 @@ constexpr int kCleanupTaps = 511;
 constexpr double kCleanupBeta = 7.0;
 constexpr double kCleanupMargin = 0.35e6;
 
-double bessel_i0(double x) {
-  double sum = 1.0;
-  double term = 1.0;
-  for (int k = 1; k < 60; ++k) {
-    term *= (x / (2.0 * k)) * (x / (2.0 * k));
-    sum += term;
-    if (term < 1e-17 * sum) {
-      break;
-    }
-  }
-  return sum;
-}
-
 std::vector<double> lowpass(int taps, double cutoff_normalized, double beta) {
   std::vector<double> h(static_cast<size_t>(taps));
   const double centre = 0.5 * (taps - 1);
-  const double norm = bessel_i0(beta);
   for (int k = 0; k < taps; ++k) {
     const double t = k - centre;
-    const double ratio = t / centre;
-    const double window = bessel_i0(beta * std::sqrt(std::max(0.0, 1.0 - ratio * ratio))) / norm;
+    const double window = kaiser(t / centre, beta);
     const double sinc = t == 0.0 ? 2.0 * cutoff_normalized
                                  : std::sin(2.0 * kPi * cutoff_normalized * t) / (kPi * t);
     h[static_cast<size_t>(k)] = sinc * window;
@@ -51,6 +36,22 @@ std::complex<double> qam64(uint64_t bits) {
 }
 
 }  // namespace
+
+double kaiser(double ratio, double beta) {
+  auto bessel_i0 = [](double x) {
+    double sum = 1.0;
+    double term = 1.0;
+    for (int k = 1; k < 60; ++k) {
+      term *= (x / (2.0 * k)) * (x / (2.0 * k));
+      sum += term;
+      if (term < 1e-17 * sum) {
+        break;
+      }
+    }
+    return sum;
+  };
+  return bessel_i0(beta * std::sqrt(std::max(0.0, 1.0 - ratio * ratio))) / bessel_i0(beta);
+}
 
 void fft(std::vector<std::complex<double>>& data, bool inverse) {
   const size_t n = data.size();

@@ -26,6 +26,9 @@ std::vector<Iq> ofdm_carrier(int occupied_subcarriers, int symbols, double rms_d
 // in-place radix-2 FFT, size a power of two, inverse without the 1/N scale
 void fft(std::vector<std::complex<double>>& data, bool inverse);
 
+// Kaiser window of shape beta at ratio = offset / half length, from -1 to 1
+double kaiser(double ratio, double beta);
+
 }  // namespace hmp
 
 #endif

@@ -461,6 +461,12 @@ void check_dpd(const Signal& fit_drive, const Signal& test_drive) {
     residuals += format(" %.1f", value);
   }
   std::printf("     postinverse residual per iteration (dB):%s\n", residuals.c_str());
+  check(fit.converged, "indirect learning converges at 6 dB back-off", fit.failure);
+
+  // driven 4 dB past compression the loop oscillates, and the fit must say so
+  const hmp::DpdFit overdriven = hmp::fit_dpd(params, pa, fit_x, -4.0, kGainOut);
+  check(!overdriven.converged && !overdriven.failure.empty(), "a diverging fit is reported",
+        overdriven.converged ? "reported as converged" : overdriven.failure);
 
   const std::vector<Complex> pa_out = pa.run(test_x, kBackoff);
   const double without = aclr_db(pa_out);
