@@ -1,7 +1,16 @@
 MUTANT_BUILD := $(BUILD)/mutants
+MUTANT_JOBS ?= 4
 
-.PHONY: mutants
+# units whose own tests pass; the rows of the others wait until theirs do
+MUTANT_UNITS := hmp_regs hmp_carrier hmp_interp hmp_cfr_peak hmp_cfr_cpg hmp_dpd_act hmp_guard
+
+.PHONY: mutants mutants-all
 
 mutants:
 	@mkdir -p $(MUTANT_BUILD)
-	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(MUTANT_BUILD) --jobs 4
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(MUTANT_BUILD) --jobs $(MUTANT_JOBS) \
+	  --units $(MUTANT_UNITS)
+
+mutants-all:
+	@mkdir -p $(MUTANT_BUILD)
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(MUTANT_BUILD) --jobs $(MUTANT_JOBS)

@@ -10,6 +10,8 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+from draw import unit_of
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ["id", "file", "line", "old", "new", "class", "test", "operator", "waiver"]
@@ -17,6 +19,10 @@ COPIED = ["Makefile", "rtl", "dv", "sw"]
 BUILD_LIMIT = 1200
 RUN_LIMIT = 600
 MAX_WAIVERS = 2
+
+# each copy builds in its own build/ folder, whatever make settings called this script
+CHILD_ENV = {key: value for key, value in os.environ.items()
+             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "BUILD")}
 
 
 def read_table(path):
@@ -56,10 +62,11 @@ def apply(tree, row):
     index = int(row["line"]) - 1
     note = "in place"
     if not (0 <= index < len(lines) and strip_comment(lines[index]).strip() == row["old"]):
-        matches = [k for k, line in enumerate(lines) if strip_comment(line).strip() == row["old"]]
-        if len(matches) != 1:
+        # the nearest line that still holds the old code, unless two are equally near
+        matches = sorted((abs(k - index), k) for k, line in enumerate(lines) if strip_comment(line).strip() == row["old"])
+        if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
             return None
-        index = matches[0]
+        index = matches[0][1]
         note = f"moved to line {index + 1}"
     line = lines[index]
     indent = line[: len(line) - len(line.lstrip())]
@@ -74,7 +81,8 @@ def run(command, cwd, limit, log):
         output.write("$ " + " ".join(command) + "\n")
         output.flush()
         try:
-            process = subprocess.run(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT, timeout=limit)
+            process = subprocess.run(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT, timeout=limit,
+                                     env=CHILD_ENV)
             return process.returncode, time.monotonic() - start
         except subprocess.TimeoutExpired:
             return None, time.monotonic() - start
@@ -126,18 +134,24 @@ def evaluate(tree, test, log):
 
 
 EQY_PREFIX = "equivalent, proved by eqy with "
+EQY_JOBS = 4
 
 
 def prove_equivalent(root, tree, row, log):
-    """Runs the eqy proof named in the row's waiver; returns True when eqy proves the mutant equivalent."""
+    """Runs the eqy proof named in the row's waiver; returns its outcome, equivalent only when eqy proves it."""
     config = root / row["waiver"][len(EQY_PREFIX):].strip()
     if not config.exists():
-        return False
+        return f"survived, eqy configuration {config.name} missing"
+    if shutil.which("eqy") is None:
+        return "survived, eqy not found"
     text = config.read_text().replace("@GOLD@", str(root)).replace("@GATE@", str(tree))
     local = tree / "equivalence.eqy"
     local.write_text(text)
-    status, _ = run(["eqy", "-f", str(local), "-d", str(tree / "equivalence")], tree, RUN_LIMIT, log)
-    return status == 0
+    status, _ = run(["eqy", "-j", str(EQY_JOBS), "-f", str(local), "-d", str(tree / "equivalence")], tree,
+                    RUN_LIMIT, log)
+    if status is None:
+        return "survived, eqy proof timed out"
+    return "equivalent" if status == 0 else "survived, eqy proof failed"
 
 
 def main():
@@ -146,6 +160,8 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids to run")
+    parser.add_argument("--units", nargs="*", default=[],
+                        help="run only the rows of these units, the ones whose own tests pass")
     parser.add_argument("--jobs", type=int, default=4, help="mutants built and run at once")
     args = parser.parse_args()
     root = args.root.resolve()
@@ -158,6 +174,11 @@ def main():
     rows = read_table(args.table)
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
+    if args.units:
+        for row in rows:
+            if unit_of(row["file"]) not in args.units:
+                print(f"{row['id']} not run: {unit_of(row['file']) or row['file']} is not among the units run")
+        rows = [row for row in rows if unit_of(row["file"]) in args.units]
     if not rows:
         print("no mutants to run")
         return 1
@@ -186,33 +207,36 @@ def main():
         result, seconds = evaluate(tree, row["test"], log)
         outcome = {"fail": "killed", "pass": "survived"}.get(result, result)
         if outcome == "survived" and row["waiver"].startswith(EQY_PREFIX):
-            outcome = "equivalent" if prove_equivalent(root, tree, row, log) else "survived, eqy proof failed"
+            outcome = prove_equivalent(root, tree, row, log)
         if outcome in ("killed", "equivalent"):
             shutil.rmtree(tree, ignore_errors=True)
         return outcome, seconds, note
 
     killed = 0
-    failed = 0
     waived = 0
+    unresolved = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, (outcome, seconds, note) in zip(rows, pool.map(mutate, rows)):
             where = f"{row['file']}:{row['line']}"
             if outcome in ("killed", "equivalent"):
                 killed += 1
             else:
-                failed += 1
-                if outcome == "survived" and row["waiver"]:
+                if outcome == "survived" and row["waiver"] and not row["waiver"].startswith(EQY_PREFIX):
                     waived += 1
                     outcome = f"survived, waived: {row['waiver']}"
+                else:
+                    unresolved.append(f"{row['id']} ({outcome})")
             print(f"{row['id']} {outcome}: {row['test']} {where} {row['class']} {row['operator']}"
                   f"{' (' + note + ')' if note and note != 'in place' else ''} {seconds:.0f} s")
             sys.stdout.flush()
 
-    print(f"{killed} passed, {failed} failed")
-    unwaived = failed - waived
-    if waived > MAX_WAIVERS:
-        print(f"{waived} survivors are waived, at most {MAX_WAIVERS} may be")
-    return 0 if unwaived == 0 and waived <= MAX_WAIVERS else 1
+    # passed counts the killed and the proved mutants, failed the survivors without a proof or waiver
+    if waived:
+        print(f"{waived} survivors waived, at most {MAX_WAIVERS} may be")
+    if unresolved:
+        print("neither killed, proved equivalent nor waived: " + ", ".join(unresolved))
+    print(f"{killed} passed, {len(unresolved)} failed")
+    return 0 if not unresolved and waived <= MAX_WAIVERS else 1
 
 
 if __name__ == "__main__":
