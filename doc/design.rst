@@ -138,6 +138,276 @@ present trips again before the gain has risen by more than one step. The
 histogram has 32 bins of 24 bits and counts both lanes of a pair in one
 clock.
 
+Observation and sequencer
+-------------------------
+
+``hmp_obs`` holds the capture RAMs, the observation front end and the
+adaptation sequencer (``hmp_adapt_seq``). The capture is controlled at port
+timing: a span counter runs from the first reference pair, the reference pair
+of a cycle is written into its RAM in the same cycle, and the observation pair
+enters a three-stage pipeline. The first stage registers the raw pair, the
+second subtracts the rounded DC estimate and saturates, and the third writes
+the RAM and forms ``I^2 + Q^2`` of both lanes. The fourth stage adds both
+powers into a 40-bit sum and keeps the peak. The sum is shifted by the
+capture length when read, so CAPTURE_POWER needs no register of its own. The
+capture ends four cycles after its last observation pair, when the sum is
+complete, and the verdict is registered with the end event.
+
+The DC estimate is updated from the registered raw pair, once per pair with
+the pair sum, so the loop holds one subtract, one shift and one add per clock.
+A discarded capture, an abort and a guard trip flush the take flags of the
+pipeline in the cycle they are seen, so no sample of a dead capture reaches
+the statistics of the next one.
+
+The RAM ports are multiplexed by ``cfg.phase``: the capture in CAPTURE, the
+alignment in ALIGN, the accumulation in ACCUM and the capture window in IDLE,
+SOLVE, BUILD and SWAP. Both macro outputs are registered once and broadcast to
+every port, so read data follows a read by two cycles for every owner. The
+window issues one read, answers two cycles later with the selected half word
+and refuses a write or a request outside its phases in the next cycle.
+
+The sequencer is one state machine (idle, init, wait, capture, unit phase,
+swap, abort) with a separate phase register for ADAPT_STATUS.PHASE and the RAM
+multiplexers. A command that arrives while ``hmp_gram`` still sets the
+coefficient vectors after reset waits in init with the phase idle, because
+``hmp_gram`` writes the vectors only in the idle phase. Start, abort and grant are registered outputs. In a unit phase
+an abort or a guard trip raises the unit's abort, and the state then waits
+only for the acknowledge, so an answer that crosses the abort is ignored. A
+unit that answers in the cycle the abort rises is idle and acknowledges in the
+next cycle. After the build's done the build phase still runs until
+``swapped``, and an abort or trip before the grant aborts it. After the grant
+an abort is only remembered. One phase counter and one iteration counter count
+every cycle of an iteration into exactly one of the six phase slots (BUILD and
+SWAP share one), so CYCLES_ITER is the sum of the six when the iteration had no
+restart.
+
+Alignment
+---------
+
+``hmp_align`` works on the two single-port capture RAMs in place and does its
+arithmetic on the shared array of ``hmp_gram``. Its own logic is the control,
+the correlation peak tracker, a small adder for the fit, the gain sums and the
+Horner steps, a restoring divider (``hmp_align_divider``, one quotient bit per
+clock) and the constant Farrow table (``hmp_align_farrow_pkg``). The array
+operands and the RAM ports are registered, so an issue or a read leaves the
+unit one clock after it is decided. The alignment runs as a fixed schedule of
+passes:
+
+=======  ==================================================  ===============
+pass     work                                                cycles (4,096)
+=======  ==================================================  ===============
+search   17 passes of 8 lags, one word of each RAM a clock   17 x 2,006
+fit      parabolic vertex, one 17-step division              about 25
+taps     three Horner steps of all 8 taps                    39
+filter   Farrow filter, observation read and written         about 4,120
+sums     gain sums, both RAMs read                           about 2,060
+gain     two 17-step divisions                               about 45
+apply    gain, observation read and written                  about 4,110
+total                                                        44,482
+=======  ==================================================  ===============
+
+The total is the same for every capture of a length. It is 10,690 cycles for
+1,024 samples.
+
+Search. Each pass streams the reference pairs 32 to N/2-33 and, four words
+ahead, the observation words that the eight lags need. A pair of observation
+envelopes enters a ten-envelope window per clock, so every lane of the array
+gets the two reference envelopes of the pair as ``a`` and two adjacent window
+positions as ``b`` and ``c`` and accumulates two lags with ``MAC_CORR``. After
+the last issue of a pass the array holds its accumulators, and the eight
+values are scanned one per clock in lag order directly from the array outputs.
+The tracker keeps the best value, its lag, the values on either side and the
+previous value. Lags above +64 in the last pass are ignored.
+
+Filter. Output *x* of the pass is computed by lane ``x mod 4`` over four
+clocks, one tap pair per clock, with ``MAC_CORR`` taking the taps as ``a``
+and the I and Q samples as ``b`` and ``c``. The lanes start one clock apart,
+so every clock finishes one output and the five-sample window moves by one
+sample, which is exactly one word read every other clock and one word written
+in between. The integer shift and the filter both move samples between words,
+so the pass runs upward through the RAM for a non-negative base and downward
+for a negative one. In either direction a word is read more than ten clocks
+before the output that overwrites it is written, and no word is read after it
+has been written. For the downward pass the taps are stored in reverse order
+and the two halves of each word are taken high first. A pair whose second
+sample is ready in a read clock waits one clock in the port's data register,
+because no other pair completes in the next clock.
+
+Sums and apply. The sums pass reads both RAMs and issues ``MAC_MUL_CONJ``
+with ``v conj(f)`` in lanes 0 and 1 and ``f conj(f)`` in lanes 2 and 3. The
+lane pairs are added in the unit's own adder before the divisions. The apply
+pass reads one word every other clock, multiplies both samples by the gain in
+lanes 0 and 1 and writes the rounded pair back in the clock between reads.
+
+Abort. An abort clears the RAM and array requests and every pending write on
+the clock it is seen and answers in the next clock, so no RAM or array access
+follows the acknowledge.
+
+Accumulation and the arithmetic array
+-------------------------------------
+
+``hmp_gram`` holds the one arithmetic array of the adaptation path
+(``hmp_adapt_mac``), the Gram RAM and the Gram accumulation. The array has four
+complex lanes of four 18 by 18 multipliers and runs four stages: the operand
+registers, with the ``MAC_CORR`` selection in front of them, the four
+products, the two sums, and the 48-bit accumulators. The operands come from
+the unit whose phase runs (``cfg.phase``), and the owner code travels with the
+issue, so ``acc_valid`` reaches only the client that issued even when the
+phase changes while results are in flight. The accumulators are shared by all
+clients.
+
+The accumulation streams the aligned range one sample a clock through
+``hmp_gram_basis``:
+
+===================  ======  ====================================================
+step                 cycle   contents
+===================  ======  ====================================================
+early read           0       observation word, every other clock
+magnitude            3-13    ``hmp_magnitude`` on the early sample
+normalization        14      ``u = r 2^(17 - L)``
+powers               15-17   ``rho_2``, ``rho_3``, ``rho_4``, one product each
+late read            13      the same word again, for ``y'``
+windows              17      ``y'`` of M samples, powers of M + 1 samples
+slot operands        18      sample and power of each of four slots
+slot products        19      ``y' rho_k``, two products per slot
+basis                20      rounding by ``t_k`` and saturation
+reference read       17      ``v`` for the cross-vector lanes
+issue                20      array operands, result visible at 24
+===================  ======  ====================================================
+
+The early and late reads of a word fall on clocks of opposite parity, so one
+single-port RAM serves both and no sample is carried through the magnitude
+pipeline. Each of the four slots picks a branch and an order, that is a window
+sample for ``y'``, a window sample and a power for ``rho``, and the shift of
+the power. The lanes then take ``conj`` of a row slot times a column slot or
+the reference, with ``MAC_MUL_CONJ``.
+
+A pass computes exactly four entries over the valid rows and writes them to
+the Gram RAM once. Two kinds of pass cover the triangle:
+
+* for each pair of branches (2g, 2g + 1), seven passes hold the ten upper
+  entries of each diagonal block and the eight cross-vector entries of the
+  two branches, the slots holding the four orders of one branch or orders 2
+  and 3 of both,
+* for each pair of branches ``A < B``, four passes hold the 2 by 2 sub-blocks
+  of orders ``(2i, 2i + 1)`` of A against ``(2j, 2j + 1)`` of B.
+
+That is ``7 M + 4 M (2 M - 1)`` passes, 140 for the default build and 38 for
+M = 2, and no lane is idle. A pass streams the words of the aligned range and
+one idle word, padded to ten words for a short range. Rows issue from sample
+``n_first + M``, the first row clears the accumulators, and the four lanes
+are written out in the four clocks after the last row's result appears,
+before the next pass's first result at least M + 3 clocks later. Because the
+window only ever holds samples of the current pass once rows issue, passes
+follow each other without draining the pipeline.
+
+Before the passes, one pass streams the range through the magnitude alone to
+find ``R``. For eight clocks ``R`` is then forced into the normalization and
+``R + 1`` into the slot samples, so the slot products give
+``(R + 1) rho_k(R)`` and with them ``E_k`` and ``t_k``. With no valid row the
+accumulation writes zero to words 0 to 559 instead.
+
+=============================  =========  ===============
+build                          cycles     over the minimum
+=============================  =========  ===============
+M = 4, 4,096 samples           577,877    0.9 %
+M = 2, 1,024 samples           40,073     3.2 %
+=============================  =========  ===============
+
+The minimum is the number of entries times the valid rows over four, 572,880
+cycles for the default build at 4,092 rows. The cycle counts are measured by
+the unit testbench over the whole capture.
+
+=====================  ===========  ==================================
+multipliers            count        size
+=====================  ===========  ==================================
+array                  16           18 by 18
+slot products          8            18 by 18 (``y'`` by ``rho``)
+power chain            3            17 by 17
+magnitude              2            16 by 16 squares
+total                  29
+=====================  ===========  ==================================
+
+The coefficient vectors live in Gram RAM words 560 to 655. After reset the
+unit writes their reset values, one word a clock for 96 clocks, with
+``vec_init`` high. Window accesses take the RAM first, a read of a vector word
+not yet written returns its reset value, and a coefficient write gets an error
+in that time. The windows are served only in IDLE, a read in three clocks and
+a write in two.
+
+An abort clears the sample stream and its flag pipeline in the clock it is
+seen and answers in the next clock, so no capture read, array issue or Gram
+write follows the acknowledge.
+
+Solve
+-----
+
+``hmp_solve`` works in block floating point on the Gram words in place. Each
+basis *p* gets the exponent ``t_p = ceil((L + 1) / 2)`` from the leading one
+*L* of its diagonal, so the scaled matrix ``A = G 2^-(t_p + t_q)`` has its
+diagonal in [1/4, 1) and every entry below one. The cross vector gets one
+common exponent that brings every scaled entry below one. Matrix values are
+held as 33-bit Q3.30 numbers, vectors as 48-bit numbers with 30 fractional
+bits, both sign-extended into the 48-bit fields of a word.
+
+The factorization is a Crout ``L D L^H`` without square root. Row *j* is kept
+as ``Vs_jq = V_jq 2^e_j``, where ``V_jq`` is the unnormalized row and the row
+exponent ``e_j = ceil((61 - P) / 2)`` comes from the leading one *P* of the
+pivot, which has 60 fractional bits. The scaled pivot ``D'_j = d_j 2^(2 e_j)``
+then lies in [1, 4), and the diagonal word holds ``D'_j`` and its reciprocal.
+Every value that feeds a product stays below two in magnitude, whatever the
+pivot.
+
+=========  ===============================================================  ==============
+pass       work                                                             products
+=========  ===============================================================  ==============
+scan       diagonal and cross exponents                                     none
+scale      ``A``, loaded diagonal in I and plain diagonal in Q, cross vector  one per word
+column     ``m_k = -conj(Vs_kj) / D'_k`` into words 656 to 687               *j*
+pivot      ``d_j = A_jj + sum m_k Vs_kj``, PIVOT test, ``e_j``, reciprocal  *j* + 1
+row        ``Vs_jq = (A_jq + sum m_k Vs_kq) 2^e_j``                          (*j* + 1) per *q*
+forward    ``zeta_j``, then ``psi_j = zeta_j / D'_j`` (words 688 to 719)    *j* + 2
+back       solution ``y_j`` (words 720 to 751, temporary word 752)          N - *j* + 1
+output     ``c_ls`` with the exponents and prescales undone                  one per entry
+update     ``c_new``, exact, from three products                            three per entry
+=========  ===============================================================  ==============
+
+One complex product with 33-bit operands is issued to the arithmetic array
+every other clock, because each needs two reads of the single-port Gram RAM.
+Lane *l* multiplies piece *l* of the operands (high by high, high by low, low
+by high and low by low, the low pieces unsigned), so the lanes accumulate a
+whole dot product exactly and ``hmp_solve_path`` combines them once per group
+into an 80-bit value in three stages. A shifter then rounds and saturates the
+result into its word. Vector operands take a window of 33 bits at the block
+exponent of the vector, tracked from the lengths of the values written. A
+group ends with an injected product by one, which adds the matrix or vector
+term of the recurrence, so no separate adder is needed. Passes that depend on
+the previous one wait until no group is in flight.
+
+The reciprocal unit ``hmp_recip`` seeds ``1 / D'`` from a 64-entry table and
+runs three Newton steps on its own 18 by 18 multiplier, four pieces per
+product, in about 40 clocks per pivot. The default build solves in 22,838
+clocks against the budget of 40,000, and the two-branch-pair build in 5,670.
+An abort clears every pipeline flag in the clock it is seen and answers in
+the next clock.
+
+LUT build
+---------
+
+``hmp_lutgen`` runs Horner's rule for eight grid points at a time through a
+loop of eight clocks around lanes 0 and 1 of the array, one step a clock, so
+a step's result is the operand of the same point's next step. A round is one
+step for the eight points, and a batch of eight points takes three rounds per
+diagonal branch and four per cross-term branch, with the branch inside the
+batch so the static gain of each point is summed as its entries appear. The
+coefficients of the next round are read in the first two clocks of the round
+before, and the addend of a step is selected by the parity of its round,
+because a step finishes after the next round has started. Entries are written
+one a clock in the last round of each branch, and two squarers check the gain
+of each point after the last branch. The build of the default build takes
+896 clocks plus 30 of prefetch and drain. After the swap acknowledge the
+unit copies ``c_new`` into ``c_cur`` in four clocks per word.
+
 Register file
 -------------
 
@@ -147,6 +417,14 @@ itself before any request is raised, so an error has no side effect. The
 commit state machine (idle, armed, in flight) drives ``commit_start`` for one
 clock after the frame strobe edge and ends the commit when the marker leaves
 the predistorter.
+
+The adaptation registers, the restart counter, CAPTURE_TS and the coefficient,
+capture and Gram windows sit in ``hmp_regs_adapt``, which decodes the offsets
+that ``hmp_regs`` does not map and returns its read data, refusals and window
+answers to it. It turns DPD_CTRL writes into the ``adapt_start``,
+``build_start`` and ``abort`` pulses in the completing cycle. The sequencer's
+busy flags are registered, so they are high from the cycle after the write,
+before any further APB access can complete.
 
 Memories
 --------
@@ -163,4 +441,6 @@ memory               owner           organisation (default build)           macr
 pulse table copies   hmp_cfr_cpg     per generator, 2 banks of 128 x 64     8 x 1P 256x64
 CFR main delay       hmp_cfr_cpg     per stage, 69 of 256 x 64              4 x 2P 256x32
 LUT banks            hmp_dpd_act     8 branches x 32 entries x 32 bits, 2   latches
+reference capture    hmp_obs         2,048 x 64, two samples a word         1P 2048x64
+observation capture  hmp_obs         2,048 x 64, two samples a word         1P 2048x64
 ===================  ==============  =====================================  ==========
