@@ -2,7 +2,8 @@ MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_JOBS ?= 4
 
 # units whose own tests pass; the rows of the others wait until theirs do
-MUTANT_UNITS := hmp_regs hmp_carrier hmp_interp hmp_cfr_peak hmp_cfr_cpg hmp_dpd_act hmp_guard
+MUTANT_UNITS := hmp_regs hmp_carrier hmp_interp hmp_cfr_peak hmp_cfr_cpg hmp_dpd_act hmp_guard \
+  hmp_gram hmp_align hmp_solve hmp_lutgen hmp_obs
 
 .PHONY: mutants mutants-all
 

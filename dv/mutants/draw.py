@@ -40,16 +40,16 @@ UNITS = [
 UNIT_FILES = {
     "hmp_dpd_act": ["hmp_dpd_act*.sv", "hmp_lut_array.sv", "hmp_magnitude.sv"],
     "hmp_carrier": ["hmp_carrier*.sv", "hmp_chan_fir*.sv", "hmp_nco*.sv"],
-    "hmp_gram": ["hmp_gram*.sv"],
+    "hmp_gram": ["hmp_gram*.sv", "hmp_adapt_mac.sv"],
     "hmp_cfr_peak": ["hmp_cfr_peak*.sv", "hmp_cfr_scale*.sv"],
     "hmp_cfr_cpg": ["hmp_cfr_cpg*.sv", "hmp_cfr_gen*.sv", "hmp_cfr_stage*.sv"],
     "hmp_interp": ["hmp_interp*.sv", "hmp_csd_mult*.sv"],
     "hmp_regs": ["hmp_regs*.sv"],
     "hmp_guard": ["hmp_guard*.sv"],
-    "hmp_solve": ["hmp_solve*.sv"],
+    "hmp_solve": ["hmp_solve*.sv", "hmp_recip.sv"],
     "hmp_align": ["hmp_align*.sv"],
     "hmp_lutgen": ["hmp_lutgen*.sv"],
-    "hmp_obs": ["hmp_obs*.sv"],
+    "hmp_obs": ["hmp_obs*.sv", "hmp_adapt_seq.sv"],
 }
 
 # words of control logic, matched as whole parts of snake-case names
@@ -95,6 +95,38 @@ TESTS = {
         (r"", "top:pslverr"),
     ],
     "hmp_guard": [(r"", "top:guard")],
+    "hmp_gram": [
+        (r"hmp_adapt_mac\.sv", "unit:gram_m4_c4096:array"),
+        (r"abort", "unit:gram_m4_c4096:abort"),
+        (r"init|zero_addr|rst_n|reset", "unit:gram_m4_c4096:reset_vectors"),
+        (r"window|win|coef", "unit:gram_m4_c4096:windows"),
+        (r"peak|scale|prescale|shift|norm", "unit:gram_m4_c4096:accum_full_scale"),
+        (r"", "unit:gram_m4_c4096:accum_random"),
+    ],
+    "hmp_align": [
+        (r"hmp_align_divider\.sv", "unit:align_4096_array:gains"),
+        (r"abort", "unit:align_4096_array:abort"),
+        (r"rst_n|reset", "unit:align_4096_array:reset_mid_run"),
+        (r"sat|saturated", "unit:align_4096_array:gain_saturated"),
+        (r"gain|norm|quotient|divisor", "unit:align_4096_array:gains"),
+        (r"reject|range|limit", "unit:align_4096_array:reject_plus_64"),
+        (r"tap|farrow|frac|fraction|mu", "unit:align_4096_array:fraction_plus"),
+        (r"", "unit:align_4096_array:random"),
+    ],
+    "hmp_solve": [
+        (r"hmp_recip\.sv", "unit:solve_m4_l32:healthy"),
+        (r"abort", "unit:solve_m4_l32:solve_abort"),
+        (r"reject|pivot|load|lambda", "unit:solve_m4_l32:ill_conditioned"),
+        (r"", "unit:solve_m4_l32:healthy"),
+    ],
+    "hmp_lutgen": [
+        (r"abort", "unit:solve_m4_l32:build_abort"),
+        (r"bound|gain", "unit:solve_m4_l32:build_gain_bound"),
+        (r"overflow|sat|clip", "unit:solve_m4_l32:build_overflow"),
+        (r"", "unit:solve_m4_l32:build_random"),
+    ],
+    # the observation testbench runs all its cases in one simulation
+    "hmp_obs": [(r"", "unit:obs_4096:all")],
 }
 TESTS["hmp_cfr_cpg"] = TESTS["hmp_cfr_peak"]
 
@@ -364,12 +396,17 @@ def main():
             if share[unit]:
                 print(f"{unit}: not present, {share[unit]} rows left for later")
             continue
+        drawn = len(have) >= share[unit]
 
         # halves of the share, the odd row alternating between the classes across units
         control = share[unit] // 2
         if share[unit] % 2:
             control += 1 if extra_to_control else 0
             extra_to_control = not extra_to_control
+        # a unit that has its share keeps its rows, whatever class its odd row took when it was drawn
+        if drawn:
+            print(f"{unit}: share {share[unit]}, {len(have)} rows before, 0 drawn")
+            continue
         wanted = {"control": control, "datapath": share[unit] - control}
         for row in have:
             wanted[row["class"]] = wanted.get(row["class"], 0) - 1

@@ -25,6 +25,24 @@ CHILD_ENV = {key: value for key, value in os.environ.items()
              if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "BUILD")}
 
 
+def use_ccache(build):
+    """Puts ccache in front of the C++ compiler of every Verilator build; returns False when it is missing."""
+    if shutil.which("ccache") is None:
+        return False
+    # paths inside the build folder are hashed relative to the object directory, so that a file that
+    # Verilator writes alike in two copies compiles once; Verilator includes its headers precompiled
+    CHILD_ENV.update({
+        "OBJCACHE": "ccache",
+        "CCACHE_DIR": str(build / "ccache"),
+        "CCACHE_BASEDIR": str(build),
+        "CCACHE_NOHASHDIR": "1",
+        "CCACHE_MAXSIZE": "10G",
+        "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+    })
+    subprocess.run(["ccache", "--zero-stats"], env=CHILD_ENV, stdout=subprocess.DEVNULL, check=False)
+    return True
+
+
 def read_table(path):
     rows = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -51,6 +69,17 @@ def copy_tree(source, target):
             shutil.copytree(path, target / name, ignore=shutil.ignore_patterns("build", "__pycache__"))
         elif path.exists():
             shutil.copy2(path, target / name)
+
+
+def build_target(tree, test):
+    """The make target that builds a test's binary, or the test name when it is not known."""
+    commands = test_commands(tree, test)
+    return commands[0][-1] if commands else test
+
+
+def first_builds(row):
+    """Harness builds of the whole chain take several minutes, so their rows start first."""
+    return 0 if row["test"].startswith("top:") else 1
 
 
 def apply(tree, row):
@@ -104,6 +133,11 @@ def test_commands(tree, test):
         config, _, name = rest.partition(":")
         binary = tree / "build" / "unit" / config / "tb"
         build = ["make", "--no-print-directory", f"build/unit/{config}/tb"]
+        # the observation testbench runs all its cases in one simulation, seeded as in unit_obs.mk
+        if config.startswith("obs_"):
+            if name != "all":
+                return None
+            return build, [str(binary), f"+verilator+seed+{config[len('obs_'):]}"]
         return build, [str(binary), "--test", name, "--cases", str(tree / "build" / "cases.txt")]
     if kind == "top":
         case = top_case(tree, rest)
@@ -183,16 +217,37 @@ def main():
         print("no mutants to run")
         return 1
 
-    # every named test must pass on the unchanged source, or a failure would prove nothing
+    if use_ccache(build):
+        print(f"C++ builds through ccache, cache in {build / 'ccache'}")
+    else:
+        print("ccache not found, every C++ build starts from nothing")
+
+    # one copy of the source is taken at the start, and every mutant is copied from it, so that all
+    # of them see the same tree as the baseline
     baseline_tree = build / "baseline"
     copy_tree(root, baseline_tree)
+
+    # every named test must pass on the unchanged source, or a failure would prove nothing; the tests
+    # of one build run after it, and different builds run at once
     tests = sorted({row["test"] for row in rows})
-    baseline = {}
+    groups = {}
     for test in tests:
-        outcome, seconds = evaluate(baseline_tree, test, build / "baseline.log")
-        baseline[test] = outcome
-        print(f"baseline {test}: {outcome} ({seconds:.0f} s)")
-        sys.stdout.flush()
+        groups.setdefault(build_target(baseline_tree, test), []).append(test)
+    baseline = {}
+
+    def check_group(group):
+        target = build_target(baseline_tree, group[0])
+        log = build / ("baseline_" + target.removeprefix("build/").replace("/", "_").replace(":", "_") + ".log")
+        log.unlink(missing_ok=True)
+        return [(test, *evaluate(baseline_tree, test, log)) for test in group]
+
+    ordered = sorted(groups.values(), key=lambda group: (not group[0].startswith("top:"), group[0]))
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for results in pool.map(check_group, ordered):
+            for test, outcome, seconds in results:
+                baseline[test] = outcome
+                print(f"baseline {test}: {outcome} ({seconds:.0f} s)")
+                sys.stdout.flush()
 
     def mutate(row):
         tree = build / row["id"]
@@ -200,14 +255,14 @@ def main():
         log.unlink(missing_ok=True)
         if baseline[row["test"]] != "pass":
             return f"undecided, baseline {baseline[row['test']]}", 0.0, ""
-        copy_tree(root, tree)
+        copy_tree(baseline_tree, tree)
         note = apply(tree, row)
         if note is None:
             return "line gone", 0.0, ""
         result, seconds = evaluate(tree, row["test"], log)
         outcome = {"fail": "killed", "pass": "survived"}.get(result, result)
         if outcome == "survived" and row["waiver"].startswith(EQY_PREFIX):
-            outcome = prove_equivalent(root, tree, row, log)
+            outcome = prove_equivalent(baseline_tree, tree, row, log)
         if outcome in ("killed", "equivalent"):
             shutil.rmtree(tree, ignore_errors=True)
         return outcome, seconds, note
@@ -216,7 +271,10 @@ def main():
     waived = 0
     unresolved = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, (outcome, seconds, note) in zip(rows, pool.map(mutate, rows)):
+        futures = {row["id"]: pool.submit(mutate, row)
+                   for row in sorted(rows, key=first_builds)}
+        for row in rows:
+            outcome, seconds, note = futures[row["id"]].result()
             where = f"{row['file']}:{row['line']}"
             if outcome in ("killed", "equivalent"):
                 killed += 1
@@ -235,6 +293,11 @@ def main():
         print(f"{waived} survivors waived, at most {MAX_WAIVERS} may be")
     if unresolved:
         print("neither killed, proved equivalent nor waived: " + ", ".join(unresolved))
+    if CHILD_ENV.get("OBJCACHE") == "ccache":
+        stats = subprocess.run(["ccache", "--print-stats"], env=CHILD_ENV, capture_output=True, text=True).stdout
+        counts = dict(line.split("\t", 1) for line in stats.splitlines() if "\t" in line)
+        hits = int(counts.get("direct_cache_hit", 0)) + int(counts.get("preprocessed_cache_hit", 0))
+        print(f"ccache: {hits} hits, {counts.get('cache_miss', '?')} misses")
     print(f"{killed} passed, {len(unresolved)} failed")
     return 0 if not unresolved and waived <= MAX_WAIVERS else 1
 

@@ -808,6 +808,33 @@ void test_abort(Bench& bench) {
   bench.note = std::to_string(aborted) + " aborts, then " + bench.note;
 }
 
+void test_abort_filter(Bench& bench) {
+  bench.reset(2);
+  // abort on consecutive cycles of the filter pass, where a sample can be held for the next cycle
+  constexpr int kStateFilter = 5;
+  int aborted = 0;
+  for (uint64_t offset = 2; offset < 6; ++offset) {
+    bench.load(make_capture(scene_at(-9.3), bench.rng));
+    bench.start();
+    while (bench.running && bench.top->unit_state != kStateFilter) {
+      bench.clock();
+    }
+    bench.run(offset);
+    if (!bench.running || bench.top->unit_state != kStateFilter) {
+      bench.fail("abort point filter+" + std::to_string(offset) + " missed");
+      if (bench.running) {
+        bench.wait_answer();
+      }
+      continue;
+    }
+    bench.abort();
+    ++aborted;
+    bench.expect_quiet(80);
+    align_once(bench, scene_at(2.7 * static_cast<double>(offset)));
+  }
+  bench.note = std::to_string(aborted) + " aborts in the filter pass, last " + bench.note;
+}
+
 void test_reset_mid_run(Bench& bench) {
   bench.reset(2);
   bench.load(make_capture(scene_at(21.2), bench.rng));
@@ -876,6 +903,7 @@ const Test kTests[] = {
     {"gains", test_gains, 14, false},
     {"gain_saturated", test_gain_saturated, 15, false},
     {"abort", test_abort, 16, false},
+    {"abort_filter", test_abort_filter, 21, false},
     {"reset_mid_run", test_reset_mid_run, 17, true},
     {"back_to_back", test_back_to_back, 18, false},
     {"random_init", test_random, 19, true},
