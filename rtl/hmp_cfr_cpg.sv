@@ -16,10 +16,12 @@ module hmp_cfr_cpg
   localparam int unsigned TABLE_ADDR_WIDTH = $clog2(TABLE_WORDS);
   localparam int unsigned WORD_INDEX_WIDTH = $clog2(PULSE_WORDS);
   localparam int unsigned TAP_WIDTH = $clog2(PULSE_TAPS);
-  localparam int unsigned TERM_WIDTH = 2 * SAMPLE_WIDTH;
+  localparam int unsigned AMPLITUDE_SHIFT = SAMPLE_WIDTH - PULSE_AMPLITUDE_WIDTH;
+  localparam int unsigned GAIN_SUM_WIDTH = PULSE_AMPLITUDE_WIDTH + 1;
+  localparam int unsigned TERM_WIDTH = PULSE_TAP_WIDTH + PULSE_AMPLITUDE_WIDTH + 1;
 
   // main delay: pulse term m of the peak in pair j meets pair j - 64 + m
-  localparam int unsigned GEN_LATENCY = 5;
+  localparam int unsigned GEN_LATENCY = 3;
   localparam int unsigned MAIN_DELAY = PULSE_WORDS / 2 + GEN_LATENCY;
   localparam int unsigned DELAY_WORDS = 256;
   localparam int unsigned DELAY_ADDR_WIDTH = $clog2(DELAY_WORDS);
@@ -32,7 +34,7 @@ module hmp_cfr_cpg
   localparam int unsigned SAT_DELAY = TREE_LEVELS - USED_LEVELS + 1;
   localparam int unsigned TREE_WIDTH = TERM_WIDTH + TREE_LEVELS;
   localparam int unsigned CHANNELS = 2 * LANES;
-  localparam int unsigned OUT_SHIFT = PULSE_FRAC;
+  localparam int unsigned OUT_SHIFT = PULSE_TAP_WIDTH + PULSE_AMPLITUDE_WIDTH - SAMPLE_WIDTH - 1;
   localparam logic [TREE_WIDTH-1:0] ROUND_HALF = TREE_WIDTH'(1 << (OUT_SHIFT - 1));
   localparam int unsigned OUT_DELAY = MAIN_DELAY + TREE_LEVELS + 2;
 
@@ -171,10 +173,41 @@ module hmp_cfr_cpg
     end
   end
 
+  // amplitude rounded once for all generators
+  localparam logic signed [PULSE_AMPLITUDE_WIDTH-1:0] AMPLITUDE_MAX = (1 << (PULSE_AMPLITUDE_WIDTH - 1)) - 1;
+
+  function automatic logic signed [PULSE_AMPLITUDE_WIDTH-1:0] round_amplitude(sample_t value);
+    logic signed [SAMPLE_WIDTH:0] rounded;
+    rounded = ((SAMPLE_WIDTH + 1)'(value) + (SAMPLE_WIDTH + 1)'((1 << AMPLITUDE_SHIFT) >> 1)) >>> AMPLITUDE_SHIFT;
+    if (rounded > (SAMPLE_WIDTH + 1)'(AMPLITUDE_MAX)) begin
+      return AMPLITUDE_MAX;
+    end
+    if (rounded < -(SAMPLE_WIDTH + 1)'(AMPLITUDE_MAX)) begin
+      return -AMPLITUDE_MAX;
+    end
+    return rounded[PULSE_AMPLITUDE_WIDTH-1:0];
+  endfunction
+
+  logic signed [PULSE_AMPLITUDE_WIDTH-1:0] amplitude_i;
+  logic signed [PULSE_AMPLITUDE_WIDTH-1:0] amplitude_q;
+  logic signed [PULSE_AMPLITUDE_WIDTH-1:0] rounded_i;
+  logic signed [PULSE_AMPLITUDE_WIDTH-1:0] rounded_q;
+  logic signed [GAIN_SUM_WIDTH-1:0] amplitude_sum;
+
+  assign rounded_i = round_amplitude(pulse.amplitude.i);
+  assign rounded_q = round_amplitude(pulse.amplitude.q);
+
+  always_ff @(posedge clk) begin
+    amplitude_i   <= rounded_i;
+    amplitude_q   <= rounded_q;
+    amplitude_sum <= GAIN_SUM_WIDTH'(rounded_i) + GAIN_SUM_WIDTH'(rounded_q);
+  end
+
   // generators
   logic [WORD_WIDTH-1:0] table_word[NUM_CPG];
-  logic signed [TERM_WIDTH-1:0] term_i[NUM_CPG][LANES];
-  logic signed [TERM_WIDTH-1:0] term_q[NUM_CPG][LANES];
+  logic signed [TERM_WIDTH-1:0] product_common[NUM_CPG][LANES];
+  logic signed [TERM_WIDTH-1:0] product_i[NUM_CPG][LANES];
+  logic signed [TERM_WIDTH-1:0] product_q[NUM_CPG][LANES];
 
   for (genvar index = 0; index < NUM_CPG; index++) begin : g_gen
     hmp_cfr_gen u_gen (
@@ -183,7 +216,9 @@ module hmp_cfr_cpg
         .start(pulse.start[index]),
         .start_odd(pulse.odd),
         .start_bank(start_bank),
-        .start_amplitude(pulse.amplitude),
+        .amplitude_i(amplitude_i),
+        .amplitude_q(amplitude_q),
+        .amplitude_sum(amplitude_sum),
         .reading(reading[index]),
         .access(write_grant[index] | read_grant[index]),
         .access_write(access_write),
@@ -191,8 +226,9 @@ module hmp_cfr_cpg
         .access_wdata({access_wdata, access_wdata}),
         .access_mask(access_mask),
         .table_word(table_word[index]),
-        .term_i(term_i[index]),
-        .term_q(term_q[index])
+        .product_common(product_common[index]),
+        .product_i(product_i[index]),
+        .product_q(product_q[index])
     );
   end
 
@@ -271,11 +307,15 @@ module hmp_cfr_cpg
 
     assign main_sample = valid_pipe[MAIN_DELAY-1] ?
         (IS_Q ? delay_word[LANE][IQ_WIDTH-1:SAMPLE_WIDTH] : delay_word[LANE][SAMPLE_WIDTH-1:0]) : '0;
-    assign tree[channel][0][0] = (TREE_WIDTH'(main_sample) <<< PULSE_FRAC) | ROUND_HALF;
+    assign tree[channel][0][0] = (TREE_WIDTH'(main_sample) <<< OUT_SHIFT) | ROUND_HALF;
 
+    // -(c h) from the products of each generator, formed ahead of the first adder level
     for (genvar term = 1; term < TREE_TERMS; term++) begin : g_leaf
       if (term <= NUM_CPG) begin : g_used
-        assign tree[channel][0][term] = IS_Q ? TREE_WIDTH'(term_q[term-1][LANE]) : TREE_WIDTH'(term_i[term-1][LANE]);
+        logic signed [TERM_WIDTH-1:0] difference;
+
+        assign difference = (IS_Q ? product_q[term-1][LANE] : product_i[term-1][LANE]) - product_common[term-1][LANE];
+        assign tree[channel][0][term] = TREE_WIDTH'(difference);
       end else begin : g_unused
         assign tree[channel][0][term] = '0;
       end

@@ -4,7 +4,8 @@ module hmp_cfr_gen
     localparam int unsigned WORD_WIDTH = 2 * IQ_WIDTH,
     localparam int unsigned TABLE_WORDS = 2 * PULSE_WORDS,
     localparam int unsigned TABLE_ADDR_WIDTH = $clog2(TABLE_WORDS),
-    localparam int unsigned TERM_WIDTH = 2 * SAMPLE_WIDTH
+    localparam int unsigned GAIN_SUM_WIDTH = PULSE_AMPLITUDE_WIDTH + 1,
+    localparam int unsigned PRODUCT_WIDTH = PULSE_TAP_WIDTH + PULSE_AMPLITUDE_WIDTH + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,7 +14,11 @@ module hmp_cfr_gen
     input logic start,
     input logic start_odd,
     input logic start_bank,
-    input iq_t  start_amplitude,
+
+    // rounded amplitude of the pulse, one clock after its start
+    input logic signed [PULSE_AMPLITUDE_WIDTH-1:0] amplitude_i,
+    input logic signed [PULSE_AMPLITUDE_WIDTH-1:0] amplitude_q,
+    input logic signed [GAIN_SUM_WIDTH-1:0] amplitude_sum,
 
     // table access in a clock without a pulse read
     output logic reading,
@@ -24,14 +29,15 @@ module hmp_cfr_gen
     input logic [WORD_WIDTH-1:0] access_mask,
     output logic [WORD_WIDTH-1:0] table_word,
 
-    // negated pulse term per lane
-    output logic signed [TERM_WIDTH-1:0] term_i[LANES],
-    output logic signed [TERM_WIDTH-1:0] term_q[LANES]
+    // three products per lane
+    output logic signed [PRODUCT_WIDTH-1:0] product_common[LANES],
+    output logic signed [PRODUCT_WIDTH-1:0] product_i[LANES],
+    output logic signed [PRODUCT_WIDTH-1:0] product_q[LANES]
 );
 
   localparam int unsigned INDEX_WIDTH = $clog2(PULSE_WORDS);
-  localparam int unsigned SUM_WIDTH = SAMPLE_WIDTH + 1;
-  localparam int unsigned PRODUCT_WIDTH = TERM_WIDTH;
+  localparam int unsigned TAP_WIDTH = PULSE_TAP_WIDTH;
+  localparam int unsigned TAP_SUM_WIDTH = TAP_WIDTH + 1;
 
   typedef enum logic [1:0] {
     STATE_IDLE,
@@ -43,7 +49,6 @@ module hmp_cfr_gen
   logic [INDEX_WIDTH-1:0] index;
   logic bank;
   logic odd;
-  iq_t amplitude;
 
   // sequence: 128 reads then one retire clock
   always_ff @(posedge clk) begin
@@ -75,12 +80,6 @@ module hmp_cfr_gen
           state <= STATE_IDLE;
         end
       endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      amplitude <= start_amplitude;
     end
   end
 
@@ -142,14 +141,26 @@ module hmp_cfr_gen
     table_word <= ram_rdata;
   end
 
-  // tap selection: word w holds tap 2w - 1 low and tap 2w high
-  iq_t word_low;
-  iq_t word_high;
-  iq_t hold;
-  iq_t [LANES-1:0] tap;
+  // tap selection: word w holds tap 2w - 1 low and tap 2w high, of which the top bits take part
+  typedef struct packed {
+    logic signed [TAP_WIDTH-1:0] q;
+    logic signed [TAP_WIDTH-1:0] i;
+  } tap_t;
 
-  assign word_low  = (word_pipe[1] && !first_pipe[1]) ? table_word[IQ_WIDTH-1:0] : '0;
-  assign word_high = word_pipe[1] ? table_word[WORD_WIDTH-1:IQ_WIDTH] : '0;
+  function automatic tap_t top_bits(iq_t value);
+    tap_t result;
+    result.i = value.i[SAMPLE_WIDTH-1-:TAP_WIDTH];
+    result.q = value.q[SAMPLE_WIDTH-1-:TAP_WIDTH];
+    return result;
+  endfunction
+
+  tap_t word_low;
+  tap_t word_high;
+  tap_t hold;
+  tap_t [LANES-1:0] tap;
+
+  assign word_low  = (word_pipe[1] && !first_pipe[1]) ? top_bits(table_word[IQ_WIDTH-1:0]) : '0;
+  assign word_high = word_pipe[1] ? top_bits(table_word[WORD_WIDTH-1:IQ_WIDTH]) : '0;
 
   always_comb begin
     if (!step_pipe[1]) begin
@@ -167,46 +178,36 @@ module hmp_cfr_gen
     hold <= word_high;
   end
 
-  // pre-adders, and the amplitude of the pulse in the multipliers
-  logic signed [SAMPLE_WIDTH-1:0] tap_i[LANES];
-  logic signed [SUM_WIDTH-1:0] tap_sum[LANES];
-  logic signed [SUM_WIDTH-1:0] tap_difference[LANES];
-  logic signed [SAMPLE_WIDTH-1:0] gain_i;
-  logic signed [SAMPLE_WIDTH-1:0] gain_q;
-  logic signed [SUM_WIDTH-1:0] gain_sum;
+  // amplitude of the pulse, taken once the last product of the previous pulse has been formed
+  logic signed [PULSE_AMPLITUDE_WIDTH-1:0] gain_i;
+  logic signed [PULSE_AMPLITUDE_WIDTH-1:0] gain_q;
+  logic signed [GAIN_SUM_WIDTH-1:0] gain_sum;
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      tap_i[lane] <= tap[lane].i;
-      tap_sum[lane] <= SUM_WIDTH'(tap[lane].i) + SUM_WIDTH'(tap[lane].q);
-      tap_difference[lane] <= SUM_WIDTH'(tap[lane].i) - SUM_WIDTH'(tap[lane].q);
-    end
-    if (first_pipe[1]) begin
-      gain_i   <= amplitude.i;
-      gain_q   <= amplitude.q;
-      gain_sum <= SUM_WIDTH'(amplitude.i) + SUM_WIDTH'(amplitude.q);
+    if (first_pipe[0]) begin
+      gain_i   <= amplitude_i;
+      gain_q   <= amplitude_q;
+      gain_sum <= amplitude_sum;
     end
   end
 
-  // three products per lane. Every product and difference is kept modulo 2^32, which is exact
-  // because the complex product of two 16-bit values fits 32 bits.
-  logic signed [PRODUCT_WIDTH-1:0] product_common[LANES];
-  logic signed [PRODUCT_WIDTH-1:0] product_i[LANES];
-  logic signed [PRODUCT_WIDTH-1:0] product_q[LANES];
+  // pre-adders and three products per lane. Every product is kept modulo 2^PRODUCT_WIDTH, which is exact
+  // for the differences because each component of c h fits that width.
+  logic signed [TAP_SUM_WIDTH-1:0] tap_sum[LANES];
+  logic signed [TAP_SUM_WIDTH-1:0] tap_difference[LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      tap_sum[lane] = TAP_SUM_WIDTH'(tap[lane].i) + TAP_SUM_WIDTH'(tap[lane].q);
+      tap_difference[lane] = TAP_SUM_WIDTH'(tap[lane].i) - TAP_SUM_WIDTH'(tap[lane].q);
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      product_common[lane] <= PRODUCT_WIDTH'(tap_i[lane] * gain_sum);
+      product_common[lane] <= PRODUCT_WIDTH'(tap[lane].i * gain_sum);
       product_i[lane] <= PRODUCT_WIDTH'(gain_q * tap_sum[lane]);
       product_q[lane] <= PRODUCT_WIDTH'(gain_i * tap_difference[lane]);
-    end
-  end
-
-  // -(c h): real k3 - k1, imaginary k2 - k1
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      term_i[lane] <= TERM_WIDTH'(product_i[lane]) - TERM_WIDTH'(product_common[lane]);
-      term_q[lane] <= TERM_WIDTH'(product_q[lane]) - TERM_WIDTH'(product_common[lane]);
     end
   end
 

@@ -4,7 +4,7 @@ module hmp_cfr_scale
     parameter int unsigned TAG_WIDTH = 1,
     parameter int unsigned PAYLOAD_WIDTH = 1,
     localparam int unsigned POWER_BITS = 2 * SAMPLE_WIDTH,
-    localparam int unsigned LATENCY = 9
+    localparam int unsigned LATENCY = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -119,68 +119,54 @@ module hmp_cfr_scale
     mantissa <= norm;
   end
 
-  // stages 3 to 5: one newton step
-  logic [TERM_WIDTH-1:0] error_term;
+  // stages 3 and 4: one newton step
+  logic [FACTOR_WIDTH-1:0] factor;
   logic [SEED_WIDTH-1:0] seed_3;
   logic [MANTISSA_WIDTH+SQUARE_WIDTH-1:0] error_product;
+  logic [TERM_WIDTH-1:0] error_term;
 
   assign error_product = mantissa * seed_square;
-
-  always_ff @(posedge clk) begin
-    error_term <= TERM_WIDTH'(error_product >> 16);
-    seed_3 <= seed;
-  end
-
-  logic [FACTOR_WIDTH-1:0] factor;
-  logic [  SEED_WIDTH-1:0] seed_4;
+  assign error_term = TERM_WIDTH'(error_product >> 16);
 
   always_ff @(posedge clk) begin
     factor <= THREE - FACTOR_WIDTH'(error_term);
-    seed_4 <= seed_3;
+    seed_3 <= seed;
   end
 
   logic [ROOT_WIDTH-1:0] root;
   logic [SEED_WIDTH+FACTOR_WIDTH-1:0] root_product;
 
-  assign root_product = seed_4 * factor;
+  assign root_product = seed_3 * factor;
 
   always_ff @(posedge clk) begin
     root <= ROOT_WIDTH'(root_product >> 17);
   end
 
-  // stages 6 and 7: scale q with its clamp
+  // stages 5 and 6: scale q with its clamp
   logic [SCALED_WIDTH-1:0] scaled;
   logic [ SCALE_WIDTH-1:0] scale;
   logic [SCALED_WIDTH-1:0] scaled_shifted;
 
   always_ff @(posedge clk) begin
-    scaled <= thresh_pipe[4] * root;
+    scaled <= thresh_pipe[3] * root;
   end
 
-  assign scaled_shifted = scaled >> (5'd16 - {1'b0, shift_pipe[5]});
+  assign scaled_shifted = scaled >> (5'd16 - {1'b0, shift_pipe[4]});
 
   always_ff @(posedge clk) begin
     scale <= (scaled_shifted > SCALED_WIDTH'(SCALE_MAX)) ? SCALE_MAX : scaled_shifted[SCALE_WIDTH-1:0];
   end
 
-  // stages 8 and 9: clip value
+  // stage 7: clip value, |clip| never exceeds |x|, so the rounded value fits a sample
   logic signed [PRODUCT_WIDTH-1:0] product_i;
   logic signed [PRODUCT_WIDTH-1:0] product_q;
-  logic signed [ SAMPLE_WIDTH-1:0] rounded_i;
-  logic signed [ SAMPLE_WIDTH-1:0] rounded_q;
+
+  assign product_i = sample_pipe[5].i * $signed({1'b0, scale});
+  assign product_q = sample_pipe[5].q * $signed({1'b0, scale});
 
   always_ff @(posedge clk) begin
-    product_i <= sample_pipe[6].i * $signed({1'b0, scale});
-    product_q <= sample_pipe[6].q * $signed({1'b0, scale});
-  end
-
-  // |clip| never exceeds |x|, so the rounded value fits a sample
-  assign rounded_i = SAMPLE_WIDTH'((product_i + PRODUCT_WIDTH'(1 << (CLIP_SHIFT - 1))) >>> CLIP_SHIFT);
-  assign rounded_q = SAMPLE_WIDTH'((product_q + PRODUCT_WIDTH'(1 << (CLIP_SHIFT - 1))) >>> CLIP_SHIFT);
-
-  always_ff @(posedge clk) begin
-    out_clip.i <= rounded_i;
-    out_clip.q <= rounded_q;
+    out_clip.i <= SAMPLE_WIDTH'((product_i + PRODUCT_WIDTH'(1 << (CLIP_SHIFT - 1))) >>> CLIP_SHIFT);
+    out_clip.q <= SAMPLE_WIDTH'((product_q + PRODUCT_WIDTH'(1 << (CLIP_SHIFT - 1))) >>> CLIP_SHIFT);
   end
 
   assign out_peak = peak_pipe[LATENCY-1];

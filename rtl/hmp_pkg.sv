@@ -28,6 +28,8 @@ package hmp_pkg;
   localparam int unsigned PULSE_CENTER = 127;
   localparam int unsigned PULSE_WORDS = 128;
   localparam int unsigned CPG_BUSY_CLOCKS = 128;
+  localparam int unsigned PULSE_TAP_WIDTH = 11;
+  localparam int unsigned PULSE_AMPLITUDE_WIDTH = 10;
   localparam int unsigned THRESH_WIDTH = 16;
   localparam int unsigned CFR_STAGES = 2;
 

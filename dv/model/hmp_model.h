@@ -108,14 +108,28 @@ struct CfrResult {
   std::vector<int> generator;       // generator of each allocated peak
 };
 
+// word widths of the pulse arithmetic: the generators use the top tap_bits of every 16-bit table tap and
+// the pulse amplitude rounded to amplitude_bits; other values than the specified ones are for width sweeps
+constexpr int kCfrTapBits = 11;
+constexpr int kCfrAmplitudeBits = 10;
+
+struct CfrWidths {
+  int tap_bits = kCfrTapBits;
+  int amplitude_bits = kCfrAmplitudeBits;
+};
+
 // p after the last input sample counts as zero, so the last 128 outputs can still change
-CfrResult run_cfr_stage(const Params& params, const std::vector<Iq>& in, const std::vector<CfrEvent>& events);
+CfrResult run_cfr_stage(const Params& params, const std::vector<Iq>& in, const std::vector<CfrEvent>& events,
+                        const CfrWidths& widths = CfrWidths{});
 
 // exact scale computation of a CFR peak: q = T / |x| in 16 fractional bits
 uint32_t cfr_scale(uint32_t power, uint32_t thresh);
 
 // clip value round(x q, 16) of a peak for the scale q
 Iq cfr_clip(const Iq& x, uint32_t scale);
+
+// pulse amplitude of a peak as the generators use it, sat(round(x - clip, 16 - amplitude_bits))
+Iq cfr_amplitude(const Iq& x, const Iq& clip, int amplitude_bits = kCfrAmplitudeBits);
 
 // predistorter over a whole stream
 struct ActEvent {

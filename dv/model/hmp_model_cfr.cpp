@@ -57,8 +57,20 @@ Iq cfr_clip(const Iq& x, uint32_t scale) {
   return clip;
 }
 
-CfrResult run_cfr_stage(const Params& params, const std::vector<Iq>& in, const std::vector<CfrEvent>& events) {
+Iq cfr_amplitude(const Iq& x, const Iq& clip, int amplitude_bits) {
+  const int shift = 16 - amplitude_bits;
+  const int64_t limit = (int64_t{1} << (amplitude_bits - 1)) - 1;
+  Iq amplitude;
+  amplitude.i = static_cast<int32_t>(std::clamp<int64_t>(round_shift(x.i - clip.i, shift), -limit, limit));
+  amplitude.q = static_cast<int32_t>(std::clamp<int64_t>(round_shift(x.q - clip.q, shift), -limit, limit));
+  return amplitude;
+}
+
+CfrResult run_cfr_stage(const Params& params, const std::vector<Iq>& in, const std::vector<CfrEvent>& events,
+                        const CfrWidths& widths) {
   const size_t length = in.size();
+  const int tap_shift = 16 - widths.tap_bits;
+  const int sum_shift = widths.tap_bits + widths.amplitude_bits - 17;
   CfrResult result;
   result.out.assign(length, Iq{});
 
@@ -124,8 +136,7 @@ CfrResult run_cfr_stage(const Params& params, const std::vector<Iq>& in, const s
     free_from[generator] = pair + kGeneratorBusyPairs;
     Pulse pulse;
     pulse.sample = n;
-    pulse.amplitude.i = in[n].i - clip.i;
-    pulse.amplitude.q = in[n].q - clip.q;
+    pulse.amplitude = cfr_amplitude(in[n], clip, widths.amplitude_bits);
     pulse.table = table_of[n];
     pulses.push_back(pulse);
     result.peaks.push_back(n);
@@ -136,8 +147,8 @@ CfrResult run_cfr_stage(const Params& params, const std::vector<Iq>& in, const s
   std::vector<int64_t> acc_i(length);
   std::vector<int64_t> acc_q(length);
   for (size_t n = 0; n < length; ++n) {
-    acc_i[n] = static_cast<int64_t>(clipped_in[n].i) << 15;
-    acc_q[n] = static_cast<int64_t>(clipped_in[n].q) << 15;
+    acc_i[n] = static_cast<int64_t>(clipped_in[n].i) << sum_shift;
+    acc_q[n] = static_cast<int64_t>(clipped_in[n].q) << sum_shift;
   }
   for (const Pulse& pulse : pulses) {
     const PulseTable& table = tables[pulse.table];
@@ -148,15 +159,15 @@ CfrResult run_cfr_stage(const Params& params, const std::vector<Iq>& in, const s
       if (n < 0 || n >= static_cast<int64_t>(length)) {
         continue;
       }
-      const int64_t h_i = table[t].i;
-      const int64_t h_q = table[t].q;
+      const int64_t h_i = table[t].i >> tap_shift;
+      const int64_t h_q = table[t].q >> tap_shift;
       acc_i[n] -= c_i * h_i - c_q * h_q;
       acc_q[n] -= c_i * h_q + c_q * h_i;
     }
   }
   for (size_t n = 0; n < length; ++n) {
-    result.out[n].i = saturate(round_shift(acc_i[n], 15));
-    result.out[n].q = saturate(round_shift(acc_q[n], 15));
+    result.out[n].i = saturate(round_shift(acc_i[n], sum_shift));
+    result.out[n].q = saturate(round_shift(acc_q[n], sum_shift));
   }
   return result;
 }

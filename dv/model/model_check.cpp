@@ -349,14 +349,22 @@ void check_cfr_scale() {
   report("cfr_scale accuracy", worst <= bound && above == 0, detail);
 }
 
-// expected stage output for isolated pulses, by long double arithmetic
+// expected stage output for isolated pulses, by long double arithmetic: the amplitudes c = x - clip are
+// rounded to kCfrAmplitudeBits and the taps truncated to their top kCfrTapBits
 std::vector<Iq> pulse_reference(const std::vector<Iq>& clipped, const std::vector<size_t>& peaks,
                                 const std::vector<Iq>& amplitudes, const PulseTable& table) {
+  const int amplitude_shift = 16 - kCfrAmplitudeBits;
+  const long double tap_step = std::ldexp(1.0L, 16 - kCfrTapBits);
+  const int sum_shift = kCfrTapBits + kCfrAmplitudeBits - 17;
+  const int64_t limit = (int64_t{1} << (kCfrAmplitudeBits - 1)) - 1;
+  const auto amplitude_of = [&](int32_t value) {
+    return static_cast<long double>(std::clamp(round_ref(value, amplitude_shift), -limit, limit));
+  };
   std::vector<long double> acc_i(clipped.size());
   std::vector<long double> acc_q(clipped.size());
   for (size_t n = 0; n < clipped.size(); ++n) {
-    acc_i[n] = clipped[n].i * 32768.0L;
-    acc_q[n] = clipped[n].q * 32768.0L;
+    acc_i[n] = clipped[n].i * std::ldexp(1.0L, sum_shift);
+    acc_q[n] = clipped[n].q * std::ldexp(1.0L, sum_shift);
   }
   for (size_t e = 0; e < peaks.size(); ++e) {
     for (int t = 0; t < kPulseTaps; ++t) {
@@ -364,16 +372,18 @@ std::vector<Iq> pulse_reference(const std::vector<Iq>& clipped, const std::vecto
       if (n < 0 || n >= static_cast<long long>(clipped.size())) {
         continue;
       }
-      const long double c_i = amplitudes[e].i;
-      const long double c_q = amplitudes[e].q;
-      acc_i[n] -= c_i * table[t].i - c_q * table[t].q;
-      acc_q[n] -= c_i * table[t].q + c_q * table[t].i;
+      const long double c_i = amplitude_of(amplitudes[e].i);
+      const long double c_q = amplitude_of(amplitudes[e].q);
+      const long double h_i = std::floor(table[t].i / tap_step);
+      const long double h_q = std::floor(table[t].q / tap_step);
+      acc_i[n] -= c_i * h_i - c_q * h_q;
+      acc_q[n] -= c_i * h_q + c_q * h_i;
     }
   }
   std::vector<Iq> out(clipped.size());
   for (size_t n = 0; n < clipped.size(); ++n) {
-    out[n].i = static_cast<int32_t>(sat_ref(round_ref(acc_i[n], 15)));
-    out[n].q = static_cast<int32_t>(sat_ref(round_ref(acc_q[n], 15)));
+    out[n].i = static_cast<int32_t>(sat_ref(round_ref(acc_i[n], sum_shift)));
+    out[n].q = static_cast<int32_t>(sat_ref(round_ref(acc_q[n], sum_shift)));
   }
   return out;
 }
@@ -416,7 +426,8 @@ void check_single_peak() {
                           result.clips == 0;
   const bool ok = errors == 0 && allocation && std::fabs(scale - exact) <= 4.0;
   report("cfr single peak", ok,
-         ok ? "output is x 2^15 - c h centred on sample " + std::to_string(peak) + ", c=" + iq_text(amplitude) +
+         ok ? "output is x 2^" + std::to_string(kCfrTapBits + kCfrAmplitudeBits - 17) + " - c' h' centred on sample " +
+                  std::to_string(peak) + ", c=" + iq_text(amplitude) +
                   ", |out| at the peak " + std::to_string(std::hypot(result.out[peak].i, result.out[peak].q)) +
                   " for T " + std::to_string(thresh)
             : detail + (allocation ? "" : ", wrong allocation"));
@@ -431,6 +442,29 @@ void check_single_peak() {
   report("cfr off without table or enable",
          quiet_table.out == in && quiet_disabled.out == in && quiet_table.peaks.empty() && quiet_disabled.peaks.empty(),
          "T = 65535 passes the stream unchanged");
+}
+
+// rounding of the pulse amplitude to its word width, including both ends of the sample range
+void check_cfr_amplitude() {
+  const int shift = 16 - kCfrAmplitudeBits;
+  const int64_t limit = (int64_t{1} << (kCfrAmplitudeBits - 1)) - 1;
+  int errors = 0;
+  std::string detail;
+  for (int32_t value = -32768; value <= 32767; ++value) {
+    const Iq x{value, -1 - value};
+    const Iq got = cfr_amplitude(x, Iq{}, kCfrAmplitudeBits);
+    const int64_t want_i = std::clamp(round_ref(x.i, shift), -limit, limit);
+    const int64_t want_q = std::clamp(round_ref(x.q, shift), -limit, limit);
+    if (got.i != want_i || got.q != want_q) {
+      if (errors == 0) {
+        detail = ", first at c=" + iq_text(x) + " got " + iq_text(got);
+      }
+      ++errors;
+    }
+  }
+  report("cfr amplitude rounding", errors == 0,
+         "c to " + std::to_string(kCfrAmplitudeBits) + " bits over every 16-bit value, " + std::to_string(errors) +
+             " misses" + detail);
 }
 
 void check_peak_rule() {
@@ -877,6 +911,7 @@ int main() {
   check_interp_impulse();
   check_cfr_scale();
   check_single_peak();
+  check_cfr_amplitude();
   check_peak_rule();
   for (const int generators : {2, 4, 8}) {
     check_allocation(generators);
