@@ -21,6 +21,10 @@ module hmp_interp
   localparam int unsigned RING_PAIRS = RING / LANES;
   localparam int unsigned PAIR_INDEX_WIDTH = $clog2(RING_PAIRS);
   localparam int unsigned OCCUPANCY_WIDTH = $clog2(RING + 1);
+  localparam int unsigned NO_DIGIT = 32;
+
+  // the output stage adds at most this many registered groups per sum
+  localparam int unsigned MAX_GROUPS = 4;
 
   function automatic int phase_coef(int unsigned phase, int unsigned k);
     return int'(INTERP_COEF[INTERP_FACTOR*k+phase]);
@@ -62,9 +66,22 @@ module hmp_interp
     return pair_sum_coef(sum_index / 2, k);
   endfunction
 
+  function automatic int unsigned trailing_zeros(int value);
+    if (value == 0) begin
+      return NO_DIGIT;
+    end
+    for (int unsigned d = 0; d < NO_DIGIT; d++) begin
+      if (value[d]) begin
+        return d;
+      end
+    end
+    return NO_DIGIT;
+  endfunction
+
   typedef logic [SUMS-1:0][SUM_TERMS-1:0][31:0] term_map_t;
 
-  // consecutive products, greedily packed up to GROUP_DIGITS digits
+  // consecutive products, which are close in size, greedily packed up to
+  // GROUP_DIGITS digits
   function automatic term_map_t group_map();
     term_map_t map = '0;
     for (int unsigned sum_index = 0; sum_index < SUMS; sum_index++) begin
@@ -89,21 +106,16 @@ module hmp_interp
     return GROUP_OF[sum_index][term_count(sum_index)-1] + 1;
   endfunction
 
-  function automatic int unsigned group_first(int unsigned sum_index, int unsigned group);
+  // lowest digit of a group, below which its sum is always zero
+  function automatic int unsigned group_shift(int unsigned sum_index, int unsigned group);
+    int unsigned shift = NO_DIGIT;
     for (int unsigned k = 0; k < term_count(sum_index); k++) begin
-      if (GROUP_OF[sum_index][k] == group) begin
-        return k;
+      int unsigned low = trailing_zeros(term_coef(sum_index, k));
+      if ((GROUP_OF[sum_index][k] == group) && (low < shift)) begin
+        shift = low;
       end
     end
-    return term_count(sum_index);
-  endfunction
-
-  function automatic int unsigned group_size(int unsigned sum_index, int unsigned group);
-    int unsigned size = 0;
-    for (int unsigned k = 0; k < term_count(sum_index); k++) begin
-      size += (GROUP_OF[sum_index][k] == group) ? 1 : 0;
-    end
-    return size;
+    return (shift == NO_DIGIT) ? 0 : shift;
   endfunction
 
   // a folded operand lies within +-2^16
@@ -111,44 +123,66 @@ module hmp_interp
     longint bound = 0;
     for (int unsigned k = 0; k < term_count(sum_index); k++) begin
       if (GROUP_OF[sum_index][k] == group) begin
-        bound += magnitude(term_coef(sum_index, k)) << (FOLD_WIDTH - 1);
+        int scaled = term_coef(sum_index, k) >>> group_shift(sum_index, group);
+        bound += magnitude(scaled) << (FOLD_WIDTH - 1);
       end
     end
     return bound;
   endfunction
 
-  function automatic int unsigned sum_width();
-    int unsigned widest = 0;
+  // outputs: phase pairs 0 and 4, 1 and 3, then the centre phase
+  function automatic int unsigned output_of(int unsigned sum_index);
+    return (sum_index == CENTER_SUM) ? PAIRS : sum_index / 2;
+  endfunction
+
+  // the pair sums give twice each phase, so they round by one more bit
+  function automatic int unsigned round_shift(int unsigned output_index);
+    return (output_index == PAIRS) ? COEF_FRAC : COEF_FRAC + 1;
+  endfunction
+
+  // every sum feeding one output is added in units of its lowest digit
+  function automatic int unsigned output_shift(int unsigned output_index);
+    int unsigned shift = NO_DIGIT;
     for (int unsigned sum_index = 0; sum_index < SUMS; sum_index++) begin
-      longint bound = 0;
-      for (int unsigned k = 0; k < term_count(sum_index); k++) begin
-        bound += magnitude(term_coef(sum_index, k)) << (FOLD_WIDTH - 1);
+      if (output_of(sum_index) == output_index) begin
+        for (int unsigned g = 0; g < group_count(sum_index); g++) begin
+          shift = (group_shift(sum_index, g) < shift) ? group_shift(sum_index, g) : shift;
+        end
       end
-      widest = (signed_width(bound) > widest) ? signed_width(bound) : widest;
+    end
+    return (shift >= round_shift(output_index)) ? round_shift(output_index) - 1 : shift;
+  endfunction
+
+  // Sums are taken modulo 2^width, where the width holds the rounded phase
+  // output before saturation. Group sums may overflow it on the way and the
+  // total still comes out exact.
+  function automatic int unsigned output_width(int unsigned output_index);
+    int unsigned phase = (output_index == PAIRS) ? CENTER_PHASE : output_index;
+    longint bound = 0;
+    for (int unsigned k = 0; k < TAPS; k++) begin
+      bound += magnitude(phase_coef(phase, k)) << (SAMPLE_WIDTH - 1);
+    end
+    if (output_index != PAIRS) begin
+      bound = 2 * bound;
+    end
+    bound += longint'(1) << (round_shift(output_index) - 1);
+    return signed_width(bound >> output_shift(output_index));
+  endfunction
+
+  function automatic int unsigned widest_output();
+    int unsigned widest = 0;
+    for (int unsigned output_index = 0; output_index <= PAIRS; output_index++) begin
+      widest = (output_width(output_index) > widest) ? output_width(output_index) : widest;
     end
     return widest;
   endfunction
 
-  function automatic int unsigned most_partials();
-    int unsigned most = 0;
-    for (int unsigned sum_index = 0; sum_index < SUMS; sum_index++) begin
-      int unsigned count = (group_count(sum_index) + TREE_RADIX - 1) / TREE_RADIX;
-      most = (count > most) ? count : most;
-    end
-    return most;
-  endfunction
+  localparam int unsigned TOTAL_WIDTH = widest_output();
 
-  localparam int unsigned SUM_WIDTH = sum_width();
-  localparam int unsigned POST_WIDTH = SUM_WIDTH + 2;
-  localparam int unsigned PARTIALS = most_partials();
+  // in.valid to the ring write: history, then group registers
+  localparam int unsigned PUSH_STAGE = 2;
 
-  if (2 * PARTIALS > TREE_RADIX) begin : g_depth
-    $error("hmp_interp: too many product groups for one tree level");
-  end
-
-  // in.valid to the ring write, history, group and level registers
-  localparam int unsigned PUSH_STAGE = 3;
-
+  logic history_clk;
   sample_t history[PARTS][TAPS];
   logic [PUSH_STAGE-1:0] valid_pipe;
   logic [PUSH_STAGE-1:0] mark_pipe;
@@ -163,15 +197,24 @@ module hmp_interp
   logic [OCCUPANCY_WIDTH-1:0] occupancy;
   logic pop;
 
+  // The history shifts only on an input, so it runs on a gated clock instead of
+  // holding through an enable multiplexer per flop, and in.valid drives the gate
+  // rather than every flop. The gate also opens in reset to clear the history.
+  hmp_clock_gate u_history_gate (
+      .clk(clk),
+      .enable(in.valid || !rst_n),
+      .gated_clk(history_clk)
+  );
+
   // history, s[c] first
-  always_ff @(posedge clk) begin
+  always_ff @(posedge history_clk) begin
     if (!rst_n) begin
       for (int part = 0; part < PARTS; part++) begin
         for (int k = 0; k < TAPS; k++) begin
           history[part][k] <= '0;
         end
       end
-    end else if (in.valid) begin
+    end else begin
       history[0][0] <= in.data[0].i;
       history[1][0] <= in.data[0].q;
       for (int part = 0; part < PARTS; part++) begin
@@ -185,11 +228,7 @@ module hmp_interp
   for (genvar part = 0; part < PARTS; part++) begin : g_part
     logic signed [FOLD_WIDTH-1:0] fold_sum[SUM_TERMS];
     logic signed [FOLD_WIDTH-1:0] fold_diff[HALF];
-    logic signed [SUM_WIDTH-1:0] partial[SUMS][PARTIALS];
-    logic signed [POST_WIDTH-1:0] total[SUMS];
-    logic signed [POST_WIDTH-1:0] twice_early[PAIRS];
-    logic signed [POST_WIDTH-1:0] twice_late[PAIRS];
-    logic signed [POST_WIDTH-1:0] center_rounded;
+    logic signed [TOTAL_WIDTH-1:0] total[SUMS];
 
     // symmetric fold
     always_comb begin
@@ -205,11 +244,18 @@ module hmp_interp
     for (genvar sum_index = 0; sum_index < SUMS; sum_index++) begin : g_sum
       localparam int unsigned TERMS_HERE = term_count(sum_index);
       localparam int unsigned GROUPS = group_count(sum_index);
-      localparam int unsigned LEVEL_SUMS = (GROUPS + TREE_RADIX - 1) / TREE_RADIX;
+      localparam int unsigned OUTPUT = output_of(sum_index);
+      localparam int unsigned WIDTH = output_width(OUTPUT);
+      localparam int unsigned SHIFT = output_shift(OUTPUT);
+      localparam bit ROUNDED = !is_diff(sum_index);
 
       logic signed [FOLD_WIDTH-1:0] operand[TERMS_HERE];
-      logic signed [SUM_WIDTH-1:0] group_sum[GROUPS];
-      logic signed [SUM_WIDTH-1:0] level_sum[LEVEL_SUMS];
+      logic signed [WIDTH-1:0] aligned[GROUPS];
+      logic signed [WIDTH-1:0] sum_here;
+
+      if (GROUPS > MAX_GROUPS) begin : g_depth
+        $error("hmp_interp: too many product groups for the output stage");
+      end
 
       if (is_diff(sum_index)) begin : g_diff
         assign operand = fold_diff;
@@ -217,31 +263,37 @@ module hmp_interp
         assign operand = fold_sum;
       end
 
-      // constant products, summed per group and registered at the group width
+      // constant products, summed per group and registered without the zero
+      // bits below the group's lowest digit
       for (genvar g = 0; g < GROUPS; g++) begin : g_group
-        localparam int unsigned FIRST = group_first(sum_index, g);
-        localparam int unsigned SIZE = group_size(sum_index, g);
-        localparam int unsigned WIDTH = signed_width(group_bound(sum_index, g));
+        localparam int unsigned LOW = group_shift(sum_index, g);
+        localparam int unsigned FULL_WIDTH = signed_width(group_bound(sum_index, g));
+        localparam int unsigned KEPT_WIDTH = WIDTH - (LOW - SHIFT);
+        localparam int unsigned GROUP_WIDTH = (FULL_WIDTH < KEPT_WIDTH) ? FULL_WIDTH : KEPT_WIDTH;
 
-        logic signed [WIDTH-1:0] product[SIZE];
-        logic signed [WIDTH-1:0] sum;
-        logic signed [WIDTH-1:0] held;
+        logic signed [GROUP_WIDTH-1:0] product[TERMS_HERE];
+        logic signed [GROUP_WIDTH-1:0] sum;
+        logic signed [GROUP_WIDTH-1:0] held;
 
-        for (genvar m = 0; m < SIZE; m++) begin : g_term
-          hmp_csd_mult #(
-              .COEF(term_coef(sum_index, FIRST + m)),
-              .IN_WIDTH(FOLD_WIDTH),
-              .OUT_WIDTH(WIDTH)
-          ) u_mult (
-              .operand(operand[FIRST+m]),
-              .product(product[m])
-          );
+        for (genvar k = 0; k < TERMS_HERE; k++) begin : g_term
+          if (GROUP_OF[sum_index][k] == g) begin : g_member
+            hmp_csd_mult #(
+                .COEF(term_coef(sum_index, k) >>> LOW),
+                .IN_WIDTH(FOLD_WIDTH),
+                .OUT_WIDTH(GROUP_WIDTH)
+            ) u_mult (
+                .operand(operand[k]),
+                .product(product[k])
+            );
+          end else begin : g_other
+            assign product[k] = '0;
+          end
         end
 
         always_comb begin
           sum = '0;
-          for (int m = 0; m < SIZE; m++) begin
-            sum = sum + product[m];
+          for (int k = 0; k < TERMS_HERE; k++) begin
+            sum = sum + product[k];
           end
         end
 
@@ -249,48 +301,40 @@ module hmp_interp
           held <= sum;
         end
 
-        assign group_sum[g] = SUM_WIDTH'(held);
+        assign aligned[g] = WIDTH'(held) <<< (LOW - SHIFT);
       end
 
-      hmp_carrier_sum_tree #(
-          .COUNT(GROUPS),
-          .WIDTH(SUM_WIDTH),
-          .RADIX(TREE_RADIX)
-      ) u_tree (
-          .clk  (clk),
-          .terms(group_sum),
-          .sums (level_sum)
-      );
-
-      for (genvar p = 0; p < PARTIALS; p++) begin : g_partial
-        if (p < LEVEL_SUMS) begin : g_used
-          assign partial[sum_index][p] = level_sum[p];
-        end else begin : g_empty
-          assign partial[sum_index][p] = '0;
+      // the rounding constant rides on the sum that is added, not subtracted
+      always_comb begin
+        sum_here = ROUNDED ? WIDTH'(1) <<< (round_shift(OUTPUT) - 1 - SHIFT) : '0;
+        for (int g = 0; g < GROUPS; g++) begin
+          sum_here = sum_here + aligned[g];
         end
       end
+
+      assign total[sum_index] = TOTAL_WIDTH'(sum_here);
     end
 
-    always_comb begin
-      for (int sum_index = 0; sum_index < SUMS; sum_index++) begin
-        total[sum_index] = '0;
-        for (int p = 0; p < PARTIALS; p++) begin
-          total[sum_index] = total[sum_index] + POST_WIDTH'(partial[sum_index][p]);
-        end
-      end
+    for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
+      localparam int unsigned WIDTH = output_width(pair);
+      localparam int unsigned SHIFT = round_shift(pair) - output_shift(pair);
+
+      logic signed [WIDTH-1:0] twice_early;
+      logic signed [WIDTH-1:0] twice_late;
+
+      assign twice_early = WIDTH'(total[2*pair] + total[2*pair+1]);
+      assign twice_late = WIDTH'(total[2*pair] - total[2*pair+1]);
+      assign phase_out[part][pair] = saturate(64'(twice_early >>> SHIFT));
+      assign phase_out[part][INTERP_FACTOR-1-pair] = saturate(64'(twice_late >>> SHIFT));
     end
 
-    // the pair sums give twice each phase, so they round by one more bit
-    always_comb begin
-      for (int pair = 0; pair < PAIRS; pair++) begin
-        twice_early[pair] = total[2*pair] + total[2*pair+1] + (POST_WIDTH'(1) <<< COEF_FRAC);
-        twice_late[pair] = total[2*pair] - total[2*pair+1] + (POST_WIDTH'(1) <<< COEF_FRAC);
-        phase_out[part][pair] = saturate(64'(twice_early[pair] >>> (COEF_FRAC + 1)));
-        phase_out[part][INTERP_FACTOR-1-pair] = saturate(64'(twice_late[pair] >>> (COEF_FRAC + 1)));
-      end
-      center_rounded = total[CENTER_SUM] + (POST_WIDTH'(1) <<< (COEF_FRAC - 1));
-      phase_out[part][CENTER_PHASE] = saturate(64'(center_rounded >>> COEF_FRAC));
-    end
+    localparam int unsigned CENTER_WIDTH = output_width(PAIRS);
+    localparam int unsigned CENTER_SHIFT = round_shift(PAIRS) - output_shift(PAIRS);
+
+    logic signed [CENTER_WIDTH-1:0] center_rounded;
+
+    assign center_rounded = CENTER_WIDTH'(total[CENTER_SUM]);
+    assign phase_out[part][CENTER_PHASE] = saturate(64'(center_rounded >>> CENTER_SHIFT));
   end
 
   // valid and mark alongside the arithmetic
@@ -311,11 +355,26 @@ module hmp_interp
   // always holds an even composite sample, the only kind that is marked
   assign pop = occupancy >= OCCUPANCY_WIDTH'(LANES);
 
-  always_ff @(posedge clk) begin
-    if (push) begin
+  // each half of the ring holds its samples for five clocks, so it is
+  // written on its own gated clock
+  for (genvar half = 0; half < 2; half++) begin : g_ring
+    logic ring_clk;
+    iq_t entry[INTERP_FACTOR];
+
+    hmp_clock_gate u_ring_gate (
+        .clk(clk),
+        .enable(push && (write_half == 1'(half))),
+        .gated_clk(ring_clk)
+    );
+
+    always_ff @(posedge ring_clk) begin
       for (int p = 0; p < INTERP_FACTOR; p++) begin
-        ring[INTERP_FACTOR*write_half+p] <= '{q: phase_out[1][p], i: phase_out[0][p]};
+        entry[p] <= '{q: phase_out[1][p], i: phase_out[0][p]};
       end
+    end
+
+    for (genvar p = 0; p < INTERP_FACTOR; p++) begin : g_entry
+      assign ring[INTERP_FACTOR*half+p] = entry[p];
     end
   end
 

@@ -1,7 +1,12 @@
 #!/usr/bin/env python3
 """Check the channel filter and the interpolator dumped by hmp_sim against
-scipy.signal.upfirdn.
+scipy.signal.upfirdn, and both coefficient tables against their specified
+responses.
 
+Each table must keep its passband gain within the specified ripple of its
+nominal value (1 for the channel filter, 5 for the interpolator) up to the
+passband edge, and attenuate by at least the specified stopband attenuation,
+relative to that gain, from the stopband edge to half its sample rate.
 DIR holds in0.iq16, in1.iq16 and composite.iq16 at 30.72 Msample/s and
 interp.iq16 at 153.6 Msample/s. The interpolator output must equal
 upfirdn(INTERP_COEF, composite, up=5) / 2^17 within 0.5 LSB, or sit at
@@ -21,13 +26,20 @@ import sys
 import tempfile
 
 import numpy as np
-from scipy.signal import upfirdn
+from scipy.signal import freqz, upfirdn
 
 FULL_SCALE = 32767
 COEF_FRAC = 17
 TRIG_FRAC = 15
 GAIN_FRAC = 14
 TABLES = ("chancoef", "interpcoef", "sinequarter")
+
+# specified responses (interface specification, Coefficient tables): sample rate,
+# passband and stopband edges in Hz, ripple and attenuation in dB, nominal gain
+RESPONSES = (
+    ("chancoef", "channel filter", 30.72e6, 9.0e6, 11.0e6, 0.05, 60.0, 1),
+    ("interpcoef", "interpolator", 153.6e6, 10.5e6, 20.22e6, 0.05, 70.0, 5),
+)
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 DEFAULT_TABLES = (os.path.join(ROOT, "dv", "model", "hmp_coef.h"), os.path.join(ROOT, "rtl", "hmp_coef_pkg.sv"))
 
@@ -111,6 +123,24 @@ def compare(name, actual, expected, bound, skip):
     return failures == 0
 
 
+def check_responses(tables, quiet=False):
+    """One result line per filter unless quiet; every table must meet its response."""
+    ok = True
+    for key, name, rate, pass_edge, stop_edge, ripple_limit, stop_limit, gain in RESPONSES:
+        coef = tables[key].astype(np.float64) / (gain * 2**COEF_FRAC)
+        _, passband = freqz(coef, worN=np.linspace(0.0, pass_edge, 4096), fs=rate)
+        _, stopband = freqz(coef, worN=np.linspace(stop_edge, rate / 2, 16384), fs=rate)
+        ripple = float(np.abs(20 * np.log10(np.abs(passband))).max())
+        attenuation = float(-20 * np.log10(np.abs(stopband).max()))
+        passed = ripple <= ripple_limit and attenuation >= stop_limit
+        if not quiet:
+            print(f"{'ok  ' if passed else 'FAIL'} {name} response: passband ripple {ripple:.4f} dB "
+                  f"to {pass_edge / 1e6:g} MHz, limit {ripple_limit:g} dB; stopband {attenuation:.2f} dB "
+                  f"from {stop_edge / 1e6:g} MHz, limit {stop_limit:g} dB")
+        ok &= passed
+    return ok
+
+
 def check(directory, tables_path, gain):
     tables, source = load_tables(tables_path)
     chan = tables["chancoef"]
@@ -120,6 +150,7 @@ def check(directory, tables_path, gain):
     if interp_coef.size % 5 or chan.size % 2 == 0 or sine.size != 1024:
         print("FAIL table sizes do not match the specification")
         return False
+    ok = check_responses(tables)
 
     files = {}
     for name in ("in0", "in1", "composite", "interp"):
@@ -128,8 +159,6 @@ def check(directory, tables_path, gain):
             print(f"FAIL missing {path}")
             return False
         files[name] = read_iq16(path)
-
-    ok = True
 
     # interpolator
     expected = upfirdn(interp_coef.astype(np.float64), files["composite"], up=5) / 2**COEF_FRAC
@@ -212,6 +241,14 @@ def selftest(tables_path):
         same = all(np.array_equal(tables[name], parse_tables(other[0])[name]) for name in TABLES)
         results.append(("tables read alike from " + os.path.basename(source) + " and " + os.path.basename(other[0]),
                         same))
+
+    results.append(("tables meet their specified responses", check_responses(tables)))
+    for key, index, delta in (("interpcoef", 2, 600), ("interpcoef", 27, 2000), ("chancoef", 0, 300),
+                              ("chancoef", 31, 1000)):
+        corrupted = {name: table.copy() for name, table in tables.items()}
+        corrupted[key][index] += delta
+        results.append((f"{key}[{index}] off by {delta} fails its response",
+                        not check_responses(corrupted, quiet=True)))
 
     with tempfile.TemporaryDirectory() as directory:
         saturated = synthesize(directory, tables, 1)

@@ -6,8 +6,11 @@ dv/model/hmp_coef.h (C++ namespace hmp) with the same values: the channel
 filter, the 5x interpolator, the quarter-wave sine table and the inverse
 square root seed table. Both filters are linear-phase minimax designs made by
 weighted least squares with Lawson reweighting, quantized to 18-bit signed
-integers with 17 fractional bits. Each filter is the shortest that keeps the
-stopband attenuation target after quantization.
+integers with 17 fractional bits. Each filter is the shortest that meets its
+specified response after quantization. The interpolator is quantized to a
+budget of signed digits: digits are removed one at a time, each time the one
+that costs the response least, while the response still meets the
+specification.
 
 Run from any directory:  python3 rtl/gen/hmp_coef.py
 """
@@ -34,13 +37,25 @@ CHAN_STOP = 11.0e6
 # interpolator, 153.6 Msample/s
 INTERP_FACTOR = 5
 INTERP_RATE = 153.6e6
-INTERP_PASS = 13.5e6
-INTERP_STOP = 17.22e6
+INTERP_PASS = 10.5e6
+INTERP_STOP = 20.22e6
 
-# attenuation targets in dB; the design aims a little higher so that
-# quantization keeps the stopband above the specified 60 dB
-STOP_TARGET_DB = 60.0
+# specified responses in dB: the stopband attenuation, and the ripple as the
+# largest deviation of the passband gain from its nominal value
+CHAN_STOP_DB = 60.0
+CHAN_RIPPLE_DB = 0.05
+INTERP_STOP_DB = 70.0
+INTERP_RIPPLE_DB = 0.05
+
+# the channel filter design aims a little higher so that quantization keeps
+# the stopband above the specified 60 dB
 DESIGN_MARGIN_DB = 0.5
+
+# the digit search keeps these margins, so that the finer grids of the final
+# check agree with it
+INTERP_STOP_MARGIN_DB = 0.3
+INTERP_RIPPLE_MARGIN_DB = 0.004
+INTERP_STOP_WEIGHTS = (12.0, 16.0, 20.0, 24.0, 32.0)
 
 SINE_ENTRIES = 1024
 SINE_WIDTH = 16
@@ -110,7 +125,7 @@ def attenuation_db(coef, rate, stop_edge, gain):
 def passband_ripple_db(coef, rate, pass_edge, gain):
     freq = np.linspace(0.0, pass_edge, 2048)
     mag = response(coef.astype(float), rate, freq) / gain
-    return 20.0 * math.log10(mag.max() / mag.min())
+    return float(np.abs(20.0 * np.log10(mag)).max())
 
 
 def quantize_channel(coef):
@@ -122,14 +137,139 @@ def quantize_channel(coef):
     return scaled
 
 
-def quantize_interp(coef):
-    # unit average phase sum, so the passband gain is five at dc
-    coef = coef * (INTERP_FACTOR / coef.sum())
-    scaled = np.round(coef * (1 << COEF_FRAC)).astype(np.int64)
-    # the centre tap of a 5x interpolator with gain 5 is close to one, which
-    # would be one count past the 18-bit range
-    scaled = np.clip(scaled, -COEF_MAX, COEF_MAX)
-    return scaled
+def csd_weight(value):
+    """Nonzero digits of the canonical signed-digit form."""
+    value = abs(int(value))
+    weight = 0
+    while value:
+        if value & 1:
+            weight += 1
+            value += -1 if (value & 3) == 1 else 1
+        value >>= 1
+    return weight
+
+
+def interp_term_matrix(phase_taps):
+    """Matrix from the interpolator's constant products to its taps.
+
+    Phases 0 and 4, and 1 and 3, are mirror images. For phases 0 and 1 the RTL
+    multiplies folded samples by the sum and by the difference of mirrored
+    taps, and for the centre phase by its own symmetric taps. A term here is
+    half such a sum or difference, or a centre tap, so every integer term
+    vector gives integer taps and the digits of a term are those of its
+    product in the RTL.
+    """
+    taps = INTERP_FACTOR * phase_taps
+    half = phase_taps // 2
+    terms = (phase_taps + 1) // 2
+
+    def column(places):
+        coef = np.zeros(taps)
+        for phase, k, sign in places:
+            index = INTERP_FACTOR * k + phase
+            for position in {index, taps - 1 - index}:
+                coef[position] += sign
+        return coef
+
+    columns = []
+    for phase in (0, 1):
+        for k in range(terms):
+            places = [(phase, k, 1)]
+            if k != phase_taps - 1 - k:
+                places.append((phase, phase_taps - 1 - k, 1))
+            columns.append(column(places))
+        for k in range(half):
+            columns.append(column([(phase, k, 1), (phase, phase_taps - 1 - k, -1)]))
+    for k in range(terms):
+        columns.append(column([(INTERP_FACTOR // 2, k, 1)]))
+    return np.array(columns).T
+
+
+def values_by_weight():
+    """Sorted values from -COEF_MAX to COEF_MAX with at most w digits, by w."""
+    magnitude = np.array([csd_weight(v) for v in range(COEF_MAX + 1)])
+    values = np.arange(-COEF_MAX, COEF_MAX + 1)
+    weights = np.concatenate([magnitude[:0:-1], magnitude])
+    return [values[weights <= w] for w in range(int(weights.max()) + 1)]
+
+
+def nearest_value(allowed, target):
+    index = np.searchsorted(allowed, target)
+    near = [int(allowed[j]) for j in (index - 1, index) if 0 <= j < allowed.size]
+    return min(near, key=lambda value: abs(value - target))
+
+
+def quantize_interp(phase_taps, stop_weight, allowed):
+    """Digit-budget quantization of one float design, or None if it fails."""
+    taps = INTERP_FACTOR * phase_taps
+    matrix = interp_term_matrix(phase_taps)
+    coef = minimax_design(
+        taps, INTERP_RATE, INTERP_PASS, INTERP_STOP, float(INTERP_FACTOR), stop_weight=stop_weight
+    )
+    target, *_ = np.linalg.lstsq(matrix, coef * (1 << COEF_FRAC), rcond=None)
+
+    centre = (taps - 1) / 2.0
+    pass_freq = np.linspace(0.0, INTERP_PASS, 600)
+    stop_freq = np.linspace(INTERP_STOP, INTERP_RATE / 2.0, 3000)
+    pass_basis = np.cos(np.outer(2.0 * np.pi * pass_freq / INTERP_RATE, np.arange(taps) - centre)) @ matrix
+    stop_basis = np.cos(np.outer(2.0 * np.pi * stop_freq / INTERP_RATE, np.arange(taps) - centre)) @ matrix
+    gain = float(INTERP_FACTOR << COEF_FRAC)
+    stop_limit = gain * 10.0 ** (-(INTERP_STOP_DB + INTERP_STOP_MARGIN_DB) / 20.0)
+    ripple = INTERP_RIPPLE_DB - INTERP_RIPPLE_MARGIN_DB
+
+    # smallest margin in dB, the passband scaled to weigh like the stopband
+    def margin(passband, stopband, coef):
+        if np.abs(coef).max() > COEF_MAX or passband.min() <= 0.0:
+            return -1.0
+        stop_margin = 20.0 * math.log10(stop_limit / np.abs(stopband).max())
+        pass_margin = ripple - np.abs(20.0 * np.log10(passband / gain)).max()
+        return min(stop_margin, 100.0 * pass_margin)
+
+    terms = np.array([nearest_value(allowed[-1], round(t)) for t in target], dtype=float)
+    passband = pass_basis @ terms
+    stopband = stop_basis @ terms
+    coef = matrix @ terms
+    if margin(passband, stopband, coef) < 0.0:
+        return None
+
+    def apply(index, value):
+        step = value - terms[index]
+        return passband + pass_basis[:, index] * step, stopband + stop_basis[:, index] * step, \
+            coef + matrix[:, index] * step
+
+    # drop the digit that costs least, then nudge terms at their weight to win margin back
+    while True:
+        best = None
+        for index in range(terms.size):
+            weight = csd_weight(terms[index])
+            if weight == 0:
+                continue
+            for value in {nearest_value(allowed[weight - 1], terms[index]),
+                          nearest_value(allowed[weight - 1], target[index])}:
+                score = margin(*apply(index, value))
+                if score >= 0.0 and (best is None or score > best[0]):
+                    best = (score, index, value)
+        if best is not None:
+            _, index, value = best
+            passband, stopband, coef = apply(index, value)
+            terms[index] = value
+            continue
+        improved = False
+        for index in range(terms.size):
+            weight = csd_weight(terms[index])
+            for step in (-8, -4, -2, -1, 1, 2, 4, 8):
+                value = nearest_value(allowed[weight], terms[index] + step * max(1, abs(terms[index]) // 256))
+                if value == terms[index]:
+                    continue
+                trial = apply(index, value)
+                if margin(*trial) > margin(passband, stopband, coef) + 1e-9:
+                    passband, stopband, coef = trial
+                    terms[index] = value
+                    improved = True
+        if not improved:
+            break
+    digits = sum(csd_weight(t) for t in terms)
+    return np.round(coef).astype(np.int64), digits
 
 
 def design_channel():
@@ -138,23 +278,23 @@ def design_channel():
         coef = minimax_design(taps, CHAN_RATE, CHAN_PASS, CHAN_STOP, 1.0, stop_weight=8.0)
         quant = quantize_channel(coef)
         atten = attenuation_db(quant, CHAN_RATE, CHAN_STOP, float(1 << COEF_FRAC))
-        if atten >= STOP_TARGET_DB + DESIGN_MARGIN_DB:
+        if atten >= CHAN_STOP_DB + DESIGN_MARGIN_DB:
             return quant, atten
         taps += 2
 
 
 def design_interp():
+    """Fewest taps that meet the response, then the fewest digits over the weights."""
+    allowed = values_by_weight()
     phase_taps = 8
     while True:
-        taps = INTERP_FACTOR * phase_taps
-        coef = minimax_design(
-            taps, INTERP_RATE, INTERP_PASS, INTERP_STOP, float(INTERP_FACTOR), stop_weight=8.0
-        )
-        quant = quantize_interp(coef)
-        gain = float(INTERP_FACTOR << COEF_FRAC)
-        atten = attenuation_db(quant, INTERP_RATE, INTERP_STOP, gain)
-        if atten >= STOP_TARGET_DB + DESIGN_MARGIN_DB:
-            return quant, phase_taps, atten
+        results = [quantize_interp(phase_taps, weight, allowed) for weight in INTERP_STOP_WEIGHTS]
+        results = [result for result in results if result is not None]
+        if results:
+            quant, digits = min(results, key=lambda result: result[1])
+            gain = float(INTERP_FACTOR << COEF_FRAC)
+            atten = attenuation_db(quant, INTERP_RATE, INTERP_STOP, gain)
+            return quant, phase_taps, atten, digits
         phase_taps += 1
 
 
@@ -259,7 +399,7 @@ def write_cpp(path, chan, interp, phase_taps, sine, seed):
 def main():
     root = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
     chan, chan_atten = design_channel()
-    interp, phase_taps, interp_atten = design_interp()
+    interp, phase_taps, interp_atten, interp_digits = design_interp()
     sine = sine_quarter()
     seed = rsqrt_seed()
 
@@ -275,9 +415,11 @@ def main():
           f"passband ripple {chan_ripple:.4f} dB, dc sum {int(chan.sum())}")
     print(f"interpolator: {interp.size} taps ({phase_taps} per phase), stopband "
           f"{interp_atten:.2f} dB, passband ripple {interp_ripple:.4f} dB, "
-          f"phase sums {phase_sums}")
-    if min(chan_atten, interp_atten) < STOP_TARGET_DB:
-        sys.exit("stopband attenuation below target")
+          f"{interp_digits} signed digits, phase sums {phase_sums}")
+    if chan_atten < CHAN_STOP_DB or chan_ripple > CHAN_RIPPLE_DB:
+        sys.exit("channel filter response outside its specification")
+    if interp_atten < INTERP_STOP_DB or interp_ripple > INTERP_RIPPLE_DB:
+        sys.exit("interpolator response outside its specification")
 
 
 if __name__ == "__main__":
