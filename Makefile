@@ -9,10 +9,11 @@ RTL_LIST := rtl/hmp.f
 SVA_LIST := dv/sva/sva.f
 TOP := hmp_top
 
-# shipped builds: default, smallest and largest parameter sets
-CONFIGS := default min max
+# shipped builds: default, smallest, intermediate and largest parameter sets
+CONFIGS := default min mid max
 PARAMS_default :=
 PARAMS_min := NUM_CARRIERS=1 MEM_DEPTH=2 LUT_ENTRIES=16 NUM_CPG=2 CAPTURE_LEN=1024
+PARAMS_mid := MEM_DEPTH=3 CAPTURE_LEN=2048
 PARAMS_max := NUM_CARRIERS=2 MEM_DEPTH=4 LUT_ENTRIES=64 NUM_CPG=8 CAPTURE_LEN=4096
 
 VERILATOR ?= verilator
@@ -26,6 +27,7 @@ all: lint test elab
 
 -include dv/model/model.mk
 -include dv/model/signal.mk
+-include dv/model/width.mk
 -include dv/sim.mk
 -include dv/unit/unit.mk
 -include dv/mutants.mk
@@ -48,5 +50,5 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
-test: model-check signal-check unit-test sim
+test: model-check signal-check adapt-check unit-test sim
 	HMP_BUILD=$(BUILD) $(PYTHON) dv/tests/run_tests.py --jobs $(JOBS)

@@ -51,6 +51,26 @@ double rms_of(const std::vector<Iq>& samples) {
   return std::sqrt(power / static_cast<double>(samples.size()));
 }
 
+// kaiser-windowed sinc fractional delay taps for lags -15 to 16
+std::vector<double> fraction_taps(double fraction) {
+  std::vector<double> taps(2 * kSincHalfTaps);
+  double tap_sum = 0.0;
+  for (int k = -kSincHalfTaps + 1; k <= kSincHalfTaps; ++k) {
+    const double t = k - fraction;
+    const double sinc = std::abs(t) < 1e-12 ? 1.0 : std::sin(kPi * t) / (kPi * t);
+    const double ratio = t / (kSincHalfTaps + 0.5);
+    const double window = bessel_i0(kSincBeta * std::sqrt(std::max(0.0, 1.0 - ratio * ratio))) / bessel_i0(kSincBeta);
+    taps[static_cast<size_t>(k + kSincHalfTaps - 1)] = sinc * window;
+    tap_sum += sinc * window;
+  }
+  for (auto& tap : taps) {
+    tap /= tap_sum;
+  }
+  return taps;
+}
+
+int32_t quantize14(double value) { return static_cast<int32_t>(std::clamp(value, -8192.0, 8191.0)); }
+
 }  // namespace
 
 PaCoefficients pa_coefficients(const std::string& name) {
@@ -109,7 +129,8 @@ double PaModel::am_pm(double amplitude, uint64_t sample) const {
   return std::arg(characteristic(coefficients_at(sample), std::max(amplitude, 1e-12)));
 }
 
-std::vector<std::complex<double>> PaModel::run(const std::vector<Iq>& dac, double backoff_db) const {
+std::vector<std::complex<double>> PaModel::run(const std::vector<Iq>& dac, double backoff_db,
+                                                uint64_t first_sample) const {
   std::vector<std::complex<double>> out(dac.size());
   const double rms = reference_rms_ > 0.0 ? reference_rms_ : rms_of(dac);
   if (rms <= 0.0) {
@@ -121,7 +142,7 @@ std::vector<std::complex<double>> PaModel::run(const std::vector<Iq>& dac, doubl
   size_t next_change = 1;
   const PaCoefficients* pa = &schedule_.front().second;
   for (size_t n = 0; n < dac.size(); ++n) {
-    while (next_change < schedule_.size() && schedule_[next_change].first <= n) {
+    while (next_change < schedule_.size() && schedule_[next_change].first <= first_sample + n) {
       pa = &schedule_[next_change].second;
       ++next_change;
     }
@@ -142,25 +163,33 @@ std::vector<std::complex<double>> PaModel::run(const std::vector<Iq>& dac, doubl
   return out;
 }
 
+std::complex<double> PaModel::step(State& state, const Iq& dac, double backoff_db) const {
+  if (reference_rms_ <= 0.0) {
+    throw std::invalid_argument("PaModel::step needs a pinned reference rms");
+  }
+  const double scale = std::pow(10.0, -backoff_db / 20.0) / reference_rms_;
+  const PaCoefficients& pa = coefficients_at(state.sample);
+  auto& history = state.history;
+  history[2] = history[1];
+  history[1] = history[0];
+  history[0] = std::complex<double>(dac.i, dac.q) * scale;
+  std::complex<double> w;
+  for (size_t m = 0; m < pa.main.size(); ++m) {
+    w += pa.main[m] * characteristic(pa, history[m]);
+  }
+  for (size_t l = 0; l < pa.cross.size(); ++l) {
+    w += pa.cross[l] * history[0] * std::norm(history[l + 1]);
+  }
+  ++state.sample;
+  return w / scale;
+}
+
 std::vector<std::array<int32_t, 2>> ObsModel::run(const std::vector<std::complex<double>>& pa) const {
   if (config_.delay < 0 || config_.fraction < 0.0 || config_.fraction > 1.0) {
     throw std::invalid_argument("ObsModel: delay must be positive and the fraction within 0 to 1");
   }
 
-  // kaiser-windowed sinc fractional delay taps for lags -15 to 16
-  std::array<double, 2 * kSincHalfTaps> taps{};
-  double tap_sum = 0.0;
-  for (int k = -kSincHalfTaps + 1; k <= kSincHalfTaps; ++k) {
-    const double t = k - config_.fraction;
-    const double sinc = std::abs(t) < 1e-12 ? 1.0 : std::sin(kPi * t) / (kPi * t);
-    const double ratio = t / (kSincHalfTaps + 0.5);
-    const double window = bessel_i0(kSincBeta * std::sqrt(std::max(0.0, 1.0 - ratio * ratio))) / bessel_i0(kSincBeta);
-    taps[static_cast<size_t>(k + kSincHalfTaps - 1)] = sinc * window;
-    tap_sum += sinc * window;
-  }
-  for (auto& tap : taps) {
-    tap /= tap_sum;
-  }
+  const std::vector<double> taps = fraction_taps(config_.fraction);
 
   std::mt19937_64 generator(config_.seed);
   std::normal_distribution<double> noise(0.0, config_.noise_rms);
@@ -181,6 +210,41 @@ std::vector<std::array<int32_t, 2>> ObsModel::run(const std::vector<std::complex
     out[static_cast<size_t>(n)][1] = static_cast<int32_t>(std::clamp(q_value, -8192.0, 8191.0));
   }
   return out;
+}
+
+ObsStream::ObsStream(const ObsConfig& config) : generator_(config.seed) { configure(config); }
+
+void ObsStream::configure(const ObsConfig& config) {
+  if (config.delay < kSincHalfTaps - 1 || config.fraction < 0.0 || config.fraction > 1.0) {
+    throw std::invalid_argument("ObsStream: the delay must be at least 15 samples and the fraction within 0 to 1");
+  }
+  config_ = config;
+  taps_ = fraction_taps(config.fraction);
+  const size_t length = static_cast<size_t>(config.delay + kSincHalfTaps + 1);
+  if (line_.size() < length) {
+    std::vector<std::complex<double>> longer(length);
+    for (size_t age = 0; age < line_.size(); ++age) {
+      longer[length - 1 - age] = line_[(head_ + line_.size() - 1 - age) % line_.size()];
+    }
+    line_ = longer;
+    head_ = 0;
+  }
+}
+
+// line_[head_ - 1] is the newest sample
+std::array<int32_t, 2> ObsStream::step(std::complex<double> pa, double scale) {
+  const size_t size = line_.size();
+  line_[head_] = pa;
+  head_ = (head_ + 1) % size;
+  std::complex<double> delayed;
+  for (int k = -kSincHalfTaps + 1; k <= kSincHalfTaps; ++k) {
+    const size_t age = static_cast<size_t>(config_.delay + k);
+    delayed += taps_[static_cast<size_t>(k + kSincHalfTaps - 1)] * line_[(head_ + size - 1 - age) % size];
+  }
+  const std::complex<double> value = delayed * config_.gain * scale + config_.dc_offset;
+  const double noise_i = config_.noise_rms > 0.0 ? noise_(generator_) * config_.noise_rms : 0.0;
+  const double noise_q = config_.noise_rms > 0.0 ? noise_(generator_) * config_.noise_rms : 0.0;
+  return {quantize14(std::nearbyint(value.real() + noise_i)), quantize14(std::nearbyint(value.imag() + noise_q))};
 }
 
 }  // namespace hmp

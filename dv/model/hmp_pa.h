@@ -4,6 +4,7 @@
 #include <array>
 #include <complex>
 #include <cstdint>
+#include <random>
 #include <string>
 #include <utility>
 #include <vector>
@@ -46,7 +47,18 @@ class PaModel {
   void set_reference_rms(double rms_lsb);  // zero measures each run's own rms
   double reference_rms() const { return reference_rms_; }
 
-  std::vector<std::complex<double>> run(const std::vector<Iq>& dac, double backoff_db) const;
+  // samples of dac are numbered from first_sample for the schedule
+  std::vector<std::complex<double>> run(const std::vector<Iq>& dac, double backoff_db, uint64_t first_sample = 0) const;
+
+  // streaming run, one DAC sample per call, with a pinned reference rms
+  struct State {
+    std::array<std::complex<double>, 3> history{};
+    uint64_t sample = 0;
+  };
+  std::complex<double> step(State& state, const Iq& dac, double backoff_db) const;
+
+  // name of the coefficients in force at a sample
+  const std::string& name_at(uint64_t sample) const { return coefficients_at(sample).name; }
 
   // static characteristic of the main tap at |u| (1 dB compression amplitude units)
   double am_am(double amplitude, uint64_t sample = 0) const;  // gain |F(u)| / |u|
@@ -82,6 +94,29 @@ class ObsModel {
 
  private:
   ObsConfig config_;
+};
+
+// The same observation path one sample at a time. Sample t of the output is
+// the PA output at t - delay - fraction, so the delay must be at least 15
+// samples for the interpolation taps to stay causal. The signal part can be
+// scaled per sample, which forces a saturated or near-silent observation.
+class ObsStream {
+ public:
+  explicit ObsStream(const ObsConfig& config);
+
+  // new delay, fraction, gain, DC offset and noise level; the delay line and the noise generator carry on
+  void configure(const ObsConfig& config);
+  const ObsConfig& config() const { return config_; }
+
+  std::array<int32_t, 2> step(std::complex<double> pa, double scale = 1.0);
+
+ private:
+  ObsConfig config_;
+  std::vector<double> taps_;
+  std::vector<std::complex<double>> line_;
+  size_t head_ = 0;
+  std::mt19937_64 generator_;
+  std::normal_distribution<double> noise_{0.0, 1.0};
 };
 
 }  // namespace hmp

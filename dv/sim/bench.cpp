@@ -254,10 +254,14 @@ void Bench::step() {
   top_->s0_axis_tdata = tdata_[0];
   top_->s1_axis_tvalid = tvalid_[1];
   top_->s1_axis_tdata = tdata_[1];
-  top_->obs_data = 0;
-  top_->obs_valid = 0;
+  bool tdd = false;
+  bool obs_valid = false;
+  uint64_t obs_data = 0;
+  if (drive_observation && reset_n_) drive_observation(cycle_, tdd, obs_valid, obs_data);
+  top_->obs_data = obs_data;
+  top_->obs_valid = obs_valid;
   top_->frame_strobe = strobe;
-  top_->tdd_tx_on = 0;
+  top_->tdd_tx_on = tdd;
   top_->clk = 0;
   top_->eval();
 
@@ -356,6 +360,7 @@ void Bench::observe() {
     dac.samples.push_back(unpack(static_cast<uint32_t>(dac_data >> 32)));
     dac.beat_cycle.push_back(cycle_);
     dac_mute.push_back(pa_mute_);
+    if (on_dac_pair) on_dac_pair(cycle_, dac_data);
   }
   if (pa_mute_ && !previous_mute_) mute_rise_cycle.push_back(cycle_);
   if (!pa_mute_ && previous_mute_ && cycle_ > 0) mute_fall_cycle.push_back(cycle_);
@@ -379,6 +384,12 @@ void Bench::tap_cycle(bool reset_n, bool composite_valid, bool composite_mark, u
     stream.samples.push_back(unpack(static_cast<uint32_t>(data[index] >> 32)));
     stream.beat_cycle.push_back(cycle_);
   }
+}
+
+void Bench::lut_tap(bool write, int branch, int entry, uint32_t data, bool mark_stale, bool build_pass, bool swap_req,
+                    bool swap_ack) {
+  if (cycle_ < 0 || !on_lut_port) return;
+  on_lut_port(cycle_, write, branch, entry, data, mark_stale, build_pass, swap_req, swap_ack);
 }
 
 // even composite samples start in a slot and end up in the lane 0 of a pair

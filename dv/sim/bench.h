@@ -116,6 +116,15 @@ class Bench {
   // called from the tap each cycle
   void tap_cycle(bool reset_n, bool composite_valid, bool composite_mark, uint32_t composite_data,
                  const bool valid[4], const bool mark[4], const uint64_t data[4]);
+  void lut_tap(bool write, int branch, int entry, uint32_t data, bool mark_stale, bool build_pass, bool swap_req,
+               bool swap_ack);
+
+  // observation port, tdd_tx_on and the LUT build port, handled by the adaptation layer when set
+  std::function<void(int64_t cycle, bool& tdd, bool& valid, uint64_t& data)> drive_observation;
+  std::function<void(int64_t cycle, uint64_t data)> on_dac_pair;
+  std::function<void(int64_t cycle, bool write, int branch, int entry, uint32_t data, bool mark_stale,
+                     bool build_pass, bool swap_req, bool swap_ack)>
+      on_lut_port;
 
   // latency in cycles from a carrier slot to the DAC pair holding its samples, -1 if unknown
   int64_t latency() const;

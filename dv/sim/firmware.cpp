@@ -22,6 +22,8 @@ void Firmware::check_waits(uint32_t address, bool write, uint32_t data, const Ap
     limit = 1;
   } else if (in_pulse_window(address)) {
     limit = 129;
+  } else if (address >= 0x3000u && address < 0xF000u) {
+    limit = 8;
   } else if (address == HMP_DPD_CTRL && write && (data & HMP_DPD_LUT_SWAP)) {
     limit = 2000;
   }

@@ -21,6 +21,7 @@ struct ActChange {
   int64_t complete_cycle = 0;
   bool swap_ts_read = false;
   uint32_t swap_ts = 0;
+  bool sequencer = false;  // granted by the adaptation sequencer: setup is the swap request, complete its acknowledge
 };
 
 struct HistRequest {

@@ -15,7 +15,15 @@ module hmp_tap (
     input logic [63:0] cfr2_data,
     input logic act_valid,
     input logic act_mark,
-    input logic [63:0] act_data
+    input logic [63:0] act_data,
+    input logic lut_write,
+    input logic [2:0] lut_branch,
+    input logic [5:0] lut_entry,
+    input logic [31:0] lut_wdata,
+    input logic lut_mark_stale,
+    input logic lut_build_pass,
+    input logic lut_swap_req,
+    input logic lut_swap_ack
 );
 
   import "DPI-C" function void hmp_tap_cycle(
@@ -37,11 +45,25 @@ module hmp_tap (
     input longint unsigned act_data
   );
 
+  import "DPI-C" function void hmp_tap_lut(
+    input bit reset_n,
+    input bit write,
+    input int unsigned branch,
+    input int unsigned entry,
+    input int unsigned wdata,
+    input bit mark_stale,
+    input bit build_pass,
+    input bit swap_req,
+    input bit swap_ack
+  );
+
   // values seen at the edge that ends each cycle
   always @(posedge clk) begin
     hmp_tap_cycle(rst_n, composite_valid, composite_mark, composite_data, interp_valid, interp_mark,
                   interp_data, cfr1_valid, cfr1_mark, cfr1_data, cfr2_valid, cfr2_mark, cfr2_data,
                   act_valid, act_mark, act_data);
+    hmp_tap_lut(rst_n, lut_write, {29'd0, lut_branch}, {26'd0, lut_entry}, lut_wdata, lut_mark_stale,
+                lut_build_pass, lut_swap_req, lut_swap_ack);
   end
 
 endmodule
@@ -63,5 +85,13 @@ bind hmp_top hmp_tap u_tap (
     .cfr2_data(cfr2_out.data),
     .act_valid(act_out.valid),
     .act_mark(act_out.mark),
-    .act_data(act_out.data)
+    .act_data(act_out.data),
+    .lut_write(lut_build.write),
+    .lut_branch(lut_build.branch),
+    .lut_entry(lut_build.entry),
+    .lut_wdata(lut_build.wdata),
+    .lut_mark_stale(lut_build.mark_stale),
+    .lut_build_pass(lut_build.build_pass),
+    .lut_swap_req(lut_build.swap_req),
+    .lut_swap_ack(lut_build.swap_ack)
 );

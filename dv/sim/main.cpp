@@ -1,6 +1,7 @@
 #include <cstdio>
 #include <exception>
 
+#include "adapt.h"
 #include "bench.h"
 #include "check.h"
 #include "firmware.h"
@@ -15,20 +16,25 @@ int main(int argc, char** argv) {
     std::printf("hmp_sim: %s\n", error.c_str());
     std::printf("scenarios:");
     for (const auto& [name, scenario] : sim::scenarios()) std::printf(" %s", name.c_str());
+    for (const auto& [name, scenario] : sim::extra_scenarios()) std::printf(" %s", name.c_str());
     std::printf("\n");
     return 2;
   }
   std::printf("options: %s\n", options.text().c_str());
   std::printf("build: %s\n", sim::build_config_name().c_str());
 
+  sim::Scenario scenario;
   if (options.adapt > 0) {
-    std::printf("adaptation: not built, --adapt %d cannot run\n", options.adapt);
-    std::printf("cycles per adaptation iteration: not built\n");
-    std::printf("FAIL: adaptation was asked for and is not built\n");
-    return 1;
-  }
-  auto found = sim::scenarios().find(options.scenario);
-  if (found == sim::scenarios().end()) {
+    scenario = sim::adaptation_scenario(options.scenario);
+    if (!scenario) {
+      std::printf("hmp_sim: scenario %s has no adaptation run for --adapt\n", options.scenario.c_str());
+      return 2;
+    }
+  } else if (sim::scenarios().count(options.scenario)) {
+    scenario = sim::scenarios().at(options.scenario);
+  } else if (sim::extra_scenarios().count(options.scenario)) {
+    scenario = sim::extra_scenarios().at(options.scenario);
+  } else {
     std::printf("hmp_sim: unknown scenario %s\n", options.scenario.c_str());
     return 2;
   }
@@ -52,7 +58,7 @@ int main(int argc, char** argv) {
   sim::Scoreboard scoreboard(bench, firmware, options.text());
   sim::Context context{options, params, bench, firmware, scoreboard, std::mt19937_64(options.seed)};
   try {
-    found->second(context);
+    scenario(context);
   } catch (const std::exception& exception) {
     sim::checks().miss("harness", std::string("exception: ") + exception.what());
   }
@@ -64,7 +70,7 @@ int main(int argc, char** argv) {
   } else {
     std::printf("latency: not measured, no DAC pair was seen\n");
   }
-  std::printf("cycles per adaptation iteration: not built\n");
+  std::printf("cycles per adaptation iteration: %s\n", sim::adaptation_cycles_text().c_str());
   std::printf("cycles simulated: %lld\n", static_cast<long long>(bench.cycle() + 1));
   sim::checks().summary();
   uint64_t misses = sim::checks().misses();

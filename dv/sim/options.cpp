@@ -1,5 +1,6 @@
 #include "options.h"
 
+#include <cmath>
 #include <cstdlib>
 #include <sstream>
 
@@ -77,6 +78,10 @@ std::string parse_options(int argc, char** argv, Options& options) {
       options.random_init = true;
       continue;
     }
+    if (name == "--adapt-single") {
+      options.adapt_single = true;
+      continue;
+    }
     if (index + 1 >= argc) return "option needs a value: " + name;
     std::string value = argv[++index];
     int64_t number = 0;
@@ -103,6 +108,14 @@ std::string parse_options(int argc, char** argv, Options& options) {
     } else if (name == "--adapt") {
       if (!parse_int(value, number) || number < 0) return "bad --adapt: " + value;
       options.adapt = static_cast<int>(number);
+    } else if (name == "--mu") {
+      double mu = 0.0;
+      if (!parse_double(value, mu) || mu <= 0.0 || mu >= 2.0) return "bad --mu: " + value;
+      options.mu = static_cast<uint32_t>(std::lround(mu * 32768.0));
+    } else if (name == "--gout") {
+      double gain = 0.0;
+      if (!parse_double(value, gain) || gain <= 0.0 || gain >= 2.0) return "bad --gout: " + value;
+      options.gain_out = static_cast<int32_t>(std::lround(gain * hmp::kUnityGain));
     } else if (name == "--samples") {
       if (!parse_int(value, number) || number <= 0) return "bad --samples: " + value;
       options.samples = number;
@@ -126,7 +139,8 @@ std::string Options::text() const {
   if (at >= 0) text += format(" at=%lld", static_cast<long long>(at));
   if (cfr_papr_set) text += format(" cfr-papr=%.2f", cfr_papr_db);
   if (!pa.empty()) text += " pa=" + pa;
-  if (adapt > 0) text += format(" adapt=%d", adapt);
+  if (adapt > 0) text += format(" adapt=%d%s mu=%.4f", adapt, adapt_single ? " single" : "", mu / 32768.0);
+  if (gain_out != hmp::kUnityGain) text += format(" gout=%.4f", gain_out / static_cast<double>(hmp::kUnityGain));
   if (samples > 0) text += format(" samples=%lld", static_cast<long long>(samples));
   if (!dump.empty()) text += " dump=" + dump;
   if (random_init) text += " random-init";

@@ -20,6 +20,9 @@ struct Options {
   bool cfr_papr_set = false;
   std::string pa;
   int adapt = 0;
+  bool adapt_single = false;
+  uint32_t mu = 0x6000;
+  int32_t gain_out = hmp::kUnityGain;
   int64_t samples = 0;
   std::string dump;
   bool random_init = false;

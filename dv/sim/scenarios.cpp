@@ -53,8 +53,11 @@ struct Traffic {
   bool retuned = false;
 };
 
+// a retune placed by --at also gets the traffic after it
 int64_t run_length(const Context& context, int64_t fallback) {
-  return context.options.samples > 0 ? context.options.samples : fallback;
+  if (context.options.samples > 0) return context.options.samples;
+  if (context.options.retune >= 0 && context.options.at >= 0) return std::max(fallback, context.options.at + fallback / 2);
+  return fallback;
 }
 
 void start(Context& context) {
@@ -160,7 +163,8 @@ void retune(Context& context, const Plan& plan, Traffic& traffic) {
     return;
   }
   double offsets[2] = {plan.offset[0], plan.offset[1]};
-  double step = plan.carriers == 2 ? (offsets[carrier] <= 0.0 ? 1.5e6 : -1.5e6) : 2e6;
+  // 1.5 MHz keeps one 18 MHz carrier at 0 Hz, or two 9 MHz carriers moved inward, within the composite limit
+  double step = offsets[carrier] <= 0.0 ? 1.5e6 : -1.5e6;
   offsets[carrier] += step;
   checks().note(format("retune: carrier %d to %.2f MHz at composite sample %llu", carrier, offsets[carrier] / 1e6,
                        static_cast<unsigned long long>(context.bench.slots.size())));
@@ -292,6 +296,7 @@ FixedLut fixed_lut(const Context& context, const Plan& plan, const Traffic& traf
   hmp::PaModel pa(context.options.pa);
   pa.set_reference_rms(lut.drive_rms);
   lut.fit = hmp::fit_dpd(context.params, pa, stream, context.options.backoff_db, hmp::kUnityGain);
+  checks().expect(lut.fit.converged, "dpd_fit", "the fixed LUT fit did not converge: " + lut.fit.failure);
 
   std::string residuals;
   for (double value : lut.fit.fit_error_db) residuals += format(" %.1f", value);
@@ -447,6 +452,9 @@ void traffic_scenario(Context& context, Plan plan, int64_t fallback_length) {
   context.firmware.start_histogram(true, 22, 2048);
   context.firmware.wait_histogram(20000);
   run_to(context, plan, traffic, first + length);
+  checks().expect(context.options.retune < 0 || traffic.retuned, "options",
+                  format("the run ended at composite sample %zu before the retune of --at %lld",
+                         context.bench.slots.size(), static_cast<long long>(context.options.at)));
   Expected expected = finish(context);
   dump_and_analyze(context, plan, traffic, expected, with_pa ? &lut : nullptr);
 }
@@ -668,18 +676,36 @@ void pslverr(Context& context) {
       {true, HMP_LUT_ENTRY(branches, 0), 0x4000, 0xF, "LUT branch not built"},
       {true, HMP_LUT_ENTRY(15, 63), 0x4000, 0xF, "LUT branch not built"},
       {true, HMP_PULSE_TAP(0, 255), 1, 0xF, "pulse tap 255"}, {false, HMP_PULSE_TAP(1, 255), 0, 0xF, "pulse tap 255"},
-      {true, HMP_DPD_CTRL, HMP_DPD_BUILD, 0xF, "BUILD"}, {true, HMP_DPD_CTRL, HMP_DPD_ADAPT | HMP_DPD_ITER_COUNT(2), 0xF, "ADAPT"},
+      {true, HMP_DPD_CTRL, HMP_DPD_ADAPT | HMP_DPD_ITER_COUNT(0), 0xF, "ADAPT with ITER_COUNT 0"},
+      {true, HMP_DPD_CTRL, HMP_DPD_BUILD | HMP_DPD_ADAPT | HMP_DPD_ITER_COUNT(1), 0xF, "BUILD and ADAPT"},
+      {true, HMP_DPD_CTRL, HMP_DPD_LUT_SWAP | HMP_DPD_BUILD, 0xF, "LUT_SWAP and BUILD"},
+      {true, HMP_DPD_CTRL, HMP_DPD_LUT_SWAP | HMP_DPD_ADAPT | HMP_DPD_ITER_COUNT(1), 0xF, "LUT_SWAP and ADAPT"},
       {true, HMP_DPD_CTRL, HMP_DPD_LUT_SWAP, 0xF, "LUT_SWAP while stale"},
       {true, HMP_DPD_CTRL, HMP_DPD_ENABLE, 0xF, "ENABLE before any swap"},
       {true, HMP_GUARD_CTRL, HMP_GUARD_MUTE | HMP_GUARD_RELEASE, 0xF, "MUTE and RELEASE"},
-      {false, HMP_CAPTURE_TS, 0, 0xF, "not built"}, {true, HMP_CAPTURE_TS, 1, 0xF, "not built"},
-      {false, HMP_RESTART_COUNT, 0, 0xF, "not built"}, {false, 0x0A0, 0, 0xF, "not built"},
-      {true, 0x0C0, 1, 0xF, "not built"}, {false, 0x0FC, 0, 0xF, "not built"}, {false, 0x3000, 0, 0xF, "not built"},
-      {true, 0x3FFC, 1, 0xF, "not built"}, {false, 0x4000, 0, 0xF, "not built"}, {true, 0x8000, 1, 0xF, "not built"},
-      {false, 0xBFFC, 0, 0xF, "not built"}, {false, 0xC000, 0, 0xF, "not built"}, {true, 0xEFFC, 1, 0xF, "not built"},
+      {true, HMP_CAPTURE_TS, 1, 0xF, "read-only"}, {true, HMP_RESTART_COUNT, 1, 0xF, "read-only"},
+      {true, HMP_ADAPT_STATUS, 1, 0xF, "read-only"}, {true, HMP_CAPTURE_POWER, 1, 0xF, "read-only"},
+      {true, HMP_CAPTURE_PEAK, 1, 0xF, "read-only"}, {true, HMP_CAPTURE_SAT, 1, 0xF, "read-only"},
+      {true, HMP_ALIGN_DELAY, 1, 0xF, "read-only"}, {true, HMP_ALIGN_GAIN, 1, 0xF, "read-only"},
+      {true, HMP_ALIGN_RANGE, 1, 0xF, "read-only"}, {true, HMP_PRESCALE, 1, 0xF, "read-only"},
+      {true, HMP_CYCLES_WAIT, 1, 0xF, "read-only"}, {true, HMP_CYCLES_ITER, 1, 0xF, "read-only"},
+      {false, 0x0FC, 0, 0xF, "unmapped"}, {true, 0x0FC, 1, 0xF, "unmapped"},
+      {true, HMP_COEF(HMP_VEC_CUR, 0, 0), 1, 0xF, "c_cur is read-only"},
+      {true, HMP_COEF(HMP_VEC_LS, 3, 1), 1, 0xF, "c_ls is read-only"},
+      {true, HMP_COEF(HMP_VEC_NEW, 2, 0), 1, 0x3, "partial strobe"},
+      {false, HMP_COEF(3, 0, 0), 0, 0xF, "coefficient vector 3 not mapped"},
+      {true, HMP_REF_CAPTURE(0), 1, 0xF, "reference capture is read-only"},
+      {true, HMP_OBS_CAPTURE(5), 1, 0xF, "observation capture is read-only"},
+      {true, HMP_GRAM_WORD(0, 0), 1, 0xF, "Gram window is read-only"},
+      {true, HMP_GRAM_WORD(2, 100), 1, 0xF, "Gram window is read-only"},
   };
   if (context.params.lut_entries < 64) {
     cases.push_back({true, HMP_LUT_ENTRY(0, context.params.lut_entries), 0x4000, 0xF, "LUT entry not built"});
+  }
+  if (context.params.mem_depth < 4) {
+    int beyond = 8 * context.params.mem_depth;
+    cases.push_back({true, HMP_COEF(HMP_VEC_NEW, beyond, 0), 1, 0xF, "coefficient beyond 8 M"});
+    cases.push_back({false, HMP_COEF(HMP_VEC_CUR, beyond, 1), 0, 0xF, "coefficient beyond 8 M"});
   }
   for (const auto& refusal : cases) {
     bool tables = refusal.address >= 0x2000 && refusal.address < 0x2800;
@@ -1045,6 +1071,66 @@ void guard_retrip(Context& context) {
   finish(context, true);
 }
 
+// histograms started across the gap in the stream that follows a reset in gapped traffic, each HIST_TS
+// checked against the stamp rule on the source's own beats
+void check_stamps(Context& context) {
+  for (const auto& request : context.firmware.histograms) {
+    if (!request.done) continue;
+    const TapStream& tap = request.dac_source ? context.bench.dac : context.bench.cfr2;
+    uint64_t stamp = hmp::histogram_stamp(tap.beat_cycle, request.complete_cycle);
+    checks().expect(request.ts == static_cast<uint32_t>(stamp), "histogram",
+                    format("%s histogram started in cycle %lld: HIST_TS %u, expected %llu",
+                           request.dac_source ? "DAC" : "CFR", static_cast<long long>(request.complete_cycle),
+                           request.ts, static_cast<unsigned long long>(stamp)));
+  }
+}
+
+void hist_gap(Context& context) {
+  Plan plan = two_carrier_plan(context);
+  plan.ofdm = false;
+  plan.gap_probability = 0.2;
+  plan.gap_max = 6;
+  plan.papr_db = 7.0;
+  int64_t length = run_length(context, 12000);
+  start(context);
+  Traffic traffic = make_traffic(context, plan, length);
+  configure(context, plan, traffic);
+  run_to(context, plan, traffic, traffic.first_composite + length / 2);
+
+  // two resets: the first histogram starts before the stage-2 output is valid, the second after it
+  // and before the predistorter output is
+  for (int round = 0; round < 2; round++) {
+    context.bench.reset(5);
+    Firmware firmware(context.bench);
+    Scoreboard scoreboard(context.bench, firmware, context.options.text());
+    Context again{context.options, context.params, context.bench, firmware, scoreboard, context.random};
+    if (round == 1) {
+      // the taps keep the old records until cycle 0 has run
+      do {
+        context.bench.step();
+      } while (context.bench.cfr2.beats() < 2);
+    }
+    firmware.start_histogram(false, 20, 256);
+    const HistRequest& request = firmware.histograms.back();
+    uint64_t cfr_beats = context.bench.cfr2.beats_before(request.complete_cycle + 1);
+    uint64_t act_beats = context.bench.act.beats_before(request.complete_cycle + 1);
+    checks().expect(round == 0 ? cfr_beats == 0 : cfr_beats > 0 && act_beats == 0, "scenario",
+                    format("HIST_START in cycle %lld with %llu stage-2 and %llu predistorter pairs before it",
+                           static_cast<long long>(request.complete_cycle), static_cast<unsigned long long>(cfr_beats),
+                           static_cast<unsigned long long>(act_beats)));
+    firmware.wait_histogram(20000);
+    firmware.write(HMP_IRQ_ENABLE, 0xFF);
+    firmware.irq_enable = 0xFF;
+    Traffic second = make_traffic(again, plan, length);
+    configure(again, plan, second);
+    firmware.start_histogram(true, 20, 512);
+    firmware.wait_histogram(20000);
+    run_to(again, plan, second, second.first_composite + length / 4);
+    check_stamps(again);
+    finish(again);
+  }
+}
+
 }  // namespace
 
 const std::map<std::string, Scenario>& scenarios() {
@@ -1055,6 +1141,7 @@ const std::map<std::string, Scenario>& scenarios() {
       {"cfr_overflow", cfr_overflow}, {"reset_traffic", reset_traffic}, {"guard", guard},
       {"sample_count", sample_count}, {"counters", counters},
       {"guard_retrip", guard_retrip}, {"lut_window_refusals", lut_window_refusals},
+      {"hist_gap", hist_gap},
   };
   return table;
 }

@@ -25,6 +25,15 @@ struct Context {
 using Scenario = std::function<void(Context&)>;
 const std::map<std::string, Scenario>& scenarios();
 
+// scenarios of other files, registered by a static ScenarioRegistration before main runs
+std::map<std::string, Scenario>& extra_scenarios();
+struct ScenarioRegistration {
+  ScenarioRegistration(const std::string& name, Scenario scenario);
+};
+
+// the adaptation run of --adapt for a scenario, empty if that scenario has none
+Scenario adaptation_scenario(const std::string& name);
+
 }  // namespace sim
 
 #endif

@@ -102,6 +102,39 @@ static std::vector<hmp::ActEvent> sorted(std::vector<hmp::ActEvent> events) {
   return events;
 }
 
+// actuator output on [first, end) with every event, run on that window of the input only; the actuator
+// keeps no state beyond its memory depth, so a short lead-in gives the same samples as a whole run
+struct ActWindow {
+  uint64_t start = 0;
+  std::vector<hmp::Iq> z;
+  const hmp::Iq& operator[](uint64_t index) const { return z[index - start]; }
+};
+
+static ActWindow actuator_window(const hmp::Params& params, const std::vector<hmp::Iq>& input,
+                                 const std::vector<hmp::ActEvent>& events, uint64_t first, uint64_t end) {
+  ActWindow window;
+  end = std::min<uint64_t>(end, input.size());
+  window.start = first > 16 ? (first - 16) & ~1ull : 0;
+  hmp::LutBank bank = hmp::identity_bank(params);
+  bool enable = false;
+  int32_t gain_out = hmp::kUnityGain;
+  std::vector<hmp::ActEvent> later;
+  for (const auto& event : sorted(events)) {
+    if (event.sample_index <= window.start) {
+      if (event.kind == hmp::ActEvent::kSwap) bank = event.bank;
+      if (event.kind == hmp::ActEvent::kEnable) enable = event.enable;
+      if (event.kind == hmp::ActEvent::kGainOut) gain_out = event.gain_out;
+    } else if (event.sample_index < end) {
+      later.push_back(event);
+      later.back().sample_index -= window.start;
+    }
+  }
+  if (window.start >= end) return window;
+  std::vector<hmp::Iq> slice(input.begin() + window.start, input.begin() + end);
+  window.z = hmp::run_actuator(params, slice, bank, enable, gain_out, later).z;
+  return window;
+}
+
 // a swap or an enable change lands between two pairs the harness cannot name from APB timing, so the model is
 // run both ways and the seen stream must switch once from one to the other
 void Scoreboard::resolve_act(Expected& expected) {
@@ -129,10 +162,10 @@ void Scoreboard::resolve_act(Expected& expected) {
     event.bank = change.bank;
     event.enable = change.enable;
     event.sample_index = low;
-    hmp::ActResult before = hmp::run_actuator(params, input, initial, false, hmp::kUnityGain, sorted(expected.act_events));
+    ActWindow before = actuator_window(params, input, expected.act_events, low, high);
     std::vector<hmp::ActEvent> with = expected.act_events;
     with.push_back(event);
-    hmp::ActResult after = hmp::run_actuator(params, input, initial, false, hmp::kUnityGain, sorted(with));
+    ActWindow after = actuator_window(params, input, with, low, high);
 
     int64_t last_old = -1;
     int64_t first_new = -1;
@@ -140,15 +173,15 @@ void Scoreboard::resolve_act(Expected& expected) {
     uint64_t returns = 0;
     uint64_t split_pairs = 0;
     for (uint64_t index = low; index < high; index++) {
-      bool old_match = seen[index] == before.z[index];
-      bool new_match = seen[index] == after.z[index];
+      bool old_match = seen[index] == before[index];
+      bool new_match = seen[index] == after[index];
       if (!old_match && !new_match) {
         neither++;
         if (neither <= 3) {
           checks().miss(name, format("sample %llu: stimulus x=%s, seen %s matches neither bank (old %s, new %s)",
                                      static_cast<unsigned long long>(index), iq_text(input[index]).c_str(),
-                                     iq_text(seen[index]).c_str(), iq_text(before.z[index]).c_str(),
-                                     iq_text(after.z[index]).c_str()));
+                                     iq_text(seen[index]).c_str(), iq_text(before[index]).c_str(),
+                                     iq_text(after[index]).c_str()));
         }
       }
       if (old_match && !new_match) {
@@ -157,8 +190,8 @@ void Scoreboard::resolve_act(Expected& expected) {
       }
       if (new_match && !old_match && first_new < 0) first_new = static_cast<int64_t>(index);
       if (index % 2 == 1) {
-        bool lane0_old = seen[index - 1] == before.z[index - 1] && seen[index - 1] != after.z[index - 1];
-        bool lane0_new = seen[index - 1] == after.z[index - 1] && seen[index - 1] != before.z[index - 1];
+        bool lane0_old = seen[index - 1] == before[index - 1] && seen[index - 1] != after[index - 1];
+        bool lane0_new = seen[index - 1] == after[index - 1] && seen[index - 1] != before[index - 1];
         bool lane1_old = old_match && !new_match;
         bool lane1_new = new_match && !old_match;
         if ((lane0_old && lane1_new) || (lane0_new && lane1_old)) split_pairs++;
@@ -187,7 +220,8 @@ void Scoreboard::resolve_act(Expected& expected) {
 
     // pairs out of the predistorter by the completing cycle were looked up before the write, and pairs
     // that reach it after that cycle are looked up after it
-    int64_t earliest = static_cast<int64_t>(2 * bench_.act.beats_before(change.complete_cycle + 1));
+    int64_t settled = change.sequencer ? change.setup_cycle : change.complete_cycle;
+    int64_t earliest = static_cast<int64_t>(2 * bench_.act.beats_before(settled + 1));
     int64_t latest = static_cast<int64_t>(2 * bench_.cfr2.beats_before(change.complete_cycle + 1));
     int64_t lower = std::max<int64_t>(last_old + 1, earliest);
     lower += lower % 2;
@@ -202,7 +236,8 @@ void Scoreboard::resolve_act(Expected& expected) {
                            static_cast<long long>(first_new), static_cast<long long>(earliest),
                            static_cast<long long>(latest), static_cast<long long>(change.complete_cycle)));
     if (!stamped && fits) resolved = static_cast<uint64_t>(lower);
-    checks().note(format("%s %zu: APB cycles %lld-%lld, first changed sample %llu", name, number,
+    checks().note(format("%s %zu: %s cycles %lld-%lld, first changed sample %llu", name, number,
+                         change.sequencer ? "swap request and acknowledge" : "APB",
                          static_cast<long long>(change.setup_cycle), static_cast<long long>(change.complete_cycle),
                          static_cast<unsigned long long>(resolved)));
     event.sample_index = resolved;

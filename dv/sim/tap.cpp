@@ -14,3 +14,11 @@ void hmp_tap_cycle(svBit reset_n, svBit composite_valid, svBit composite_mark, u
   bench->tap_cycle(reset_n != 0, composite_valid != 0, composite_mark != 0, static_cast<uint32_t>(composite_data),
                    valid, mark, data);
 }
+
+void hmp_tap_lut(svBit reset_n, svBit write, unsigned int branch, unsigned int entry, unsigned int wdata,
+                 svBit mark_stale, svBit build_pass, svBit swap_req, svBit swap_ack) {
+  sim::Bench* bench = sim::current_bench();
+  if (bench == nullptr || reset_n == 0) return;
+  bench->lut_tap(write != 0, static_cast<int>(branch), static_cast<int>(entry), static_cast<uint32_t>(wdata),
+                 mark_stale != 0, build_pass != 0, swap_req != 0, swap_ack != 0);
+}

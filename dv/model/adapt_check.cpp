@@ -1,0 +1,272 @@
+#include <Eigen/Dense>
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <random>
+#include <string>
+
+#include "hmp_adapt_ref.h"
+#include "hmp_align_ref.h"
+#include "hmp_pa.h"
+
+namespace {
+
+int failures = 0;
+
+void expect(bool ok, const std::string& text) {
+  if (!ok) {
+    std::printf("FAIL %s\n", text.c_str());
+    ++failures;
+  }
+}
+
+std::vector<hmp::Iq> drive(size_t length, double rms, uint64_t seed) {
+  std::mt19937_64 random(seed);
+  std::normal_distribution<double> normal(0.0, rms / std::sqrt(2.0));
+  std::vector<hmp::Iq> out(length);
+  for (auto& sample : out) {
+    sample.i = static_cast<int32_t>(std::clamp(std::nearbyint(normal(random)), -32767.0, 32767.0));
+    sample.q = static_cast<int32_t>(std::clamp(std::nearbyint(normal(random)), -32767.0, 32767.0));
+  }
+  return out;
+}
+
+// the streaming PA and observation equal the whole-vector models
+void streams() {
+  const std::vector<hmp::Iq> dac = drive(6000, 6000.0, 3);
+  hmp::PaModel pa("default");
+  pa.set_reference_rms(6000.0);
+  pa.change_at(3000, "strong");
+  const std::vector<std::complex<double>> whole = pa.run(dac, 6.0);
+  hmp::PaModel::State state;
+  size_t differ = 0;
+  std::vector<std::complex<double>> streamed;
+  for (const auto& sample : dac) streamed.push_back(pa.step(state, sample, 6.0));
+  for (size_t n = 0; n < dac.size(); ++n) differ += streamed[n] != whole[n];
+  expect(differ == 0, "PaModel::step differs from PaModel::run in " + std::to_string(differ) + " samples");
+
+  const std::vector<hmp::Iq> tail(dac.begin() + 2000, dac.end());
+  const std::vector<std::complex<double>> offset = pa.run(tail, 6.0, 2000);
+  differ = 0;
+  for (size_t n = 3; n < tail.size(); ++n) differ += std::abs(offset[n] - whole[n + 2000]) > 1e-9;
+  expect(differ == 0, "PaModel::run from sample 2000 misses the schedule in " + std::to_string(differ) + " samples");
+
+  hmp::ObsConfig config;
+  config.delay = 41;
+  config.fraction = 0.62;
+  config.noise_rms = 1.5;
+  config.seed = 9;
+  const auto batch = hmp::ObsModel(config).run(whole);
+  hmp::ObsStream stream(config);
+  differ = 0;
+  for (size_t n = 0; n < whole.size(); ++n) {
+    const std::array<int32_t, 2> sample = stream.step(whole[n]);
+    differ += sample != batch[n];
+  }
+  expect(differ == 0, "ObsStream differs from ObsModel in " + std::to_string(differ) + " samples");
+
+  bool refused = false;
+  try {
+    config.delay = 14;
+    hmp::ObsStream short_delay(config);
+  } catch (const std::invalid_argument&) {
+    refused = true;
+  }
+  expect(refused, "ObsStream accepted a delay below the interpolation taps");
+}
+
+double polynomial(const std::vector<hmp::FixedCoef>& c, int branch, int depth, double r, bool imaginary) {
+  double value = 0.0;
+  const int first = branch < depth ? 0 : 1;
+  for (int order = 0; order < 4; ++order) {
+    const hmp::FixedCoef& coefficient = c[static_cast<size_t>(4 * branch + order)];
+    value += (imaginary ? coefficient.q : coefficient.i) / 16777216.0 * std::pow(r, order + first);
+  }
+  return value;
+}
+
+// Horner on integers stays within one LSB of the exact polynomial, and the checks trip where they should
+void lut_builds() {
+  for (int entries : {16, 32, 64}) {
+    hmp::Params params;
+    params.mem_depth = entries == 16 ? 2 : 4;
+    params.lut_entries = entries;
+    const int depth = params.mem_depth;
+    std::vector<hmp::FixedCoef> identity(static_cast<size_t>(8 * depth));
+    identity[0].i = 1 << 24;
+    hmp::LutBuildResult build = hmp::lut_build(params, identity, 0x8000);
+    bool exact = !build.overflow && !build.over_bound;
+    for (int branch = 0; branch < 2 * depth; ++branch) {
+      for (const auto& entry : build.bank[static_cast<size_t>(branch)]) {
+        exact &= entry.i == (branch == 0 ? 16384 : 0) && entry.q == 0;
+      }
+    }
+    expect(exact, "identity coefficients do not build the identity LUT for " + std::to_string(entries) + " entries");
+
+    std::mt19937_64 random(static_cast<uint64_t>(entries));
+    std::uniform_int_distribution<int32_t> spread(-(1 << 22), 1 << 22);
+    std::vector<hmp::FixedCoef> c(static_cast<size_t>(8 * depth));
+    for (auto& coefficient : c) coefficient = {spread(random), spread(random)};
+    c[0].i += 1 << 24;
+    build = hmp::lut_build(params, c, 0x3FFFF);
+    const double step = std::ldexp(1.0, 15 - static_cast<int>(std::log2(entries))) / 32768.0;
+    int far = 0;
+    for (int branch = 0; branch < 2 * depth; ++branch) {
+      for (int entry = 0; entry < entries; ++entry) {
+        const hmp::Iq& value = build.bank[static_cast<size_t>(branch)][static_cast<size_t>(entry)];
+        const double wanted_i = polynomial(c, branch, depth, entry * step, false) * 16384.0;
+        const double wanted_q = polynomial(c, branch, depth, entry * step, true) * 16384.0;
+        far += std::fabs(value.i - wanted_i) > 1.0 || std::fabs(value.q - wanted_q) > 1.0;
+      }
+    }
+    expect(far == 0, std::to_string(far) + " entries more than one LSB from the polynomial");
+  }
+
+  hmp::Params params;
+  std::vector<hmp::FixedCoef> c(32);
+  c[0].i = 5 << 23;
+  expect(hmp::lut_build(params, c, 0x3FFFF).overflow, "an entry of 2.5 does not overflow the LUT format");
+  c[0].i = 1 << 24;
+  c[4].i = 1 << 24;
+  hmp::LutBuildResult build = hmp::lut_build(params, c, 0x8000);
+  expect(!build.overflow && !build.over_bound, "a static gain of exactly GAIN_BOUND is refused");
+  c[4].i += 1 << 18;
+  expect(hmp::lut_build(params, c, 0x8000).over_bound, "a static gain above GAIN_BOUND passes");
+}
+
+void updates() {
+  using hmp::FixedCoef;
+  const std::vector<FixedCoef> cur = {{0, 5}, {100, -100}, {INT32_MAX - 1, INT32_MAX}, {0, 0}};
+  const std::vector<FixedCoef> ls = {{-3, 8}, {-100, 101}, {INT32_MAX, INT32_MIN}, {1, -1}};
+  expect(hmp::damped_update(cur, ls, 32768) == ls, "MU 1.0 does not give c_ls");
+  expect(hmp::damped_update(cur, ls, 0) == cur, "MU 0 does not keep c_cur");
+  const std::vector<FixedCoef> half = hmp::damped_update(cur, ls, 16384);
+  expect(half[0] == FixedCoef{-2, 6} && half[1] == FixedCoef{0, 0} && half[3] == FixedCoef{0, -1},
+         "MU 0.5 does not shift arithmetically");
+  const std::vector<FixedCoef> big = hmp::damped_update(cur, ls, 65535);
+  expect(big[2].i == INT32_MAX && big[2].q == INT32_MIN, "the update does not saturate to 32 bits");
+}
+
+// the regularized fit finds the coefficients of a noise-free reference, and its loading is relative
+void fits() {
+  hmp::Params params;
+  params.mem_depth = 2;
+  std::mt19937_64 random(5);
+  std::normal_distribution<double> normal(0.0, 5000.0);
+  std::vector<std::complex<double>> y(3000);
+  for (auto& sample : y) sample = {normal(random), normal(random)};
+  hmp::DpdCoefficients truth(16);
+  truth[0] = {1.01, -0.02};
+  truth[1] = {0.1, 0.05};
+  truth[8] = {-0.04, 0.03};
+  const std::vector<std::complex<double>> v = hmp::dpd_actuate(params, truth, y);
+  const hmp::DpdCoefficients found = hmp::regularized_fit(params, y, v, 2, y.size() - 1, 40);
+  double error = 0.0;
+  double power = 0.0;
+  for (size_t index = 0; index < truth.size(); ++index) {
+    error += std::norm(found[index] - truth[index]);
+    power += std::norm(truth[index]);
+  }
+  expect(10.0 * std::log10(error / power) < -80.0, "regularized_fit misses a noise-free fit");
+
+  // loaded normal equations written out without column scaling
+  const int lambda = 6;
+  const hmp::DpdCoefficients loaded = hmp::regularized_fit(params, y, v, 2, y.size() - 1, lambda);
+  Eigen::MatrixXcd basis(static_cast<Eigen::Index>(y.size() - 2), 16);
+  Eigen::VectorXcd target(static_cast<Eigen::Index>(y.size() - 2));
+  for (size_t n = 2; n < y.size(); ++n) {
+    const Eigen::Index row = static_cast<Eigen::Index>(n - 2);
+    for (int column = 0; column < 16; ++column) {
+      hmp::DpdCoefficients unit(16);
+      unit[static_cast<size_t>(column)] = 1.0;
+      std::vector<std::complex<double>> window(y.begin() + static_cast<long>(n) - 2, y.begin() + static_cast<long>(n) + 1);
+      basis(row, column) = hmp::dpd_actuate(params, unit, window)[2];
+    }
+    target(row) = v[n];
+  }
+  Eigen::MatrixXcd gram = basis.adjoint() * basis;
+  const Eigen::VectorXcd diagonal = gram.diagonal();
+  gram.diagonal() += diagonal * std::ldexp(1.0, -lambda);
+  const Eigen::VectorXcd direct = gram.ldlt().solve(basis.adjoint() * target);
+  double drift = 0.0;
+  double size = 0.0;
+  for (int index = 0; index < 16; ++index) {
+    drift += std::norm(direct(index) - loaded[static_cast<size_t>(index)]);
+    size += std::norm(direct(index));
+  }
+  expect(10.0 * std::log10(std::max(drift, 1e-300) / size) < -100.0, "regularized_fit differs from the loaded normal equations");
+}
+
+// a delayed, scaled copy of the reference aligns back onto it
+void alignment() {
+  std::mt19937_64 random(11);
+  std::normal_distribution<double> normal(0.0, 6000.0);
+  const int length = 2048;
+  std::vector<double> smooth_i(length + 16);
+  std::vector<double> smooth_q(length + 16);
+  for (size_t n = 0; n < smooth_i.size(); ++n) {
+    smooth_i[n] = normal(random);
+    smooth_q[n] = normal(random);
+  }
+  std::vector<hmp::Iq> v(length);
+  std::vector<hmp::Iq> y(length);
+  for (int n = 0; n < length; ++n) {
+    // a four-tap average keeps the band well inside the Farrow filter's
+    double i = 0.0;
+    double q = 0.0;
+    for (int k = 0; k < 4; ++k) {
+      i += smooth_i[static_cast<size_t>(n + 8 + k)] / 4.0;
+      q += smooth_q[static_cast<size_t>(n + 8 + k)] / 4.0;
+    }
+    v[static_cast<size_t>(n)] = {static_cast<int32_t>(std::nearbyint(i)), static_cast<int32_t>(std::nearbyint(q))};
+  }
+  for (int n = 0; n < length; ++n) {
+    const hmp::Iq source = n >= 5 ? v[static_cast<size_t>(n - 5)] : hmp::Iq{};
+    y[static_cast<size_t>(n)] = {source.i / 4, source.q / 4};
+  }
+  const hmp::AlignResult result = hmp::align_capture(v, y);
+  expect(!result.range_reject && result.delay == 5 && std::abs(result.delta) < 3000,
+         "alignment finds lag " + std::to_string(result.delay) + " and " + std::to_string(result.delta) +
+             " for an observation five samples late");
+  expect(result.n_first == 0 && result.n_last == length - 10, "alignment range " + std::to_string(result.n_first) +
+                                                                   " to " + std::to_string(result.n_last));
+  expect(std::abs(result.gain.i - 8192) < 100 && std::abs(result.gain.q) < 100,
+         "alignment gain " + std::to_string(result.gain.i) + " " + std::to_string(result.gain.q) + " for a quarter scale");
+  double error = 0.0;
+  double power = 0.0;
+  for (int n = 16; n < length - 16; ++n) {
+    const hmp::Iq& a = result.aligned[static_cast<size_t>(n)];
+    const hmp::Iq& b = v[static_cast<size_t>(n)];
+    error += std::pow(a.i - b.i, 2) + std::pow(a.q - b.q, 2);
+    power += std::pow(b.i, 2) + std::pow(b.q, 2);
+  }
+  expect(10.0 * std::log10(error / power) < -30.0, "the aligned observation misses the reference");
+
+  std::vector<hmp::Iq> late(length);
+  for (int n = 59; n < length; ++n) late[static_cast<size_t>(n)] = y[static_cast<size_t>(n - 59)];
+  const hmp::AlignResult edge = hmp::align_capture(v, late);
+  expect(edge.range_reject && edge.delay == 64, "a lag of 64 samples is not rejected");
+
+  hmp::DcEstimate dc;
+  hmp::ObsPair pair;
+  pair.valid = true;
+  pair.sample = {hmp::Iq{100, -40}, hmp::Iq{100, -40}};
+  for (int cycle = 0; cycle < 20000; ++cycle) dc.step(pair, false, true, 8);
+  const hmp::Iq removed = dc.remove(hmp::Iq{100, -40});
+  expect(removed.i == 0 && removed.q == 0, "the DC estimate does not settle on a constant input");
+  hmp::DcEstimate frozen;
+  frozen.step(pair, true, true, 8);
+  expect(frozen.i() == 0 && frozen.q() == 0, "the DC estimate moves during a capture");
+}
+
+}  // namespace
+
+int main() {
+  streams();
+  lut_builds();
+  updates();
+  fits();
+  alignment();
+  std::printf(failures ? "adapt_check: %d failures\n" : "adapt_check: passed\n", failures);
+  return failures ? 1 : 0;
+}

@@ -1,0 +1,1560 @@
+#include <algorithm>
+#include <array>
+#include <cmath>
+
+#include "adapt.h"
+#include "check.h"
+#include "hmp_regs.h"
+#include "signals.h"
+#include "scenarios.h"
+
+namespace sim {
+namespace {
+
+constexpr uint32_t kMuHalf = 0x4000;
+constexpr int32_t kOne = 1 << HMP_COEF_FRAC;
+constexpr int64_t kRunWatchdog = 1500000;
+constexpr int64_t kBuildWatchdog = 20000;
+constexpr int kWindowWaits = 8;
+constexpr int64_t kVectorInitCycles = 96;
+constexpr uint32_t kSolveDefault = 0x10E;
+constexpr int64_t kDcSettleCycles = 100000;
+
+// 64 cycles for the phase to stop, then the handshake
+constexpr int64_t kAbortCycles = 64;
+constexpr int64_t kAbortIrqCycles = kAbortCycles + 8;
+
+// default build budgets
+constexpr uint32_t kBudgetCapture = 2048;
+constexpr uint32_t kBudgetAlign = 60000;
+constexpr uint32_t kBudgetAccum = 600000;
+constexpr uint32_t kBudgetSolve = 40000;
+constexpr uint32_t kBudgetBuild = 4000;
+constexpr uint32_t kBudgetSequencing = 2000;
+constexpr uint32_t kBudgetIteration = 768000;
+
+// allowance on SETTLE and on the capture length plus OBS_DELAY
+constexpr uint32_t kHandshake = 32;
+
+const char* reason_name(uint32_t code) {
+  static const char* const names[] = {"NONE",        "SATURATED",  "SILENT", "RESTART_LIMIT", "ALIGN_RANGE",
+                                      "PIVOT",       "GAIN_BOUND", "GUARD",  "ABORTED",       "LUT_OVERFLOW"};
+  return code < 10 ? names[code] : "unknown";
+}
+
+const char* phase_name(uint32_t phase) {
+  static const char* const names[] = {"IDLE", "WAIT", "CAPTURE", "ALIGN", "ACCUM", "SOLVE", "BUILD", "SWAP"};
+  return phase < 8 ? names[phase] : "unknown";
+}
+
+int coefficient_count(const Context& context) { return 8 * context.params.mem_depth; }
+
+CoefVector identity_vector(const Context& context) {
+  CoefVector vector(static_cast<size_t>(coefficient_count(context)));
+  vector[0].i = kOne;
+  return vector;
+}
+
+int32_t fixed(double value) { return static_cast<int32_t>(std::lround(value * kOne)); }
+
+std::string vector_difference(const CoefVector& seen, const CoefVector& expected) {
+  if (seen.size() != expected.size()) {
+    return format("%zu coefficients read, %zu expected", seen.size(), expected.size());
+  }
+  for (size_t index = 0; index < seen.size(); index++) {
+    if (seen[index] != expected[index]) {
+      return format("coefficient %zu reads (%d, %d), expected (%d, %d)", index, seen[index].i, seen[index].q,
+                    expected[index].i, expected[index].q);
+    }
+  }
+  return "";
+}
+
+bool expect_vector(const CoefVector& seen, const CoefVector& expected, const std::string& board,
+                   const std::string& what) {
+  std::string difference = vector_difference(seen, expected);
+  return checks().expect(difference.empty(), board, what + ": " + difference);
+}
+
+// window accesses may wait up to 8 cycles
+ApbResult window_access(Context& context, bool write, uint32_t address, uint32_t data = 0, uint32_t strobe = 0xF) {
+  ApbResult result = context.bench.apb(write, address, data, strobe);
+  checks().expect(result.waits <= kWindowWaits, "window",
+                  format("%s of 0x%04x took %d wait states, the limit is %d", write ? "write" : "read", address,
+                         result.waits, kWindowWaits));
+  return result;
+}
+
+bool window_free(Context& context, uint32_t address, const std::string& when) {
+  ApbResult result = window_access(context, false, address);
+  return checks().expect(!result.slverr, "window", format("%s: read of 0x%04x got PSLVERR", when.c_str(), address));
+}
+
+bool window_refused(Context& context, bool write, uint32_t address, const std::string& when) {
+  ApbResult result = window_access(context, write, address, 0x5A5A5A5Au);
+  bool ok = checks().expect(result.slverr, "pslverr",
+                            format("%s: %s of 0x%04x was accepted, expected PSLVERR", when.c_str(),
+                                   write ? "write" : "read", address));
+  if (!write) {
+    checks().expect(result.rdata == 0, "apb",
+                    format("%s: refused read of 0x%04x returned 0x%08x", when.c_str(), address, result.rdata));
+  }
+  return ok;
+}
+
+// one word of every window
+std::vector<uint32_t> window_words(const Context& context) {
+  uint32_t last = static_cast<uint32_t>(context.params.capture_len - 1);
+  uint32_t top = static_cast<uint32_t>(coefficient_count(context) - 1);
+  return {HMP_REF_CAPTURE(0),     HMP_REF_CAPTURE(last),       HMP_OBS_CAPTURE(0),          HMP_OBS_CAPTURE(last),
+          HMP_GRAM_WORD(0, 0),    HMP_GRAM_WORD(1, 528),       HMP_GRAM_WORD(2, 560),       HMP_COEF(HMP_VEC_CUR, 0, 0),
+          HMP_COEF(HMP_VEC_NEW, top, 1), HMP_COEF(HMP_VEC_LS, 0, 0)};
+}
+
+void expect_windows_free(Context& context, const std::string& when) {
+  for (uint32_t address : window_words(context)) window_free(context, address, when);
+}
+
+uint32_t phase_now(Context& context) { return HMP_ADAPT_PHASE(context.firmware.read(HMP_ADAPT_STATUS)); }
+
+void expect_idle(Context& context, const std::string& what) {
+  uint32_t status = context.firmware.read(HMP_STATUS);
+  checks().expect((status & (HMP_STATUS_ADAPT_BUSY | HMP_STATUS_BUILD_BUSY)) == 0, "adapt_status",
+                  format("%s: STATUS 0x%08x still shows ADAPT_BUSY or BUILD_BUSY", what.c_str(), status));
+  uint32_t phase = phase_now(context);
+  checks().expect(phase == HMP_PHASE_IDLE, "adapt_status",
+                  format("%s: ADAPT_STATUS.PHASE %u (%s), expected IDLE", what.c_str(), phase, phase_name(phase)));
+  expect_windows_free(context, what);
+}
+
+// state a reject must keep
+struct Kept {
+  CoefVector current;
+  uint32_t swap_ts = 0;
+  bool stale = false;
+};
+
+Kept keep(Context& context, Adapt& adapt) {
+  Kept kept;
+  kept.current = adapt.read_coef(HMP_VEC_CUR);
+  kept.swap_ts = context.firmware.read(HMP_SWAP_TS);
+  kept.stale = (context.firmware.read(HMP_STATUS) & HMP_STATUS_LUT_STALE) != 0;
+  return kept;
+}
+
+// firmware shadow tracking after a rejected build
+void shadow_stale(Context& context) {
+  context.firmware.lut_stale = true;
+  for (auto& branch : context.firmware.lut_written) std::fill(branch.begin(), branch.end(), false);
+}
+
+void expect_reason(const RunEnd& end, uint32_t reason, const std::string& what) {
+  checks().expect(!end.timeout, "adapt_end", what + ": no ADAPT_DONE or ADAPT_REJECT before the watchdog");
+  checks().expect(end.rejected && !end.done, "adapt_end",
+                  format("%s: ended with ADAPT_DONE %d and ADAPT_REJECT %d, expected a reject", what.c_str(), end.done,
+                         end.rejected));
+  checks().expect(end.reason == reason, "reject_reason",
+                  format("%s: LAST_REJECT %u (%s), expected %u (%s)", what.c_str(), end.reason,
+                         reason_name(end.reason), reason, reason_name(reason)));
+}
+
+// rejected update
+void expect_reject(Context& context, Adapt& adapt, const RunEnd& end, uint32_t reason, const Kept& before,
+                   bool during_build, const std::string& what) {
+  expect_reason(end, reason, what);
+  checks().expect(end.swaps == 0, "lut_mirror",
+                  format("%s: %d swap(s) on the LUT build port for a rejected update", what.c_str(), end.swaps));
+  expect_idle(context, what);
+  expect_vector(adapt.read_coef(HMP_VEC_CUR), before.current, "c_cur", what + ", c_cur after the reject");
+  uint32_t stamp = context.firmware.read(HMP_SWAP_TS);
+  checks().expect(stamp == before.swap_ts, "swap_ts",
+                  format("%s: SWAP_TS moved from %u to %u without an accepted update", what.c_str(), before.swap_ts,
+                         stamp));
+  bool stale = (context.firmware.read(HMP_STATUS) & HMP_STATUS_LUT_STALE) != 0;
+  bool expected = during_build || before.stale;
+  checks().expect(stale == expected, "lut_stale",
+                  format("%s: LUT_STALE %d after a reject %s the build, expected %d", what.c_str(), stale,
+                         during_build ? "during" : "outside", expected));
+  if (during_build) shadow_stale(context);
+}
+
+// accepted update
+void expect_accepted(Context& context, Adapt& adapt, const Kept& before, const std::string& what) {
+  CoefVector current = adapt.read_coef(HMP_VEC_CUR);
+  CoefVector candidate = adapt.read_coef(HMP_VEC_NEW);
+  expect_vector(current, candidate, "c_cur", what + ", c_cur against c_new after the swap");
+  adapt.check_lut(current);
+  uint32_t stamp = context.firmware.read(HMP_SWAP_TS);
+  checks().expect(stamp != before.swap_ts, "swap_ts", format("%s: SWAP_TS still %u after a swap", what.c_str(), stamp));
+  uint32_t status = context.firmware.read(HMP_STATUS);
+  checks().expect((status & HMP_STATUS_LUT_STALE) == 0 && (status & HMP_STATUS_LUT_ACTIVE_VALID) != 0, "lut_stale",
+                  format("%s: STATUS 0x%08x after a passing build, expected LUT_STALE clear and LUT_ACTIVE_VALID set",
+                         what.c_str(), status));
+}
+
+// abort and its reject
+RunEnd abort_and_check(Context& context, Adapt& adapt, const Kept& before, bool during_build,
+                       const std::string& what) {
+  Bench& bench = context.bench;
+  RunEnd end;
+  context.firmware.clear_irq(HMP_IRQ_ADAPT_REJECT | HMP_IRQ_ADAPT_DONE);
+  if (!checks().expect(adapt.abort(), "abort", what + ": DPD_CTRL.ABORT got PSLVERR")) {
+    end = adapt.wait_end(kRunWatchdog);
+    return end;
+  }
+  int64_t written = bench.cycle();
+  int64_t seen = -1;
+  while (bench.cycle() - written <= 4 * kAbortIrqCycles) {
+    ApbResult result = bench.apb(false, HMP_IRQ_STATUS, 0);
+    if (result.rdata & HMP_IRQ_ADAPT_REJECT) {
+      seen = result.complete_cycle;
+      break;
+    }
+  }
+  checks().expect(seen >= 0 && seen - written <= kAbortIrqCycles + 2, "abort",
+                  format("%s: ADAPT_REJECT %s %lld cycles after the ABORT write, the bound is %lld", what.c_str(),
+                         seen >= 0 ? "seen" : "not seen",
+                         static_cast<long long>((seen >= 0 ? seen : bench.cycle()) - written),
+                         static_cast<long long>(kAbortIrqCycles)));
+  end = adapt.wait_end(kRunWatchdog);
+  expect_reject(context, adapt, end, HMP_REJECT_ABORTED, before, during_build, what);
+  return end;
+}
+
+bool start_run(Adapt& adapt, int iterations, uint32_t mu, const std::string& what) {
+  return checks().expect(adapt.start_adapt(iterations, mu), "adapt_start",
+                         format("%s: DPD_CTRL.ADAPT with ITER_COUNT %d got PSLVERR", what.c_str(), iterations));
+}
+
+// Back-to-back reads, because the build and swap phases can be shorter than the poll interval of the
+// adaptation layer.
+bool reach_phase(Context& context, uint32_t phase, const std::string& what) {
+  int64_t start = context.bench.cycle();
+  uint32_t seen = HMP_PHASE_IDLE;
+  bool left_idle = false;
+  while (context.bench.cycle() - start <= kRunWatchdog) {
+    seen = HMP_ADAPT_PHASE(context.bench.apb(false, HMP_ADAPT_STATUS, 0).rdata);
+    if (seen == phase) return true;
+    left_idle |= seen != HMP_PHASE_IDLE;
+    if (left_idle && seen == HMP_PHASE_IDLE) break;
+  }
+  checks().miss("adapt_phase", format("%s: ADAPT_STATUS.PHASE never read %s (last read %s)", what.c_str(),
+                                      phase_name(phase), phase_name(seen)));
+  return false;
+}
+
+// first and last cycle each phase was read
+struct Timeline {
+  std::array<int64_t, 8> first;
+  std::array<int64_t, 8> last;
+  int64_t start = 0;
+  RunEnd end;
+};
+
+Timeline polled_run(Context& context, Adapt& adapt, int iterations, uint32_t mu, const std::string& what) {
+  Timeline timeline;
+  timeline.first.fill(-1);
+  timeline.last.fill(-1);
+  if (!start_run(adapt, iterations, mu, what)) return timeline;
+  timeline.start = context.bench.cycle();
+  for (;;) {
+    ApbResult result = context.bench.apb(false, HMP_ADAPT_STATUS, 0);
+    uint32_t phase = HMP_ADAPT_PHASE(result.rdata);
+    if (phase == HMP_PHASE_IDLE) break;
+    if (timeline.first[phase] < 0) timeline.first[phase] = result.complete_cycle;
+    timeline.last[phase] = result.complete_cycle;
+    if (result.complete_cycle - timeline.start > kRunWatchdog) break;
+  }
+  timeline.end = adapt.wait_end(4000);
+  return timeline;
+}
+
+// until the ramp down is over
+void wait_muted(Context& context, const std::string& what) {
+  int64_t start = context.bench.cycle();
+  while (!context.bench.pa_mute_now()) {
+    if (context.bench.cycle() - start > 100000) {
+      checks().miss("pa_mute", what + ": pa_mute not high 100000 cycles after the mute");
+      return;
+    }
+    context.bench.step();
+  }
+}
+
+void wait_unity(Context& context, const std::string& what) {
+  int64_t start = context.bench.cycle();
+  while (!(context.firmware.read(HMP_GUARD_STATUS) & HMP_GUARD_STATUS_UNITY)) {
+    if (context.bench.cycle() - start > 100000) {
+      checks().miss("guard_status", what + ": GUARD_STATUS.UNITY not back 100000 cycles after RELEASE");
+      return;
+    }
+  }
+}
+
+uint64_t sample_at(const Context& context, int64_t cycle) { return 2 * context.bench.act.beats_before(cycle); }
+
+// reference capture against v at CAPTURE_TS, which the tap shows at unity G_out
+void expect_reference(Context& context, uint32_t stamp, const std::string& what) {
+  const std::vector<hmp::Iq>& stream = context.bench.act.samples;
+  uint32_t length = static_cast<uint32_t>(context.params.capture_len);
+  const uint32_t picks[] = {0, 1, 2, 3, 4, 5, 6, 7, length / 2, length / 2 + 1, length - 2, length - 1};
+  uint64_t wrong = 0;
+  std::string first;
+  for (uint32_t index : picks) {
+    ApbResult result = window_access(context, false, HMP_REF_CAPTURE(index));
+    uint64_t position = static_cast<uint64_t>(stamp) + index;
+    if (result.slverr || position >= stream.size()) {
+      wrong++;
+      continue;
+    }
+    hmp::Iq seen{static_cast<int16_t>(result.rdata & 0xFFFFu), static_cast<int16_t>(result.rdata >> 16)};
+    if (seen != stream[position]) {
+      if (first.empty()) {
+        first = format(", sample %u reads (%d, %d), v[%llu] is (%d, %d)", index, seen.i, seen.q,
+                       static_cast<unsigned long long>(position), stream[position].i, stream[position].q);
+      }
+      wrong++;
+    }
+  }
+  checks().expect(wrong == 0, "capture_ts",
+                  format("%s: %llu of %zu reference capture samples differ from v at CAPTURE_TS %u%s", what.c_str(),
+                         static_cast<unsigned long long>(wrong), sizeof(picks) / sizeof(picks[0]), stamp,
+                         first.c_str()));
+}
+
+std::vector<hmp::Iq> tone(double amplitude, int period, size_t length) {
+  length = (length + static_cast<size_t>(period) - 1) / static_cast<size_t>(period) * static_cast<size_t>(period);
+  std::vector<hmp::Iq> out(length);
+  for (size_t index = 0; index < length; index++) {
+    double angle = 2.0 * M_PI * static_cast<double>(index % static_cast<size_t>(period)) / period;
+    out[index].i = static_cast<int32_t>(std::lround(amplitude * std::cos(angle)));
+    out[index].q = static_cast<int32_t>(std::lround(amplitude * std::sin(angle)));
+  }
+  return out;
+}
+
+// identity LUT over APB, so that only the BUILD tests depend on BUILD
+AdaptSetup base_setup() {
+  AdaptSetup setup;
+  setup.identity = AdaptSetup::Identity::kApb;
+  return setup;
+}
+
+bool default_build(const Context& context, const std::string& what) {
+  const hmp::Params& params = context.params;
+  bool ok = params.mem_depth == 4 && params.lut_entries == 32 && params.capture_len == 4096;
+  return checks().expect(ok, "options", what + " holds the budgets of the default build and needs that build");
+}
+
+// reset values
+struct ResetValue {
+  uint32_t address;
+  uint32_t value;
+};
+
+const ResetValue kAdaptResetValues[] = {
+    {HMP_STATUS, 0x4},           {HMP_IRQ_STATUS, 0},      {HMP_CAPTURE_TS, 0},    {HMP_RESTART_COUNT, 0},
+    {HMP_DPD_CTRL, 0},           {HMP_DPD_STATUS, 0x1},    {HMP_ADAPT_STATUS, 0},  {HMP_OBS_DELAY, 0},
+    {HMP_SETTLE, 0x400},         {HMP_RESTART_LIMIT, 4},   {HMP_SOLVE_CTRL, kSolveDefault}, {HMP_GAIN_BOUND, 0x8000},
+    {HMP_OBS_CTRL, 0x10C},       {HMP_SAT_LIMIT, 8},       {HMP_SILENT_LIMIT, 0x10000}, {HMP_CAPTURE_POWER, 0},
+    {HMP_CAPTURE_PEAK, 0},       {HMP_CAPTURE_SAT, 0},     {HMP_ALIGN_DELAY, 0},   {HMP_ALIGN_GAIN, 0},
+    {HMP_ALIGN_RANGE, 0},        {HMP_PRESCALE, 0},        {HMP_CYCLES_WAIT, 0},   {HMP_CYCLES_CAPTURE, 0},
+    {HMP_CYCLES_ALIGN, 0},       {HMP_CYCLES_ACCUM, 0},    {HMP_CYCLES_SOLVE, 0},  {HMP_CYCLES_BUILD, 0},
+    {HMP_CYCLES_ITER, 0},
+};
+
+// field masks
+const ResetValue kAdaptMasks[] = {
+    {HMP_OBS_DELAY, 0xFFE},        {HMP_SETTLE, 0xFFFFF},     {HMP_RESTART_LIMIT, 0xFF}, {HMP_SOLVE_CTRL, 0x71F},
+    {HMP_GAIN_BOUND, 0x3FFFF},     {HMP_OBS_CTRL, 0x11F},     {HMP_SAT_LIMIT, 0xFFFF},   {HMP_SILENT_LIMIT, 0xFFFFFFF},
+};
+
+// coefficient vector
+CoefVector read_vector(Context& context, uint32_t vector, const std::string& what) {
+  CoefVector values(static_cast<size_t>(coefficient_count(context)));
+  for (size_t index = 0; index < values.size(); index++) {
+    for (uint32_t part = 0; part < 2; part++) {
+      ApbResult result = window_access(context, false, HMP_COEF(vector, index, part));
+      checks().expect(!result.slverr, "window",
+                      format("%s: read of coefficient %zu of vector %u got PSLVERR", what.c_str(), index, vector));
+      (part == 0 ? values[index].i : values[index].q) = static_cast<int32_t>(result.rdata);
+    }
+  }
+  return values;
+}
+
+void expect_reset_state(Context& context, const std::string& when) {
+  for (const auto& entry : kAdaptResetValues) {
+    uint32_t value = context.firmware.read(entry.address);
+    checks().expect(value == entry.value, "reset",
+                    format("%s: 0x%04x reads 0x%08x, expected 0x%08x", when.c_str(), entry.address, value,
+                           entry.value));
+  }
+  CoefVector zero(static_cast<size_t>(coefficient_count(context)));
+  expect_vector(read_vector(context, HMP_VEC_CUR, when), identity_vector(context), "reset", when + ", c_cur");
+  expect_vector(read_vector(context, HMP_VEC_NEW, when), identity_vector(context), "reset", when + ", c_new");
+  expect_vector(read_vector(context, HMP_VEC_LS, when), zero, "reset", when + ", c_ls");
+
+  // vectors in the Gram window
+  const uint32_t words[] = {560, 561, 560 + 32, 560 + 64};
+  const uint32_t expected[] = {static_cast<uint32_t>(kOne), 0, static_cast<uint32_t>(kOne), 0};
+  for (int index = 0; index < 4; index++) {
+    ApbResult result = window_access(context, false, HMP_GRAM_WORD(0, words[index]));
+    checks().expect(!result.slverr && result.rdata == expected[index], "reset",
+                    format("%s: Gram word %u slice 0 reads 0x%08x%s, expected 0x%08x", when.c_str(), words[index],
+                           result.rdata, result.slverr ? " with PSLVERR" : "", expected[index]));
+  }
+}
+
+bool wait_build_idle(Context& context, const std::string& what) {
+  int64_t start = context.bench.cycle();
+  while (context.firmware.read(HMP_STATUS) & HMP_STATUS_BUILD_BUSY) {
+    if (context.bench.cycle() - start > kBuildWatchdog) {
+      checks().miss("build", what + ": BUILD_BUSY still set after the watchdog");
+      return false;
+    }
+  }
+  return true;
+}
+
+void identity_build(Context& context, const std::string& what) {
+  Firmware& firmware = context.firmware;
+  ApbResult result = firmware.access(true, HMP_DPD_CTRL, HMP_DPD_BUILD);
+  checks().expect(!result.slverr, "build",
+                  format("%s: BUILD written in cycle %lld got PSLVERR", what.c_str(),
+                         static_cast<long long>(result.complete_cycle)));
+  wait_build_idle(context, what);
+  uint32_t dpd = firmware.read(HMP_DPD_STATUS);
+  checks().expect((dpd & 0xF3u) == HMP_DPD_STATUS_ACTIVE_VALID, "build",
+                  format("%s: DPD_STATUS 0x%08x, expected ACTIVE_VALID only", what.c_str(), dpd));
+  uint32_t irq = firmware.read(HMP_IRQ_STATUS);
+  checks().expect((irq & (HMP_IRQ_SWAP_DONE | HMP_IRQ_ADAPT_REJECT | HMP_IRQ_ADAPT_DONE)) == HMP_IRQ_SWAP_DONE, "irq",
+                  format("%s: IRQ_STATUS 0x%08x, expected SWAP_DONE alone of the adaptation bits", what.c_str(), irq));
+  expect_vector(read_vector(context, HMP_VEC_CUR, what), identity_vector(context), "c_cur", what + ", c_cur");
+}
+
+// settings and LUT window while busy
+void refuse_settings(Context& context, const std::string& when) {
+  const uint32_t settings[] = {HMP_OBS_DELAY,  HMP_SETTLE,   HMP_RESTART_LIMIT, HMP_SOLVE_CTRL,
+                               HMP_GAIN_BOUND, HMP_OBS_CTRL, HMP_SAT_LIMIT,     HMP_SILENT_LIMIT};
+  for (uint32_t address : settings) {
+    uint32_t value = context.firmware.read(address);
+    context.firmware.write_refused(address, value ^ 0x6u, when + ": setting written during a run or build");
+    uint32_t after = context.firmware.read(address);
+    checks().expect(after == value, "side_effect",
+                    format("%s: 0x%04x reads 0x%08x after a refused write, before 0x%08x", when.c_str(), address,
+                           after, value));
+  }
+  context.firmware.write_refused(HMP_LUT_ENTRY(1, 1), HMP_IQ(100, -100), when + ": LUT window write");
+}
+
+// reset state, after a clean reset and one in mid-run
+void adapt_reset(Context& context) {
+  Bench& bench = context.bench;
+  Firmware& firmware = context.firmware;
+  bench.reset(8);
+  ApbResult first = bench.apb(false, HMP_ADAPT_STATUS, 0);
+  checks().expect(first.setup_cycle == 0 && first.complete_cycle == 1 && first.rdata == 0 && !first.slverr, "reset",
+                  format("ADAPT_STATUS read set up in cycle %lld completed in cycle %lld with 0x%08x%s",
+                         static_cast<long long>(first.setup_cycle), static_cast<long long>(first.complete_cycle),
+                         first.rdata, first.slverr ? " and PSLVERR" : ""));
+  ApbResult early = window_access(context, true, HMP_COEF(HMP_VEC_NEW, 0, 0), 0x01234567u);
+  checks().expect(early.slverr && early.complete_cycle < kVectorInitCycles, "reset",
+                  format("c_new write completed in cycle %lld after reset%s, expected PSLVERR within the first %lld "
+                         "cycles",
+                         static_cast<long long>(early.complete_cycle), early.slverr ? " with PSLVERR" : "",
+                         static_cast<long long>(kVectorInitCycles)));
+  expect_reset_state(context, "after the first reset");
+
+  // dirty state before the second reset
+  for (const auto& entry : kAdaptMasks) {
+    firmware.write(entry.address, 0xFFFFFFFFu);
+    uint32_t value = firmware.read(entry.address);
+    checks().expect(value == entry.value, "registers",
+                    format("0x%04x reads 0x%08x after writing all ones, expected 0x%08x", entry.address, value,
+                           entry.value));
+  }
+  firmware.write(HMP_GAIN_BOUND, 0x8000);
+  CoefVector candidate = identity_vector(context);
+  candidate[0].i = fixed(0.75);
+  candidate[1].q = fixed(0.125);
+  candidate[coefficient_count(context) - 1].i = fixed(-0.0625);
+  for (size_t index = 0; index < candidate.size(); index++) {
+    uint32_t real = static_cast<uint32_t>(candidate[index].i);
+    uint32_t imaginary = static_cast<uint32_t>(candidate[index].q);
+    bool refused = window_access(context, true, HMP_COEF(HMP_VEC_NEW, index, 0), real).slverr;
+    refused |= window_access(context, true, HMP_COEF(HMP_VEC_NEW, index, 1), imaginary).slverr;
+    checks().expect(!refused, "window", format("c_new write of coefficient %zu while idle got PSLVERR", index));
+  }
+  firmware.write(HMP_DPD_CTRL, HMP_DPD_BUILD);
+  wait_build_idle(context, "BUILD before the mid-run reset");
+  uint32_t dpd = firmware.read(HMP_DPD_STATUS);
+  checks().expect(HMP_DPD_STATUS_LAST_REJECT(dpd) == HMP_REJECT_NONE && (dpd & HMP_DPD_STATUS_ACTIVE_VALID), "build",
+                  format("DPD_STATUS 0x%08x after a passing BUILD", dpd));
+  expect_vector(read_vector(context, HMP_VEC_CUR, "after the BUILD"), candidate, "c_cur",
+                "c_cur after a passing BUILD");
+  firmware.write(HMP_SETTLE, 16);
+  firmware.write(HMP_DPD_CTRL, HMP_DPD_ADAPT | HMP_DPD_ITER_COUNT(3) | HMP_DPD_MU(kMuHalf));
+  bench.run(200);
+  uint32_t status = firmware.read(HMP_STATUS);
+  checks().expect((status & HMP_STATUS_ADAPT_BUSY) != 0, "adapt_status",
+                  format("STATUS 0x%08x with a run waiting for transmission, expected ADAPT_BUSY", status));
+
+  // window access in cycle 0
+  bench.reset(3);
+  Firmware fresh(bench);
+  Context again{context.options, context.params, bench, fresh, context.scoreboard, context.random};
+  ApbResult window = bench.apb(false, HMP_COEF(HMP_VEC_CUR, 0, 0), 0);
+  checks().expect(window.setup_cycle == 0 && window.rdata == static_cast<uint32_t>(kOne) && !window.slverr &&
+                      window.waits <= kWindowWaits,
+                  "reset",
+                  format("c_cur[0] read set up in cycle %lld after a reset in mid-run: 0x%08x in cycle %lld%s",
+                         static_cast<long long>(window.setup_cycle), window.rdata,
+                         static_cast<long long>(window.complete_cycle), window.slverr ? " with PSLVERR" : ""));
+  early = window_access(again, true, HMP_COEF(HMP_VEC_NEW, 1, 1), 0x01234567u);
+  checks().expect(early.slverr, "reset", "c_new write right after a reset in mid-run was accepted");
+  expect_reset_state(again, "after a reset in mid-run");
+
+  // identity BUILD after the vectors are set
+  identity_build(again, "identity BUILD after reset");
+
+  // identity BUILD while they are being set
+  bench.reset(3);
+  Firmware last(bench);
+  Context third{context.options, context.params, bench, last, context.scoreboard, context.random};
+  identity_build(third, "identity BUILD written in the first cycles after reset");
+}
+
+// refusals idle, during a run and during a build
+void adapt_refusals(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  const uint32_t enable = HMP_DPD_ENABLE;
+
+  struct Command {
+    uint32_t value;
+    const char* reason;
+  };
+  auto refuse = [&](const Command& command, const std::string& when, bool steady = true) {
+    uint32_t control = firmware.read(HMP_DPD_CTRL);
+    uint32_t status = firmware.read(HMP_STATUS);
+    uint32_t dpd = firmware.read(HMP_DPD_STATUS);
+    uint32_t phase = phase_now(context);
+    uint32_t stamp = firmware.read(HMP_SWAP_TS);
+    firmware.write_refused(HMP_DPD_CTRL, command.value, when + ": " + command.reason);
+    context.bench.run(80);
+    std::string what = format("%s, after a refused %s", when.c_str(), command.reason);
+    checks().expect(firmware.read(HMP_DPD_CTRL) == control, "side_effect", what + ": DPD_CTRL changed");
+    checks().expect(firmware.read(HMP_STATUS) == status, "side_effect", what + ": STATUS changed");
+    checks().expect(firmware.read(HMP_DPD_STATUS) == dpd, "side_effect", what + ": DPD_STATUS changed");
+    if (steady) checks().expect(phase_now(context) == phase, "side_effect", what + ": ADAPT_STATUS.PHASE changed");
+    checks().expect(firmware.read(HMP_SWAP_TS) == stamp, "side_effect", what + ": SWAP_TS changed");
+  };
+
+  // idle, with a fresh shadow bank
+  expect_windows_free(context, "idle");
+  const Command idle[] = {
+      {enable | HMP_DPD_ADAPT | HMP_DPD_ITER_COUNT(0) | HMP_DPD_MU(kMuHalf), "ADAPT with ITER_COUNT 0"},
+      {enable | HMP_DPD_ADAPT | HMP_DPD_BUILD | HMP_DPD_ITER_COUNT(1), "ADAPT and BUILD"},
+      {enable | HMP_DPD_ADAPT | HMP_DPD_LUT_SWAP | HMP_DPD_ITER_COUNT(1), "ADAPT and LUT_SWAP"},
+      {enable | HMP_DPD_BUILD | HMP_DPD_LUT_SWAP, "BUILD and LUT_SWAP"},
+      {enable | HMP_DPD_ADAPT | HMP_DPD_BUILD | HMP_DPD_LUT_SWAP | HMP_DPD_ITER_COUNT(1), "all three commands"},
+      {enable | HMP_DPD_ABORT | HMP_DPD_BUILD, "ABORT with BUILD"},
+      {enable | HMP_DPD_ABORT | HMP_DPD_LUT_SWAP, "ABORT with LUT_SWAP"},
+      {enable | HMP_DPD_ABORT | HMP_DPD_ADAPT | HMP_DPD_ITER_COUNT(1), "ABORT with ADAPT"},
+  };
+  for (const auto& command : idle) refuse(command, "idle");
+
+  // read-only and unmapped words
+  CoefVector current = adapt.read_coef(HMP_VEC_CUR);
+  CoefVector solution = adapt.read_coef(HMP_VEC_LS);
+  uint32_t reference = window_access(context, false, HMP_REF_CAPTURE(5)).rdata;
+  uint32_t gram = window_access(context, false, HMP_GRAM_WORD(1, 3)).rdata;
+  const uint32_t read_only[] = {HMP_COEF(HMP_VEC_CUR, 0, 0), HMP_COEF(HMP_VEC_CUR, 1, 1), HMP_COEF(HMP_VEC_LS, 0, 0),
+                                HMP_REF_CAPTURE(5),          HMP_OBS_CAPTURE(5),          HMP_GRAM_WORD(1, 3)};
+  for (uint32_t address : read_only) window_refused(context, true, address, "idle, read-only window");
+  int top = coefficient_count(context);
+  std::vector<uint32_t> unmapped = {HMP_COEF(3, 0, 0), 0x3FFCu};
+  if (top < 32) {
+    unmapped.push_back(HMP_COEF(HMP_VEC_NEW, top, 0));
+    unmapped.push_back(HMP_COEF(HMP_VEC_CUR, 31, 1));
+  }
+  uint32_t length = static_cast<uint32_t>(context.params.capture_len);
+  if (HMP_REF_CAPTURE(length) < HMP_OBS_CAPTURE(0)) {
+    unmapped.push_back(HMP_REF_CAPTURE(length));
+    unmapped.push_back(HMP_OBS_CAPTURE(length));
+  }
+  for (uint32_t address : unmapped) {
+    window_refused(context, false, address, "idle, unmapped window word");
+    window_refused(context, true, address, "idle, unmapped window word");
+  }
+  ApbResult partial = window_access(context, true, HMP_COEF(HMP_VEC_NEW, 0, 0), 0x12345678u, 0x3);
+  checks().expect(partial.slverr, "pslverr", "c_new write with pstrb 0x3 was accepted");
+  expect_vector(adapt.read_coef(HMP_VEC_CUR), current, "side_effect", "c_cur after refused writes");
+  expect_vector(adapt.read_coef(HMP_VEC_LS), solution, "side_effect", "c_ls after refused writes");
+  expect_vector(adapt.read_coef(HMP_VEC_NEW), identity_vector(context), "side_effect", "c_new after refused writes");
+  checks().expect(window_access(context, false, HMP_REF_CAPTURE(5)).rdata == reference, "side_effect",
+                  "reference capture word changed by a refused write");
+  checks().expect(window_access(context, false, HMP_GRAM_WORD(1, 3)).rdata == gram, "side_effect",
+                  "Gram word changed by a refused write");
+
+  // c_new writable while idle
+  CoefVector written = identity_vector(context);
+  written[2] = Coef{fixed(0.01), fixed(-0.02)};
+  checks().expect(adapt.write_coef(HMP_VEC_NEW, written), "window", "c_new write while idle got PSLVERR");
+  expect_vector(adapt.read_coef(HMP_VEC_NEW), written, "window", "c_new read-back");
+  checks().expect(adapt.write_coef(HMP_VEC_NEW, identity_vector(context)), "window", "c_new write got PSLVERR");
+
+  // abort with no run
+  uint32_t dpd = firmware.read(HMP_DPD_STATUS);
+  firmware.write(HMP_DPD_CTRL, enable | HMP_DPD_ABORT);
+  context.bench.run(200);
+  uint32_t irq = firmware.read(HMP_IRQ_STATUS);
+  checks().expect((irq & (HMP_IRQ_ADAPT_REJECT | HMP_IRQ_ADAPT_DONE)) == 0, "abort",
+                  format("ABORT with no run raised an interrupt (IRQ_STATUS 0x%08x)", irq));
+  checks().expect(firmware.read(HMP_DPD_STATUS) == dpd, "abort", "ABORT with no run changed DPD_STATUS");
+
+  // run held in WAIT
+  adapt.tdd_always(false);
+  Kept before = keep(context, adapt);
+  start_run(adapt, 1, kMuHalf, "run held in WAIT");
+  context.bench.run(300);
+  uint32_t phase = phase_now(context);
+  checks().expect(phase == HMP_PHASE_WAIT, "adapt_phase",
+                  format("PHASE %u (%s) with tdd_tx_on low, expected WAIT", phase, phase_name(phase)));
+  const Command running[] = {
+      {enable | HMP_DPD_BUILD, "BUILD during a run"},
+      {enable | HMP_DPD_LUT_SWAP, "LUT_SWAP during a run"},
+      {enable | HMP_DPD_ADAPT | HMP_DPD_ITER_COUNT(1) | HMP_DPD_MU(kMuHalf), "ADAPT during a run"},
+      {enable | HMP_DPD_ADAPT | HMP_DPD_ABORT | HMP_DPD_ITER_COUNT(1), "ADAPT with ABORT during a run"},
+      {enable | HMP_DPD_BUILD | HMP_DPD_ABORT, "BUILD with ABORT during a run"},
+      {enable | HMP_DPD_LUT_SWAP | HMP_DPD_ABORT, "LUT_SWAP with ABORT during a run"},
+  };
+  for (const auto& command : running) refuse(command, "run in WAIT");
+  for (uint32_t address : window_words(context)) window_refused(context, false, address, "run in WAIT");
+  window_refused(context, true, HMP_COEF(HMP_VEC_NEW, 0, 0), "run in WAIT");
+  refuse_settings(context, "run in WAIT");
+
+  // plain DPD_CTRL write during a run
+  uint32_t control = firmware.read(HMP_DPD_CTRL);
+  firmware.write(HMP_DPD_CTRL, enable | HMP_DPD_ITER_COUNT(7) | HMP_DPD_MU(0x1234));
+  uint32_t after = firmware.read(HMP_DPD_CTRL);
+  checks().expect(after == control, "registers",
+                  format("DPD_CTRL 0x%08x after writing ITER_COUNT 7 and MU 0x1234 during a run, expected 0x%08x",
+                         after, control));
+
+  // windows through the phases
+  adapt.tdd_always(true);
+  const uint32_t phases[] = {HMP_PHASE_CAPTURE, HMP_PHASE_ALIGN};
+  for (uint32_t step : phases) {
+    if (!reach_phase(context, step, "refusals")) break;
+    std::string when = format("run in %s", phase_name(step));
+    window_refused(context, false, HMP_REF_CAPTURE(0), when);
+    window_refused(context, false, HMP_OBS_CAPTURE(1), when);
+    window_refused(context, false, HMP_GRAM_WORD(0, 0), when);
+    window_refused(context, false, HMP_COEF(HMP_VEC_CUR, 0, 0), when);
+    window_refused(context, true, HMP_COEF(HMP_VEC_NEW, 0, 0), when);
+    refuse(running[0], when, false);
+    refuse(running[1], when, false);
+  }
+  abort_and_check(context, adapt, before, false, "ABORT after the refusals of a run");
+  expect_vector(adapt.read_coef(HMP_VEC_NEW), identity_vector(context), "side_effect",
+                "c_new after refused writes during the run");
+
+  // LAST_REJECT at a new run
+  refuse(idle[0], "after an aborted run");
+  before = keep(context, adapt);
+  start_run(adapt, 1, kMuHalf, "run after the abort");
+  dpd = firmware.read(HMP_DPD_STATUS);
+  checks().expect(HMP_DPD_STATUS_LAST_REJECT(dpd) == HMP_REJECT_NONE, "reject_reason",
+                  format("DPD_STATUS 0x%08x after a new ADAPT, expected LAST_REJECT NONE", dpd));
+  abort_and_check(context, adapt, before, false, "second ABORT");
+
+  // during a build
+  struct BuildCase {
+    bool command;
+    bool write;
+    uint32_t address_or_value;
+    bool refused;
+    const char* what;
+  };
+  uint32_t settle = firmware.read(HMP_SETTLE);
+  uint32_t bound = firmware.read(HMP_GAIN_BOUND);
+  const BuildCase during[] = {
+      {true, true, enable | HMP_DPD_BUILD, true, "BUILD during a build"},
+      {true, true, enable | HMP_DPD_LUT_SWAP, true, "LUT_SWAP during a build"},
+      {true, true, enable | HMP_DPD_ADAPT | HMP_DPD_ITER_COUNT(1) | HMP_DPD_MU(kMuHalf), true, "ADAPT during a build"},
+      {false, false, HMP_COEF(HMP_VEC_CUR, 0, 0), true, "c_cur read during a build"},
+      {false, true, HMP_COEF(HMP_VEC_NEW, 0, 0), true, "c_new write during a build"},
+      {false, false, HMP_COEF(HMP_VEC_LS, 1, 1), true, "c_ls read during a build"},
+      {false, false, HMP_REF_CAPTURE(0), false, "reference capture read during a build"},
+      {false, false, HMP_OBS_CAPTURE(0), false, "observation capture read during a build"},
+      {false, false, HMP_GRAM_WORD(0, 0), true, "Gram read during a build"},
+      {false, true, HMP_LUT_ENTRY(0, 0), true, "LUT window write during a build"},
+      {false, true, HMP_SETTLE, true, "SETTLE write during a build"},
+      {false, true, HMP_GAIN_BOUND, true, "GAIN_BOUND write during a build"},
+  };
+  for (const auto& item : during) {
+    Kept kept = keep(context, adapt);
+    if (!checks().expect(adapt.start_build(), "build", format("BUILD before %s got PSLVERR", item.what))) continue;
+    ApbResult result = item.command ? firmware.access(true, HMP_DPD_CTRL, item.address_or_value)
+                                    : context.bench.apb(item.write, item.address_or_value, 0x00000100u);
+    uint32_t status = firmware.read(HMP_STATUS);
+    bool placed = checks().expect((status & HMP_STATUS_BUILD_BUSY) != 0, "build",
+                                  format("%s: the build was over before the access could be placed (STATUS 0x%08x)",
+                                         item.what, status));
+    if (placed) {
+      checks().expect(result.slverr == item.refused, item.refused ? "pslverr" : "window",
+                      format("%s: PSLVERR %d, expected %d", item.what, result.slverr, item.refused));
+    }
+    RunEnd end = adapt.wait_end(kBuildWatchdog);
+    checks().expect(end.done && !end.rejected && end.swaps == 1, "build",
+                    format("%s: the BUILD ended with done %d, reject %d (%s), %d swap(s)", item.what, end.done,
+                           end.rejected, reason_name(end.reason), end.swaps));
+    expect_accepted(context, adapt, kept, item.what);
+    expect_vector(adapt.read_coef(HMP_VEC_NEW), identity_vector(context), "side_effect",
+                  format("%s, c_new afterwards", item.what));
+    checks().expect(firmware.read(HMP_SETTLE) == settle && firmware.read(HMP_GAIN_BOUND) == bound, "side_effect",
+                    format("%s: SETTLE or GAIN_BOUND changed", item.what));
+  }
+  adapt.finish();
+}
+
+// saturated capture
+void saturated_capture(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  Bench& bench = context.bench;
+
+  int64_t span = firmware.read(HMP_SETTLE) + context.params.capture_len / 2 + 4000;
+  Kept before = keep(context, adapt);
+  adapt.obs_force(ObsForce::kSaturate, bench.cycle(), bench.cycle() + span);
+  start_run(adapt, 1, kMuHalf, "saturated capture");
+  RunEnd end = adapt.wait_end(kRunWatchdog);
+  expect_reject(context, adapt, end, HMP_REJECT_SATURATED, before, false, "saturated capture");
+  AlignReport report = adapt.align();
+  uint32_t limit = firmware.read(HMP_SAT_LIMIT);
+  checks().expect(report.capture_sat > limit && report.capture_sat <= static_cast<uint32_t>(context.params.capture_len),
+                  "capture",
+                  format("CAPTURE_SAT %u after a saturated capture, SAT_LIMIT %u", report.capture_sat, limit));
+
+  // saturated and below SILENT_LIMIT
+  uint32_t silent = firmware.read(HMP_SILENT_LIMIT);
+  firmware.write(HMP_SILENT_LIMIT, 0xFFFFFFF);
+  before = keep(context, adapt);
+  adapt.obs_force(ObsForce::kSaturate, bench.cycle(), bench.cycle() + span);
+  start_run(adapt, 1, kMuHalf, "saturated capture under SILENT_LIMIT 0xfffffff");
+  end = adapt.wait_end(kRunWatchdog);
+  expect_reject(context, adapt, end, HMP_REJECT_SATURATED, before, false,
+                "saturated capture under SILENT_LIMIT 0xfffffff");
+  firmware.write(HMP_SILENT_LIMIT, silent);
+
+  // under SAT_LIMIT 0xffff
+  firmware.write(HMP_SAT_LIMIT, 0xFFFF);
+  before = keep(context, adapt);
+  int64_t force_end = bench.cycle() + span;
+  adapt.obs_force(ObsForce::kSaturate, bench.cycle(), force_end);
+  start_run(adapt, 1, kMuHalf, "saturated capture under SAT_LIMIT 0xffff");
+  if (reach_phase(context, HMP_PHASE_ALIGN, "saturated capture under SAT_LIMIT 0xffff")) {
+    uint32_t count = firmware.read(HMP_CAPTURE_SAT);
+    checks().expect(count > limit, "capture", format("CAPTURE_SAT %u of the second saturated capture", count));
+  }
+  abort_and_check(context, adapt, before, false, "abort after a saturated capture was let through");
+
+  // clean capture
+  firmware.write(HMP_SAT_LIMIT, limit);
+  bench.run_until_cycle(force_end);
+  before = keep(context, adapt);
+  start_run(adapt, 1, kMuHalf, "clean capture");
+  if (reach_phase(context, HMP_PHASE_ALIGN, "clean capture")) {
+    uint32_t count = firmware.read(HMP_CAPTURE_SAT);
+    checks().expect(count <= limit, "capture", format("CAPTURE_SAT %u of a clean capture, SAT_LIMIT %u", count, limit));
+  }
+  abort_and_check(context, adapt, before, false, "abort after a clean capture");
+  adapt.finish();
+}
+
+// near-silent capture
+void silent_capture(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  Bench& bench = context.bench;
+
+  int64_t span = firmware.read(HMP_SETTLE) + context.params.capture_len / 2 + 4000;
+  Kept before = keep(context, adapt);
+  adapt.obs_force(ObsForce::kSilent, bench.cycle(), bench.cycle() + span);
+  start_run(adapt, 1, kMuHalf, "silent capture");
+  RunEnd end = adapt.wait_end(kRunWatchdog);
+  expect_reject(context, adapt, end, HMP_REJECT_SILENT, before, false, "silent capture");
+  AlignReport report = adapt.align();
+  uint32_t limit = firmware.read(HMP_SILENT_LIMIT);
+  checks().expect(report.capture_power < limit, "capture",
+                  format("CAPTURE_POWER %u after a silent capture, SILENT_LIMIT %u", report.capture_power, limit));
+  checks().expect(report.capture_peak >= report.capture_power, "capture",
+                  format("CAPTURE_PEAK %u below CAPTURE_POWER %u", report.capture_peak, report.capture_power));
+
+  // under SILENT_LIMIT 0
+  firmware.write(HMP_SILENT_LIMIT, 0);
+  before = keep(context, adapt);
+  int64_t force_end = bench.cycle() + span;
+  adapt.obs_force(ObsForce::kSilent, bench.cycle(), force_end);
+  start_run(adapt, 1, kMuHalf, "silent capture under SILENT_LIMIT 0");
+  reach_phase(context, HMP_PHASE_ALIGN, "silent capture under SILENT_LIMIT 0");
+  abort_and_check(context, adapt, before, false, "abort after a silent capture was let through");
+
+  // normal capture
+  firmware.write(HMP_SILENT_LIMIT, limit);
+  bench.run_until_cycle(force_end);
+  before = keep(context, adapt);
+  start_run(adapt, 1, kMuHalf, "normal capture");
+  if (reach_phase(context, HMP_PHASE_ALIGN, "normal capture")) {
+    uint32_t power = firmware.read(HMP_CAPTURE_POWER);
+    checks().expect(power >= limit, "capture",
+                    format("CAPTURE_POWER %u of a normal capture, SILENT_LIMIT %u", power, limit));
+  }
+  abort_and_check(context, adapt, before, false, "abort after a normal capture");
+  adapt.finish();
+}
+
+// two discarded captures, then a whole iteration
+void tdd_restart(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  Bench& bench = context.bench;
+  uint32_t settle = firmware.read(HMP_SETTLE);
+  uint32_t restarts = firmware.read(HMP_RESTART_COUNT);
+
+  start_run(adapt, 1, kMuHalf, "TDD restart");
+  reach_phase(context, HMP_PHASE_CAPTURE, "first capture");
+  int64_t fall = bench.cycle() + 40;
+  adapt.tdd_fall(fall, 300);
+  bench.run_until_cycle(fall + 20);
+  uint32_t phase = phase_now(context);
+  checks().expect(phase == HMP_PHASE_WAIT, "adapt_phase",
+                  format("PHASE %u (%s) after tdd_tx_on fell during a capture, expected WAIT", phase,
+                         phase_name(phase)));
+  uint32_t count = firmware.read(HMP_RESTART_COUNT);
+  checks().expect(count == restarts + 1, "restart_count",
+                  format("RESTART_COUNT %u after one discarded capture, expected %u", count, restarts + 1));
+
+  reach_phase(context, HMP_PHASE_CAPTURE, "second capture");
+  int64_t gap = bench.cycle() + 40;
+  adapt.obs_gap(gap, 3);
+  bench.run_until_cycle(gap + 20);
+  phase = phase_now(context);
+  checks().expect(phase == HMP_PHASE_WAIT, "adapt_phase",
+                  format("PHASE %u (%s) after obs_valid dropped during a capture, expected WAIT", phase,
+                         phase_name(phase)));
+
+  RunEnd end = adapt.wait_end(kRunWatchdog);
+  checks().expect(end.done && !end.rejected && end.iterations == 1, "adapt_end",
+                  format("TDD restart: done %d, reject %d (%s), %d iteration(s)", end.done, end.rejected,
+                         reason_name(end.reason), end.iterations));
+  count = firmware.read(HMP_RESTART_COUNT);
+  checks().expect(count == restarts + 2, "restart_count",
+                  format("RESTART_COUNT %u after two discarded captures, expected %u", count, restarts + 2));
+
+  // capture after the gap
+  uint32_t stamp = firmware.read(HMP_CAPTURE_TS);
+  uint64_t earliest = sample_at(context, gap + settle);
+  uint64_t latest = sample_at(context, gap + settle + 8);
+  checks().expect(stamp >= earliest && stamp <= latest, "capture_ts",
+                  format("CAPTURE_TS %u, expected the capture after the gap in cycle %lld and SETTLE %u (samples %llu "
+                         "to %llu)",
+                         stamp, static_cast<long long>(gap), settle, static_cast<unsigned long long>(earliest),
+                         static_cast<unsigned long long>(latest)));
+  expect_reference(context, stamp, "TDD restart");
+  adapt.finish();
+}
+
+// restart limit
+void restart_limit(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  uint32_t settle = firmware.read(HMP_SETTLE);
+  Bench& bench = context.bench;
+
+  // a fall during the settle time
+  uint32_t restarts = firmware.read(HMP_RESTART_COUNT);
+  Kept held = keep(context, adapt);
+  start_run(adapt, 1, kMuHalf, "fall during the settle time");
+  int64_t fall = bench.cycle() + settle / 2;
+  adapt.tdd_fall(fall, 200);
+  if (reach_phase(context, HMP_PHASE_CAPTURE, "fall during the settle time")) {
+    uint32_t count = firmware.read(HMP_RESTART_COUNT);
+    checks().expect(count == restarts, "restart_count",
+                    format("RESTART_COUNT moved from %u to %u for a fall before the capture started", restarts, count));
+    uint32_t stamp = firmware.read(HMP_CAPTURE_TS);
+    uint64_t earliest = sample_at(context, fall + 200 + settle);
+    checks().expect(stamp >= earliest, "capture_ts",
+                    format("CAPTURE_TS %u, but tdd_tx_on was low until cycle %lld and SETTLE is %u (sample %llu)",
+                           stamp, static_cast<long long>(fall + 200), settle,
+                           static_cast<unsigned long long>(earliest)));
+  }
+  abort_and_check(context, adapt, held, false, "abort after a fall during the settle time");
+
+  const uint32_t limits[] = {2, 0};
+  for (uint32_t limit : limits) {
+    std::string what = format("RESTART_LIMIT %u", limit);
+    firmware.write(HMP_RESTART_LIMIT, limit);
+    restarts = firmware.read(HMP_RESTART_COUNT);
+    int64_t on = settle + 600;
+    int64_t off = 300;
+    adapt.tdd_bursts(on, off);
+    Kept before = keep(context, adapt);
+    start_run(adapt, 1, kMuHalf, what);
+    RunEnd end = adapt.wait_end((limit + 3) * (on + off) + 20000);
+    expect_reject(context, adapt, end, HMP_REJECT_RESTART_LIMIT, before, false, what);
+    uint32_t count = firmware.read(HMP_RESTART_COUNT);
+    checks().expect(count == restarts + limit, "restart_count",
+                    format("%s: RESTART_COUNT moved from %u to %u, expected %u restarts before the reject",
+                           what.c_str(), restarts, count, limit));
+  }
+
+  firmware.write(HMP_RESTART_LIMIT, 4);
+  adapt.tdd_always(true);
+  Kept before = keep(context, adapt);
+  start_run(adapt, 1, kMuHalf, "steady transmission after the limit");
+  reach_phase(context, HMP_PHASE_ALIGN, "steady transmission after the limit");
+  abort_and_check(context, adapt, before, false, "abort after the restart-limit runs");
+  adapt.finish();
+}
+
+// bursts shorter than a capture
+void short_bursts(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  uint32_t settle = firmware.read(HMP_SETTLE);
+  uint32_t limit = firmware.read(HMP_RESTART_LIMIT);
+  uint32_t restarts = firmware.read(HMP_RESTART_COUNT);
+  int64_t capture = context.params.capture_len / 2;
+  int64_t on = settle + capture * 3 / 4;
+  int64_t off = 500;
+  adapt.tdd_bursts(on, off);
+
+  Kept before = keep(context, adapt);
+  start_run(adapt, 2, kMuHalf, "short bursts");
+  RunEnd end = adapt.wait_end((limit + 3) * (on + off));
+  expect_reject(context, adapt, end, HMP_REJECT_RESTART_LIMIT, before, false, "short bursts");
+  checks().expect(end.iterations == 0, "adapt_end",
+                  format("short bursts: %d iteration(s) accepted, expected none", end.iterations));
+  uint32_t count = firmware.read(HMP_RESTART_COUNT);
+  checks().expect(count == restarts + limit, "restart_count",
+                  format("short bursts: RESTART_COUNT moved from %u to %u, expected %u", restarts, count, limit));
+  adapt.finish();
+}
+
+void abort_in(Context& context, uint32_t phase) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  std::string what = format("ABORT in %s", phase_name(phase));
+  if (phase == HMP_PHASE_WAIT) adapt.tdd_always(false);
+
+  Kept before = keep(context, adapt);
+  start_run(adapt, 1, kMuHalf, what);
+  if (reach_phase(context, phase, what)) {
+    if (phase == HMP_PHASE_WAIT) {
+      context.bench.run(2000);
+      uint32_t now = phase_now(context);
+      checks().expect(now == HMP_PHASE_WAIT, "adapt_phase",
+                      format("PHASE %u (%s) with tdd_tx_on low, expected WAIT", now, phase_name(now)));
+    }
+    RunEnd end = abort_and_check(context, adapt, before, phase == HMP_PHASE_BUILD, what);
+    checks().expect(end.iterations == 0, "adapt_end",
+                    format("%s: %d iteration(s) accepted, expected none", what.c_str(), end.iterations));
+  } else {
+    adapt.abort();
+    adapt.wait_end(kRunWatchdog);
+  }
+
+  // An aborted capture stops at a cycle the ports only bound, and the DC estimate resumes there, so the
+  // estimate is left to settle before the next capture, whose stored samples the harness replays exactly.
+  if (phase == HMP_PHASE_WAIT) adapt.tdd_always(true);
+  if (phase == HMP_PHASE_CAPTURE) adapt.run(kDcSettleCycles);
+  checks().expect(adapt.checked_iteration(kMuHalf, 1), "adapt_end", what + ": the iteration after the abort failed");
+  adapt.finish();
+}
+
+void abort_wait(Context& context) { abort_in(context, HMP_PHASE_WAIT); }
+void abort_capture(Context& context) { abort_in(context, HMP_PHASE_CAPTURE); }
+void abort_align(Context& context) { abort_in(context, HMP_PHASE_ALIGN); }
+void abort_accum(Context& context) { abort_in(context, HMP_PHASE_ACCUM); }
+void abort_solve(Context& context) { abort_in(context, HMP_PHASE_SOLVE); }
+void abort_build(Context& context) { abort_in(context, HMP_PHASE_BUILD); }
+
+// abort after the grant
+void abort_after_grant(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  Kept before = keep(context, adapt);
+  start_run(adapt, 2, kMuHalf, "ABORT after the grant");
+  bool placed = reach_phase(context, HMP_PHASE_SWAP, "ABORT after the grant");
+  checks().expect(adapt.abort(), "abort", "ABORT after the grant got PSLVERR");
+  RunEnd end = adapt.wait_end(kRunWatchdog);
+  if (placed) {
+    expect_reason(end, HMP_REJECT_ABORTED, "ABORT after the grant");
+    checks().expect(end.iterations == 1 && end.swaps == 1, "adapt_end",
+                    format("ABORT after the grant: %d iteration(s) accepted and %d swap(s), expected 1 and 1",
+                           end.iterations, end.swaps));
+    expect_idle(context, "ABORT after the grant");
+    expect_accepted(context, adapt, before, "ABORT after the grant");
+    checks().expect(!vector_difference(adapt.read_coef(HMP_VEC_CUR), before.current).empty(), "c_cur",
+                    "ABORT after the grant: c_cur equals the value before the run, the update did not land");
+    uint32_t irq = firmware.read(HMP_IRQ_STATUS);
+    checks().expect((irq & HMP_IRQ_ADAPT_DONE) == 0, "irq",
+                    format("ABORT after the grant: IRQ_STATUS 0x%08x shows ADAPT_DONE", irq));
+  }
+  checks().expect(adapt.checked_iteration(kMuHalf, 2), "adapt_end", "iteration after ABORT after the grant failed");
+  adapt.finish();
+}
+
+// mute before and after the grant
+void guard_grant(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  Bench& bench = context.bench;
+  hmp::GuardLimits open;
+  firmware.set_guard_limits(open, 0x400);
+  firmware.guard_action(GuardAction::kEnable);
+
+  // build length
+  Kept before = keep(context, adapt);
+  Timeline timeline = polled_run(context, adapt, 1, kMuHalf, "timing iteration");
+  checks().expect(timeline.end.done && timeline.end.iterations == 1, "adapt_end", "timing iteration was not accepted");
+  expect_accepted(context, adapt, before, "timing iteration");
+  int64_t build_length = timeline.first[HMP_PHASE_SWAP] - timeline.first[HMP_PHASE_BUILD];
+  checks().expect(timeline.first[HMP_PHASE_BUILD] >= 0 && timeline.first[HMP_PHASE_SWAP] > 0, "adapt_phase",
+                  "timing iteration: BUILD and SWAP were not both read");
+  checks().note(format("build phase read for %lld cycles before SWAP", static_cast<long long>(build_length)));
+
+  // late in the build
+  before = keep(context, adapt);
+  start_run(adapt, 1, kMuHalf, "mute before the grant");
+  if (reach_phase(context, HMP_PHASE_BUILD, "mute before the grant")) {
+    bench.run(std::max<int64_t>(0, build_length - 16));
+    uint32_t phase = phase_now(context);
+    firmware.guard_action(GuardAction::kMute);
+    checks().expect(phase == HMP_PHASE_BUILD, "scenario",
+                    format("mute before the grant: PHASE %s just before the mute, the mute was not placed in the build",
+                           phase_name(phase)));
+    RunEnd end = adapt.wait_end(kRunWatchdog);
+    expect_reject(context, adapt, end, HMP_REJECT_GUARD, before, true, "mute before the grant");
+  } else {
+    adapt.wait_end(kRunWatchdog);
+  }
+  wait_muted(context, "mute before the grant");
+  firmware.guard_action(GuardAction::kRelease);
+  wait_unity(context, "mute before the grant");
+
+  // in the swap
+  before = keep(context, adapt);
+  start_run(adapt, 2, kMuHalf, "mute after the grant");
+  bool placed = reach_phase(context, HMP_PHASE_SWAP, "mute after the grant");
+  firmware.guard_action(GuardAction::kMute);
+  RunEnd end = adapt.wait_end(kRunWatchdog);
+  if (placed) {
+    expect_reason(end, HMP_REJECT_GUARD, "mute after the grant");
+    checks().expect(end.iterations == 1 && end.swaps == 1, "adapt_end",
+                    format("mute after the grant: %d iteration(s) accepted and %d swap(s), expected 1 and 1",
+                           end.iterations, end.swaps));
+    expect_idle(context, "mute after the grant");
+    expect_accepted(context, adapt, before, "mute after the grant");
+  }
+  wait_muted(context, "mute after the grant");
+  firmware.guard_action(GuardAction::kRelease);
+  wait_unity(context, "mute after the grant");
+  checks().expect(adapt.checked_iteration(kMuHalf, 3), "adapt_end", "iteration after the guard cases failed");
+  adapt.finish();
+}
+
+// mute during a capture
+void mute_capture(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  Bench& bench = context.bench;
+  hmp::GuardLimits open;
+  firmware.set_guard_limits(open, 0x10);
+  firmware.guard_action(GuardAction::kEnable);
+  uint32_t settle = firmware.read(HMP_SETTLE);
+
+  Kept before = keep(context, adapt);
+  start_run(adapt, 1, kMuHalf, "mute during a capture");
+  if (reach_phase(context, HMP_PHASE_CAPTURE, "mute during a capture")) firmware.guard_action(GuardAction::kMute);
+  RunEnd end = adapt.wait_end(kRunWatchdog);
+  expect_reject(context, adapt, end, HMP_REJECT_GUARD, before, false, "mute during a capture");
+
+  // run during the ramp up
+  wait_muted(context, "mute during a capture");
+  firmware.guard_action(GuardAction::kRelease);
+  before = keep(context, adapt);
+  start_run(adapt, 1, kMuHalf, "run during the ramp");
+  int64_t below = bench.cycle();
+  int reads = 0;
+  for (;;) {
+    ApbResult guard = bench.apb(false, HMP_GUARD_STATUS, 0);
+    if (guard.rdata & HMP_GUARD_STATUS_UNITY) break;
+    below = guard.complete_cycle;
+    uint32_t phase = phase_now(context);
+    reads++;
+    if (!checks().expect(phase == HMP_PHASE_WAIT, "adapt_phase",
+                         format("PHASE %s while the guard gain ramps up, expected WAIT", phase_name(phase)))) {
+      break;
+    }
+    if (bench.cycle() - below > 100000) break;
+  }
+  checks().expect(reads > 10, "scenario", format("the ramp was read only %d times", reads));
+  if (reach_phase(context, HMP_PHASE_ALIGN, "run during the ramp")) {
+    uint32_t stamp = firmware.read(HMP_CAPTURE_TS);
+    uint64_t earliest = sample_at(context, below + settle);
+    checks().expect(stamp >= earliest, "capture_ts",
+                    format("CAPTURE_TS %u, but the gain was below unity in cycle %lld and SETTLE is %u (sample %llu)",
+                           stamp, static_cast<long long>(below), settle, static_cast<unsigned long long>(earliest)));
+  }
+  abort_and_check(context, adapt, before, false, "abort after the ramp");
+
+  // mute before the run
+  firmware.guard_action(GuardAction::kMute);
+  bench.run(200);
+  before = keep(context, adapt);
+  start_run(adapt, 1, kMuHalf, "mute before the run");
+  end = adapt.wait_end(kRunWatchdog);
+  expect_reject(context, adapt, end, HMP_REJECT_GUARD, before, false, "mute before the run");
+
+  // BUILD while muted
+  CoefVector candidate = identity_vector(context);
+  candidate[1].i = fixed(0.02);
+  checks().expect(adapt.write_coef(HMP_VEC_NEW, candidate), "window", "c_new write while muted got PSLVERR");
+  before = keep(context, adapt);
+  checks().expect(adapt.start_build(), "build", "BUILD while muted got PSLVERR");
+  end = adapt.wait_end(kBuildWatchdog);
+  checks().expect(end.done && !end.rejected && end.swaps == 1, "build",
+                  format("BUILD while muted: done %d, reject %d (%s), %d swap(s)", end.done, end.rejected,
+                         reason_name(end.reason), end.swaps));
+  expect_accepted(context, adapt, before, "BUILD while muted");
+  wait_muted(context, "mute before the run");
+  firmware.guard_action(GuardAction::kRelease);
+  wait_unity(context, "mute before the run");
+  adapt.finish();
+}
+
+// BUILD of a written c_new
+void build_case(Context& context, Adapt& adapt, const CoefVector& candidate, uint32_t expected,
+                const std::string& what) {
+  Firmware& firmware = context.firmware;
+  uint32_t bound = firmware.read(HMP_GAIN_BOUND);
+  LutBuild model = adapt.horner(candidate, bound);
+  checks().expect(model.reason == expected, "scenario",
+                  format("%s: the specification's build gives %s for this c_new, the case needs %s", what.c_str(),
+                         reason_name(model.reason), reason_name(expected)));
+  Kept before = keep(context, adapt);
+  checks().expect(adapt.write_coef(HMP_VEC_NEW, candidate), "window", what + ": c_new write got PSLVERR");
+  if (!checks().expect(adapt.start_build(), "build", what + ": BUILD got PSLVERR")) return;
+  uint32_t status = firmware.read(HMP_STATUS);
+  uint32_t dpd = firmware.read(HMP_DPD_STATUS);
+  if (status & HMP_STATUS_BUILD_BUSY) {
+    checks().expect(HMP_DPD_STATUS_LAST_REJECT(dpd) == HMP_REJECT_NONE, "reject_reason",
+                    format("%s: DPD_STATUS 0x%08x during the build, expected LAST_REJECT NONE", what.c_str(), dpd));
+    uint32_t phase = phase_now(context);
+    checks().expect(phase != HMP_PHASE_IDLE, "adapt_phase", what + ": PHASE IDLE during a build");
+  }
+  RunEnd end = adapt.wait_end(kBuildWatchdog);
+  if (expected == HMP_REJECT_NONE) {
+    checks().expect(end.done && !end.rejected && end.swaps == 1, "build",
+                    format("%s: done %d, reject %d (%s), %d swap(s), expected a pass and one swap", what.c_str(),
+                           end.done, end.rejected, reason_name(end.reason), end.swaps));
+    expect_idle(context, what);
+    expect_accepted(context, adapt, before, what);
+    expect_vector(adapt.read_coef(HMP_VEC_CUR), candidate, "c_cur", what + ", c_cur after a passing BUILD");
+  } else {
+    expect_reject(context, adapt, end, expected, before, true, what);
+    firmware.write_refused(HMP_DPD_CTRL, HMP_DPD_ENABLE | HMP_DPD_LUT_SWAP, what + ", LUT_SWAP of the stale shadow");
+  }
+  expect_vector(adapt.read_coef(HMP_VEC_NEW), candidate, "c_new", what + ", c_new after the BUILD");
+  uint32_t cycles = firmware.read(HMP_CYCLES_BUILD);
+  checks().note(format("%s: CYCLES_BUILD %u", what.c_str(), cycles));
+}
+
+// LUT overflow
+void lut_overflow(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  int depth = context.params.mem_depth;
+  context.firmware.write(HMP_GAIN_BOUND, 0x8000);
+  CoefVector identity = identity_vector(context);
+
+  // constant branches of opposite sign
+  CoefVector candidate = identity;
+  candidate[4 * 1 + 0].i = fixed(2.5);
+  candidate[4 * 2 + 0].i = fixed(-2.5);
+  build_case(context, adapt, candidate, HMP_REJECT_LUT_OVERFLOW, "opposite constant branches");
+
+  // partial load of a stale shadow
+  context.firmware.write(HMP_LUT_ENTRY(0, 0), HMP_IQ(16384, 0));
+  context.firmware.write_refused(HMP_DPD_CTRL, HMP_DPD_ENABLE | HMP_DPD_LUT_SWAP,
+                                 "LUT_SWAP after a rejected build and one shadow write");
+
+  // top of the grid only
+  candidate = identity;
+  candidate[4 * 1 + 0].i = fixed(1.0);
+  candidate[4 * 1 + 1].i = fixed(1.5);
+  candidate[4 * 2 + 0].i = fixed(-1.0);
+  candidate[4 * 2 + 1].i = fixed(-1.5);
+  build_case(context, adapt, candidate, HMP_REJECT_LUT_OVERFLOW, "diagonal branches over the format at the top");
+  candidate = identity;
+  candidate[4 * depth + 0].q = fixed(2.2);
+  candidate[4 * (depth + 1) + 0].q = fixed(-2.2);
+  build_case(context, adapt, candidate, HMP_REJECT_LUT_OVERFLOW, "cross-term branches over the format at the top");
+
+  // rounding edges
+  candidate = identity;
+  candidate[4 * 1 + 0].i = 33553919;
+  candidate[4 * 2 + 0].i = -33553919;
+  build_case(context, adapt, candidate, HMP_REJECT_NONE, "entries 32767 and -32767");
+  candidate[4 * 1 + 0].i = 33553920;
+  candidate[4 * 2 + 0].i = -33554432;
+  build_case(context, adapt, candidate, HMP_REJECT_LUT_OVERFLOW, "entry 32767.5 rounded to 32768");
+  candidate = identity;
+  candidate[4 * 1 + 0].i = -33554432;
+  candidate[4 * 2 + 0].i = 33553919;
+  build_case(context, adapt, candidate, HMP_REJECT_NONE, "entry -32768");
+
+  // APB load and swap
+  context.firmware.clear_irq(HMP_IRQ_SWAP_DONE);
+  context.firmware.load_lut(adapt.shadow());
+  context.firmware.lut_swap();
+  adapt.finish();
+}
+
+// gain bound
+void gain_bound(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  firmware.write(HMP_GAIN_BOUND, 0x8000);
+  CoefVector identity = identity_vector(context);
+
+  CoefVector candidate = identity;
+  candidate[0].i = fixed(1.5);
+  candidate[4].i = fixed(0.75);
+  build_case(context, adapt, candidate, HMP_REJECT_GAIN_BOUND, "gain 2.25 against 2");
+
+  candidate = identity;
+  candidate[4].i = fixed(1.0);
+  build_case(context, adapt, candidate, HMP_REJECT_NONE, "gain exactly at the bound");
+  candidate[4].i += 1 << 10;
+  build_case(context, adapt, candidate, HMP_REJECT_GAIN_BOUND, "gain one LSB over the bound");
+
+  candidate = identity;
+  candidate[0] = Coef{fixed(1.2), fixed(1.2)};
+  build_case(context, adapt, candidate, HMP_REJECT_NONE, "complex gain 1.70");
+  candidate[0] = Coef{fixed(1.5), fixed(1.5)};
+  build_case(context, adapt, candidate, HMP_REJECT_GAIN_BOUND, "complex gain 2.12");
+
+  // bound of one
+  firmware.write(HMP_GAIN_BOUND, 0x4000);
+  build_case(context, adapt, identity, HMP_REJECT_NONE, "identity at a bound of 1");
+  candidate = identity;
+  candidate[1].i = fixed(0.01);
+  build_case(context, adapt, candidate, HMP_REJECT_GAIN_BOUND, "rising gain at a bound of 1");
+  firmware.write(HMP_GAIN_BOUND, 0x8000);
+  build_case(context, adapt, identity, HMP_REJECT_NONE, "identity again");
+  adapt.finish();
+}
+
+// rejected BUILD, then an update
+void build_reject_then_adapt(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  checks().expect(adapt.checked_iteration(kMuHalf, 1), "adapt_end", "first iteration failed");
+  CoefVector accepted = adapt.read_coef(HMP_VEC_CUR);
+
+  CoefVector rejected = accepted;
+  rejected[0].i = fixed(1.5);
+  rejected[4].i = fixed(1.0);
+  context.firmware.write(HMP_GAIN_BOUND, 0x8000);
+  build_case(context, adapt, rejected, HMP_REJECT_GAIN_BOUND, "BUILD over the gain bound");
+  context.firmware.write(HMP_GAIN_BOUND, setup.gain_bound);
+  expect_vector(adapt.read_coef(HMP_VEC_CUR), accepted, "c_cur", "c_cur after the rejected BUILD");
+
+  Kept before = keep(context, adapt);
+  start_run(adapt, 1, kMuHalf, "update after the rejected BUILD");
+  RunEnd end = adapt.wait_end(kRunWatchdog);
+  checks().expect(end.done && !end.rejected && end.iterations == 1 && end.swaps == 1, "adapt_end",
+                  format("update after the rejected BUILD: done %d, reject %d (%s), %d iteration(s), %d swap(s)",
+                         end.done, end.rejected, reason_name(end.reason), end.iterations, end.swaps));
+  CoefVector solution = adapt.read_coef(HMP_VEC_LS);
+  CoefVector candidate = adapt.read_coef(HMP_VEC_NEW);
+  CoefVector expected = Adapt::damped(accepted, solution, kMuHalf);
+  expect_vector(candidate, expected, "damped_update",
+                "c_new against c_cur + ((c_ls - c_cur) MU) >> 15 of the read values");
+  checks().expect(vector_difference(Adapt::damped(rejected, solution, kMuHalf), expected) != "", "scenario",
+                  "the rejected c_new gives the same update, so the case does not tell them apart");
+  expect_accepted(context, adapt, before, "update after the rejected BUILD");
+  adapt.finish();
+}
+
+// tone capture
+void constant_envelope(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  setup.papr_db = 40.0;
+  setup.obs.dc_offset = 0.0;
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  firmware.write(HMP_SOLVE_CTRL, kSolveDefault);
+
+  // DC removal is off, because a frozen estimate of a tone's DC would put a ripple on the envelope.
+  firmware.write(HMP_OBS_CTRL, HMP_OBS_DC_SHIFT(12));
+  context.bench.carrier[0].set_source(tone(8000.0, 128, 65536));
+  adapt.run(20000);
+  Kept before = keep(context, adapt);
+  CoefVector candidate = adapt.read_coef(HMP_VEC_NEW);
+  CoefVector solution = adapt.read_coef(HMP_VEC_LS);
+  start_run(adapt, 1, kMuHalf, "constant envelope");
+  RunEnd end = adapt.wait_end(kRunWatchdog);
+  AlignReport report = adapt.align();
+  checks().note(format("constant envelope: integer delay %d, fraction %d, rows %d to %d, CAPTURE_POWER %u",
+                       report.integer, report.fraction, report.n_first, report.n_last, report.capture_power));
+  expect_reject(context, adapt, end, HMP_REJECT_PIVOT, before, false, "constant envelope");
+  expect_vector(adapt.read_coef(HMP_VEC_NEW), candidate, "c_new", "c_new after the PIVOT reject");
+  expect_vector(adapt.read_coef(HMP_VEC_LS), solution, "c_ls", "c_ls after the PIVOT reject");
+
+  // noise traffic
+  firmware.write(HMP_OBS_CTRL, 0x10C);
+  context.bench.carrier[0].set_source(noise_carrier(65536, -13.0, context.options.seed * 101 + 7));
+  adapt.run(20000);
+  checks().expect(adapt.checked_iteration(kMuHalf, 1), "adapt_end", "iteration on noise after the PIVOT reject failed");
+  adapt.finish();
+}
+
+// residual lag after OBS_DELAY
+double set_lag(Adapt& adapt, hmp::ObsConfig& config, int lag, double fraction) {
+  config.fraction = fraction;
+  adapt.obs_config(config);
+  double residual = adapt.loop_delay() - adapt.obs_delay();
+  config.delay += lag - static_cast<int>(std::lround(residual - fraction));
+  checks().expect(config.delay >= 16, "scenario",
+                  format("observation delay %d for lag %d is below 16", config.delay, lag));
+  adapt.obs_config(config);
+  return adapt.loop_delay() - adapt.obs_delay();
+}
+
+// rows whose Farrow taps lie in the capture
+void expect_rows(const Context& context, const AlignReport& report, const std::string& what) {
+  int length = context.params.capture_len;
+  int base = report.fraction >= 0 ? report.integer : report.integer - 1;
+  int first = std::max(0, 3 - base);
+  int last = std::min(length - 1, length - 5 - base);
+  checks().expect(report.n_first == first && report.n_last == last, "align_rows",
+                  format("%s: ALIGN_RANGE %d to %d at delay %d and fraction %d, expected %d to %d", what.c_str(),
+                         report.n_first, report.n_last, report.integer, report.fraction, first, last));
+}
+
+int envelope(const hmp::Iq& sample) {
+  int high = std::max(std::abs(sample.i), std::abs(sample.q));
+  int low = std::min(std::abs(sample.i), std::abs(sample.q));
+  return high + low / 4 + low / 8;
+}
+
+// lag search on the captures left by an ALIGN_RANGE reject
+int integer_delay(Adapt& adapt, int length) {
+  std::vector<hmp::Iq> reference = adapt.read_capture(false);
+  std::vector<hmp::Iq> observation = adapt.read_capture(true);
+  std::vector<int64_t> e_v(static_cast<size_t>(length));
+  std::vector<int64_t> e_y(static_cast<size_t>(length));
+  for (int n = 0; n < length; n++) {
+    e_v[n] = envelope(reference[n]) / 16;
+    e_y[n] = envelope(observation[n]) / 4;
+  }
+  int best = -64;
+  int64_t peak = -1;
+  for (int lag = -64; lag <= 64; lag++) {
+    int64_t sum = 0;
+    for (int m = 64; m <= length - 65; m++) sum += e_v[m] * e_y[m + lag];
+    if (sum > peak) {
+      peak = sum;
+      best = lag;
+    }
+  }
+  return best;
+}
+
+void range_rejects(Context& context, Adapt& adapt, hmp::ObsConfig& config) {
+  const int lags[] = {64, -65, 66, -66};
+  for (int lag : lags) {
+    std::string what = format("residual lag %d", lag);
+    double residual = set_lag(adapt, config, lag, 0.0);
+    adapt.run(2000);
+    Kept before = keep(context, adapt);
+    AlignReport prior = adapt.align();
+    start_run(adapt, 1, kMuHalf, what);
+    RunEnd end = adapt.wait_end(kRunWatchdog);
+    expect_reject(context, adapt, end, HMP_REJECT_ALIGN_RANGE, before, false, what);
+    AlignReport report = adapt.align();
+    int edge = lag > 0 ? 64 : -64;
+    int search = end.rejected ? integer_delay(adapt, context.params.capture_len) : edge;
+    checks().expect(report.integer == edge && search == edge, "align_delay",
+                    format("%s (%.2f samples): ALIGN_DELAY integer %d after the run, the lag search on the captures "
+                           "gives %d, expected %d",
+                           what.c_str(), residual, report.integer, search, edge));
+    checks().expect(report.fraction == prior.fraction && report.gain == prior.gain &&
+                        report.n_first == prior.n_first && report.n_last == prior.n_last,
+                    "align_delay",
+                    format("%s: fraction, gain or range changed by an ALIGN_RANGE reject (range %d to %d, before %d "
+                           "to %d)",
+                           what.c_str(), report.n_first, report.n_last, prior.n_first, prior.n_last));
+  }
+}
+
+// capture edges
+void capture_edges(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  setup.obs.delay = 100;
+  adapt.start(setup);
+  hmp::ObsConfig config = setup.obs;
+
+  const int lags[] = {0, 60, -60};
+  int number = 1;
+  for (int lag : lags) {
+    std::string what = format("residual lag %d", lag);
+    double residual = set_lag(adapt, config, lag, 0.3);
+    adapt.run(2000);
+    checks().expect(adapt.checked_iteration(kMuHalf, number++), "adapt_end", what + ": iteration failed");
+    if (adapt.iterations().empty()) continue;
+    const Adapt::Iteration& iteration = adapt.iterations().back();
+    const AlignReport& report = iteration.align;
+    double found = report.integer + report.fraction / 32768.0;
+    int nearest = static_cast<int>(std::lround(residual));
+    checks().expect(std::fabs(found - residual) <= 0.5 && std::abs(report.integer - nearest) <= 1, "align_delay",
+                    format("%s: ALIGN_DELAY %d + %.3f, the observation lags the reference by %.2f samples",
+                           what.c_str(), report.integer, report.fraction / 32768.0, residual));
+    expect_rows(context, report, what);
+    checks().expect(iteration.coef_checked && iteration.coef_error_db <= -40.0, "coefficients",
+                    format("%s: coefficient error %.1f dB against the reference on the same rows%s", what.c_str(),
+                           iteration.coef_error_db, iteration.coef_checked ? "" : " (not checked)"));
+  }
+  range_rejects(context, adapt, config);
+  adapt.finish();
+}
+
+// alignment range
+void align_range(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  setup.obs.delay = 100;
+  adapt.start(setup);
+  hmp::ObsConfig config = setup.obs;
+  range_rejects(context, adapt, config);
+  adapt.finish();
+}
+
+// phase cycles
+void phase_cycles(Context& context) {
+  if (!default_build(context, "phase_cycles")) return;
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  uint32_t settle = firmware.read(HMP_SETTLE);
+  uint32_t delay = firmware.read(HMP_OBS_DELAY);
+
+  Kept before = keep(context, adapt);
+  Timeline timeline = polled_run(context, adapt, 1, kMuHalf, "budget iteration");
+  checks().expect(timeline.end.done && timeline.end.iterations == 1, "adapt_end",
+                  format("budget iteration: done %d, reject %d (%s)", timeline.end.done, timeline.end.rejected,
+                         reason_name(timeline.end.reason)));
+  expect_accepted(context, adapt, before, "budget iteration");
+  PhaseCycles cycles = adapt.cycles();
+
+  struct Phase {
+    const char* name;
+    uint32_t counted;
+    uint32_t budget;
+    int64_t polled;
+  };
+  auto span = [&](uint32_t from, uint32_t to) -> int64_t {
+    int64_t start = timeline.first[from];
+    int64_t end = to < 8 ? timeline.first[to] : timeline.last[HMP_PHASE_SWAP];
+    return start >= 0 && end >= 0 ? end - start : -1;
+  };
+  const Phase phases[] = {
+      {"wait", cycles.wait, settle + kHandshake, span(HMP_PHASE_WAIT, HMP_PHASE_CAPTURE)},
+      {"capture", cycles.capture, kBudgetCapture + delay / 2 + kHandshake, span(HMP_PHASE_CAPTURE, HMP_PHASE_ALIGN)},
+      {"alignment", cycles.align, kBudgetAlign, span(HMP_PHASE_ALIGN, HMP_PHASE_ACCUM)},
+      {"accumulation", cycles.accum, kBudgetAccum, span(HMP_PHASE_ACCUM, HMP_PHASE_SOLVE)},
+      {"solve", cycles.solve, kBudgetSolve, span(HMP_PHASE_SOLVE, HMP_PHASE_BUILD)},
+      {"build", cycles.build, kBudgetBuild, span(HMP_PHASE_BUILD, 8)},
+  };
+  uint64_t sum = 0;
+  for (const auto& phase : phases) {
+    checks().note(format("%s: %u cycles counted, %lld read by polling, budget %u", phase.name, phase.counted,
+                         static_cast<long long>(phase.polled), phase.budget));
+    checks().expect(phase.counted > 0 && phase.counted <= phase.budget, "budget",
+                    format("%s took %u cycles, the budget is %u", phase.name, phase.counted, phase.budget));
+    checks().expect(phase.polled >= 0 && std::llabs(phase.polled - static_cast<int64_t>(phase.counted)) <= 8, "cycles",
+                    format("%s: CYCLES reads %u, the phase was read for %lld cycles", phase.name, phase.counted,
+                           static_cast<long long>(phase.polled)));
+    sum += phase.counted;
+  }
+  uint64_t active = sum - cycles.wait;
+  checks().note(format("iteration: %u cycles counted, phases sum to %llu, budget %u", cycles.iteration,
+                       static_cast<unsigned long long>(sum), kBudgetIteration));
+  checks().expect(cycles.iteration <= kBudgetIteration, "budget",
+                  format("iteration took %u cycles, the target is %u", cycles.iteration, kBudgetIteration));
+  checks().expect(cycles.iteration >= active && cycles.iteration <= sum + kBudgetSequencing, "cycles",
+                  format("CYCLES_ITER %u against the phases, %llu without the wait and %llu with it", cycles.iteration,
+                         static_cast<unsigned long long>(active), static_cast<unsigned long long>(sum)));
+  adapt.finish();
+}
+
+ScenarioRegistration registrations[] = {
+    {"adapt_reset", adapt_reset},
+    {"adapt_refusals", adapt_refusals},
+    {"saturated_capture", saturated_capture},
+    {"silent_capture", silent_capture},
+    {"tdd_restart", tdd_restart},
+    {"restart_limit", restart_limit},
+    {"short_bursts", short_bursts},
+    {"abort_wait", abort_wait},
+    {"abort_capture", abort_capture},
+    {"abort_align", abort_align},
+    {"abort_accum", abort_accum},
+    {"abort_solve", abort_solve},
+    {"abort_build", abort_build},
+    {"abort_after_grant", abort_after_grant},
+    {"guard_grant", guard_grant},
+    {"mute_capture", mute_capture},
+    {"lut_overflow", lut_overflow},
+    {"gain_bound", gain_bound},
+    {"build_reject_then_adapt", build_reject_then_adapt},
+    {"constant_envelope", constant_envelope},
+    {"capture_edges", capture_edges},
+    {"align_range", align_range},
+    {"phase_cycles", phase_cycles},
+};
+
+}  // namespace
+}  // namespace sim
