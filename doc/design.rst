@@ -34,11 +34,11 @@ The latency is the same in every mode, bypass included.
 unit             cycles     main contents
 ===============  =========  ===================================================
 hmp_carrier      11         cadence, channel filter, NCO, mixer, gains, sum
-hmp_interp       5          five polyphase outputs, rate buffer
-CFR stage (x2)   90         peak pipeline and scale unit, main delay, pulse sum
+hmp_interp       4          five polyphase outputs, rate buffer
+CFR stage (x2)   86         peak pipeline and scale unit, main delay, pulse sum
 hmp_dpd_act      21         magnitude (10), lookup, interpolation, products
 hmp_guard        8          power measurement, gain, rounding
-total            225        carrier slot to the DAC pair
+total            216        carrier slot to the DAC pair
 ===============  =========  ===================================================
 
 The total is measured by ``hmp_sim`` and printed with every run.
@@ -55,7 +55,11 @@ The digits are added in groups of up to eight, and only each group's sum is
 registered, at the width its result can occupy (``hmp_carrier_csd_pkg``
 works out the grouping).
 The engine filters carrier 0 in the clock after a slot and carrier 1 in the
-clock after that, from per-carrier delay lines. One quarter-wave table gives
+clock after that, from per-carrier delay lines. The delay lines shift only in
+slots, so they run on a clock gated by ``hmp_clock_gate`` (open in slots and
+in reset) instead of holding through an enable multiplexer per flop. The
+carrier select of the engine is registered once per tap, so no net drives
+the multiplexers of a whole line. One quarter-wave table gives
 sine and cosine for both NCOs, and one three-multiplier complex mixer and two
 gain multipliers are shared by the carriers. New enables and frequency words
 apply at the marked slot, and new gains when the marker reaches the gain
@@ -64,13 +68,49 @@ stage.
 Interpolator
 ------------
 
-The interpolator has 115 taps, 23 per phase, and computes all five phases of
-one input in one clock from constant shift-and-add products, grouped and
-registered as in the channel filter. Phases 0 and 4,
+The interpolator has 55 taps, 11 per phase, and computes all five phases of
+one input in one clock from constant shift-and-add products. Phases 0 and 4,
 and phases 1 and 3, are mirror images, so each pair is formed as a sum and a
-difference, which needs 58 constant products per component instead of 115. A
-ten-entry rate buffer emits one pair per clock. After priming its occupancy
-repeats the pattern 5, 3, 6, 4, 2, which a bound assertion checks.
+difference, which needs 28 constant products per component instead of 55.
+The generator quantizes the coefficients to a budget of signed digits against
+the specified response, and the 28 products hold 98 digits. The products are
+added in groups of up to eight digits as in the channel filter, and each
+group sum is registered without the zero bits below its lowest digit. The
+next stage adds the groups of each phase, rounds, saturates and writes the
+rate buffer. Every sum is taken modulo the width of the rounded phase output
+before saturation, which is exact because only the final value must fit.
+
+The input history shifts on a clock gated by the input valid, so that valid
+drives one clock gate instead of an enable multiplexer on each of the 352
+history flops, and each half of the rate buffer is written through its own
+clock gate. A ten-entry rate buffer emits one pair per clock. After priming
+its occupancy repeats the pattern 5, 3, 6, 4, 2, which a bound assertion
+checks.
+
+The unit's area was measured before and after the change to the ±10.5 MHz
+band with Yosys 0.69 against the typical-corner library
+(``sg13g2_stdcell_typ_1p20V_25C``): ``read_slang`` of ``rtl/hmp.f`` with
+``HMP_IHP_CELLS`` defined and ``hmp_top`` as top with the hierarchy kept,
+``hierarchy -top`` on the interpolator (``hmp_interp$hmp_top.u_interp``),
+``synth -flatten -booth``, ``dfflibmap`` and ``abc`` against that library,
+and ``stat -liberty``. No buffers are inserted, so the figures compare only
+with each other and not with ``make synth``.
+
+===================================  ==========  ==========
+hmp_interp                           before      after
+===================================  ==========  ==========
+taps                                 115         55
+signed digits in the products        287         98
+flops                                4,453       1,585
+standard-cell area (mm²)             0.820       0.281
+of which flops (mm²)                 0.218       0.078
+===================================  ==========  ==========
+
+Synthesized the same way against the slow-corner library
+(``sg13g2_stdcell_slow_1p08V_125C``, ``abc`` with a 13.02 ns delay target)
+and timed in OpenSTA without buffers or wire load, the unit meets 13.02 ns
+with 3.2 ns of slack. Apart from the clocks and the reset, no net in it
+drives more than 68 loads.
 
 CFR stages
 ----------
@@ -84,20 +124,29 @@ and the pulse amplitude, one peak per clock. The seed square of the Newton
 step is a constant table derived from the seed table at elaboration, which
 saves a multiplier per stage. The allocator gives the peak to the
 lowest-numbered free generator, or replaces the sample by its clip value when
-none is free. A peak reaches the allocation register 15 clocks after it
-enters the stage.
+none is free. A peak reaches the allocation register 13 clocks after it
+enters the stage. The scale unit takes 7 of them, because its Newton step
+and its clip value each hold one product and a short add in one clock.
 
-``hmp_cfr_cpg`` holds the main delay (69 words of a 256-word two-port RAM
+``hmp_cfr_cpg`` holds the main delay (67 words of a 256-word two-port RAM
 built from two 256x32 macros), the generators and the pulse sum. Each
 generator (``hmp_cfr_gen``) owns a 256x64 single-port RAM with the active and
 shadow banks of its copy of the pulse table, reads one word (two taps) per
 clock for 128 clocks and retires in the next. A one-tap holding register
 absorbs a lane-1 start. APB writes are broadcast to the shadow bank of every
 copy and taken by each copy in a clock in which it does not read. A read is
-answered by the lowest-numbered copy that is not reading. The generator
-outputs are summed in an adder tree with as many levels as NUM_CPG needs,
-each level only as wide as its sum, and subtracted from the delayed main path
-with the rounding constant folded into the main term. Only the lane that is
+answered by the lowest-numbered copy that is not reading. The amplitude of a
+new pulse is rounded to 10 bits once in ``hmp_cfr_cpg`` and taken by its
+generator in the clock after the start, when the last product of the
+previous pulse has been formed. A generator forms its three products per lane
+(11-bit tap or tap sum by 10-bit amplitude or amplitude sum) in the clock
+after the table word is registered, with the pre-adders in front of the
+multipliers. The two differences of each complex term are formed in front of
+the first adder level. The terms are summed in an adder tree with as many
+levels as NUM_CPG needs, each level only as wide as its sum, and subtracted
+from the delayed main path with the rounding constant folded into the main
+term. The tree carries the 4 fractional bits of the products, which the
+final rounding needs to be exact. Only the lane that is
 not the peak candidate travels beside the scale unit, and the main-path pair
 is rebuilt at the allocation register. A stage has ``10 + 6 NUM_CPG`` multipliers, 34
 in the default build.
@@ -108,9 +157,10 @@ Predistorter
 ``hmp_magnitude`` computes the exact integer magnitude in 10 clocks (squares,
 power and eight two-bit square-root stages) and carries a user tag along, so
 other units can reuse it without knowing its latency. The actuator registers
-the LUT index and fraction of every branch and lane, with one index register
-per read port to bound the select fan-out, reads every value that a
-pair needs in one clock from the active banks, interpolates, forms the
+the LUT index and fraction of every branch and lane, with one index and
+entry-order register per read port to bound the select fan-out, reads every
+value that a pair needs in one clock from the active banks and registers the
+two entries already in order (lower grid point first), interpolates, forms the
 diagonal products and the single cross-term product per lane, sums them in
 one carry-save stage and one final adder, rounds to ``v``, applies ``G_out``
 and rounds to ``z``. DPD_CTRL.ENABLE is sampled with each pair on the edge
@@ -426,6 +476,176 @@ answers to it. It turns DPD_CTRL writes into the ``adapt_start``,
 busy flags are registered, so they are high from the cycle after the write,
 before any further APB access can complete.
 
+Word widths
+-----------
+
+The tap and amplitude widths of the CFR pulse generators, and the LUT entry
+and interpolation fraction widths of the predistorter, were chosen from
+sweeps of the bit-exact model. ``make width-sweep-cfr`` and
+``make width-sweep-act`` run them (``dv/model/width_check.cpp``), measure
+every point with ``dv/scripts/analyze.py`` and print the tables below. The
+lists can be changed with ``WIDTH_TAPS``, ``WIDTH_AMPLITUDES``,
+``WIDTH_ENTRIES`` and ``WIDTH_FRACTIONS``, and ``WIDTH_GRID=1`` sweeps every
+pair instead of one width at a time. ``make width-sweep-cfr`` fails if the
+specified widths miss the CFR target with its margin.
+
+CFR pulse generators
+~~~~~~~~~~~~~~~~~~~~
+
+The CFR sweep runs the model's carrier path, interpolator and both stages on
+the stimulus of the tests ``one_carrier_cfr_target`` (one 18 MHz carrier at
+-13 dBFS) and ``two_carrier_cfr_target`` (two 9 MHz carriers at ±6 MHz,
+-16 dBFS each), 120,000 composite samples each, and on the one-carrier case
+12 dB lower (``one_low``). The threshold is set for 8.0 dB. The amplitude is
+rounded in absolute steps, so its error grows as the signal level drops, and
+the low case shows that. A point holds when every case has its 0.01 % PAPR
+within 0.2 dB of 8.0 dB and its EVM at most 3 %, which keeps 0.1 dB and 1 %
+of margin to the target, and when the stage-2 ACLR is at most 0.5 dB above
+its figure at 16-bit widths, so the pulses do not raise the adjacent-channel
+floor under the linearization tests. Each row gives PAPR (dB), EVM (%) and
+ACLR (dBc) at the stage-2 output.
+
+===  ===  ======  ====  ======  ======  ====  ======  ======  ====  ======  =====
+tap  amp  one dB  %     dBc     two dB  %     dBc     low dB  %     dBc     holds
+===  ===  ======  ====  ======  ======  ====  ======  ======  ====  ======  =====
+16   16   7.99    1.89  -80.34  8.01    1.90  -83.74  8.00    1.89  -76.36  yes
+14   16   7.99    1.89  -80.34  8.01    1.90  -83.76  8.00    1.89  -76.36  yes
+13   16   7.99    1.89  -80.34  8.01    1.90  -83.75  8.00    1.89  -76.36  yes
+12   16   7.99    1.89  -80.33  8.01    1.90  -83.76  8.00    1.89  -76.35  yes
+11   16   7.99    1.89  -80.29  8.01    1.90  -83.49  8.00    1.89  -76.33  yes
+10   16   7.99    1.89  -80.16  8.01    1.90  -83.16  8.00    1.89  -76.28  no
+9    16   7.99    1.89  -79.58  8.01    1.91  -80.53  8.00    1.89  -76.04  no
+8    16   7.99    1.90  -77.83  8.01    1.92  -75.52  8.00    1.90  -75.20  no
+16   14   7.99    1.89  -80.34  8.01    1.90  -83.75  8.00    1.89  -76.36  yes
+16   13   8.00    1.89  -80.34  8.01    1.90  -83.75  8.00    1.89  -76.36  yes
+16   12   8.00    1.89  -80.34  8.01    1.90  -83.75  8.00    1.89  -76.35  yes
+16   11   8.00    1.89  -80.34  8.02    1.90  -83.75  8.01    1.89  -76.36  yes
+16   10   8.00    1.89  -80.34  8.02    1.90  -83.74  8.03    1.89  -76.37  yes
+16   9    8.01    1.89  -80.35  8.03    1.90  -83.74  8.07    1.91  -76.38  yes
+16   8    8.03    1.89  -80.35  8.05    1.91  -83.72  8.18    1.93  -76.41  yes
+11   10   8.00    1.89  -80.29  8.02    1.90  -83.51  8.04    1.89  -76.35  yes
+===  ===  ======  ====  ======  ======  ====  ======  ======  ====  ======  =====
+
+The last row is the specified pair, 11-bit taps and a 10-bit amplitude. A
+grid sweep (``WIDTH_GRID=1 WIDTH_TAPS=12,11,10 WIDTH_AMPLITUDES=12,11,10``)
+holds for every pair with 11- or 12-bit taps and misses for every pair with
+10-bit taps, on the two-carrier ACLR.
+
+The generators use 11-bit taps and a 10-bit amplitude. Taps of 10 bits raise
+the two-carrier ACLR by 0.6 dB. Amplitudes of 9 and 8 bits still hold, but
+they move the PAPR of the low case by 0.07 and 0.18 dB, against 0.03 dB at
+10 bits, which would leave little margin a few decibels lower. The table
+keeps 16 bits with 15 fractional bits at the APB window, so a table can
+still be read back as written. The generator products are 11 by 11 and 10
+by 12 bits instead of 16 by 17.
+
+The per-unit area of one stage was measured before and after the change with
+Yosys 0.69 against the typical-corner library
+(``sg13g2_stdcell_typ_1p20V_25C``): ``read_slang`` of ``rtl/common.f``, the
+coefficient package and ``rtl/cfr.f`` with ``HMP_IHP_MACROS`` defined and the
+CFR unit testbench wrapper (``dv/unit/cfr_stage/tb_cfr_stage.sv``) as top,
+``synth -booth``, ``dfflibmap`` and ``abc`` against that library, and
+``stat -liberty``. The SRAM macros are black boxes and not counted, and no
+buffers are inserted, so the figures compare only with each other and not
+with ``make synth``.
+
+=====================================  ===========  ==========
+one CFR stage, NUM_CPG 4 (mm²)         before       after
+=====================================  ===========  ==========
+four generators (``hmp_cfr_gen``)      0.482        0.209
+``hmp_cfr_cpg`` without generators     0.110        0.116
+``hmp_cfr_scale``                      0.124        0.113
+``hmp_cfr_peak`` without scale unit    0.086        0.086
+stage                                  0.803        0.521
+of which flops                         0.278        0.190
+=====================================  ===========  ==========
+
+The unit figures come from the same run with the hierarchy kept. The stage
+is still above its 0.50 mm² share of the plan, which is judged on
+``make synth`` without buffers, and ``make synth`` has not been rerun.
+
+Predistorter
+~~~~~~~~~~~~
+
+The actuator sweep runs a copy of the actuator arithmetic with the entry
+width (two integer bits, the rest fractional) and the fraction width as
+parameters, which must match ``run_actuator`` bit for bit at today's widths
+before any point is measured. The LUT is the fixed LUT of the tests
+``one_carrier_pa`` and ``one_carrier_pa_strong``, fitted offline from the
+double-precision coefficients and quantized to each entry width. The drive
+is the stage-2 output of one 18 MHz carrier with CFR at 8.0 dB, and the PA
+runs at 6 dB back-off. A point holds when ACLR at the PA output improves by
+at least 15 dB on the PA without predistortion and ends within 2 dB of the
+double-precision actuator with the same coefficients.
+
+Without predistortion the PA output has an ACLR of -34.62 dBc (default) and
+-33.43 dBc (strong), and with the double-precision actuator -65.15 and
+-71.49 dBc. One width at a time (``make width-sweep-act``):
+
+=======  =====  ========  ======  ===========  =========  =====
+PA       entry  fraction  ACLR    improvement  to double  holds
+=======  =====  ========  ======  ===========  =========  =====
+default  16     10        -65.11  30.49        0.04       yes
+default  15     10        -65.03  30.41        0.12       yes
+default  14     10        -65.13  30.51        0.02       yes
+default  13     10        -64.20  29.58        0.95       yes
+default  12     10        -62.76  28.14        2.39       no
+default  11     10        -59.23  24.61        5.92       no
+default  10     10        -53.95  19.33        11.20      no
+default  16     9         -65.11  30.49        0.04       yes
+default  16     8         -65.11  30.49        0.04       yes
+default  16     7         -65.12  30.50        0.03       yes
+default  16     6         -65.11  30.49        0.04       yes
+default  16     5         -65.08  30.46        0.07       yes
+default  16     4         -64.90  30.28        0.25       yes
+strong   16     10        -71.32  37.89        0.17       yes
+strong   15     10        -71.08  37.65        0.41       yes
+strong   14     10        -71.09  37.66        0.40       yes
+strong   13     10        -68.69  35.26        2.80       no
+strong   12     10        -65.46  32.03        6.03       no
+strong   11     10        -59.98  26.55        11.51      no
+strong   10     10        -55.28  21.85        16.21      no
+strong   16     9         -71.32  37.89        0.17       yes
+strong   16     8         -71.32  37.89        0.17       yes
+strong   16     7         -71.32  37.89        0.17       yes
+strong   16     6         -71.27  37.84        0.22       yes
+strong   16     5         -71.10  37.67        0.39       yes
+strong   16     4         -70.44  37.01        1.05       yes
+=======  =====  ========  ======  ===========  =========  =====
+
+Both widths together (``make width-sweep-act WIDTH_GRID=1 WIDTH_ENTRIES=14,13
+WIDTH_FRACTIONS=8,6,5,4``):
+
+=======  =====  ========  ======  ===========  =========  =====
+PA       entry  fraction  ACLR    improvement  to double  holds
+=======  =====  ========  ======  ===========  =========  =====
+default  14     8         -64.67  30.05        0.48       yes
+default  14     6         -64.66  30.04        0.49       yes
+default  14     5         -64.61  29.99        0.54       yes
+default  14     4         -64.41  29.79        0.74       yes
+default  13     8         -63.58  28.96        1.57       yes
+default  13     6         -63.53  28.91        1.62       yes
+default  13     5         -63.55  28.93        1.60       yes
+default  13     4         -63.35  28.73        1.80       yes
+strong   14     8         -70.58  37.15        0.91       yes
+strong   14     6         -70.55  37.12        0.94       yes
+strong   14     5         -70.37  36.94        1.12       yes
+strong   14     4         -69.75  36.32        1.74       yes
+strong   13     8         -68.37  34.94        3.12       no
+strong   13     6         -68.34  34.91        3.15       no
+strong   13     5         -68.20  34.77        3.29       no
+strong   13     4         -67.77  34.34        3.72       no
+=======  =====  ========  ======  ===========  =========  =====
+
+The narrowest widths that hold on both PA models are 14-bit entries and a
+4-bit fraction, with 0.26 dB left to the 2 dB limit on the strong PA (a 5-bit
+fraction leaves 0.88 dB). Entries of 13 bits hold on the default PA but miss
+the limit on the strong one by 0.8 dB or more. The actuator keeps 16-bit
+entries and the full fraction for now, because the LUT build of
+``hmp_lutgen``, its gain check and the adaptation tests are specified on the
+16-bit entry format. A change of the entry width changes the LUT window, the
+build and the latch arrays together.
+
 Memories
 --------
 
@@ -439,7 +659,7 @@ maps to ``sg13g2_lgcp_1`` when ``HMP_IHP_CELLS`` is defined.
 memory               owner           organisation (default build)           macros
 ===================  ==============  =====================================  ==========
 pulse table copies   hmp_cfr_cpg     per generator, 2 banks of 128 x 64     8 x 1P 256x64
-CFR main delay       hmp_cfr_cpg     per stage, 69 of 256 x 64              4 x 2P 256x32
+CFR main delay       hmp_cfr_cpg     per stage, 67 of 256 x 64              4 x 2P 256x32
 LUT banks            hmp_dpd_act     8 branches x 32 entries x 32 bits, 2   latches
 reference capture    hmp_obs         2,048 x 64, two samples a word         1P 2048x64
 observation capture  hmp_obs         2,048 x 64, two samples a word         1P 2048x64

@@ -33,7 +33,7 @@ First review
      - serious
      - A commit marker travels with the stream and each unit switches on the
        marked sample. Committed registers refuse writes until COMMIT_DONE.
-     - ``commit_all`` (present)
+     - ``commit_all``, register file unit test ``commit_refusals`` (present)
    * - R3
      - Checking diagonally loaded coefficients against plain least squares
        misses the -40 dB target by a wide margin.
@@ -54,15 +54,17 @@ First review
      - serious
      - Abort and abort acknowledge in the phase handshake, windows freed only
        after it, and the sequencer alone grants the swap.
-     - ABORT in each phase, trips around the swap grant (to come)
+     - ``min_adapt_abort_*`` in each phase, ``min_adapt_abort_after_grant``
+       and ``min_adapt_guard_grant``
    * - R6
      - LUT_SWAP and BUILD could bypass a reject, swapping a rejected or half
        built bank into use.
      - serious
      - Stale mark on a rejected or aborted build, LUT_SWAP refused while stale
        or busy, BUILD refused while busy.
-     - ``lut_refusals`` for the stale rules (present), run and build rules (to
-       come)
+     - ``lut_refusals`` for the stale rules, ``adapt_refusals`` for the run
+       and build rules, ``adapt_lut_overflow`` for LUT_SWAP after a rejected
+       build
    * - R7
      - Pulse-table writes pending at a commit left generator copies with
        different tables, and a partly written table mixed two generations.
@@ -87,12 +89,12 @@ First review
      - Unbounded TDD restarts hung a run without an interrupt.
      - minor
      - RESTART_LIMIT rejects the iteration.
-     - short transmit bursts (to come)
+     - ``adapt_short_bursts`` and ``adapt_restart_limit``
    * - R11
      - A mute or a ramp-up during a capture biased the fit.
      - minor
      - Capture waits for unity guard gain, and a mute rejects the iteration.
-     - mute during capture (to come)
+     - ``adapt_mute_capture`` and ``min_adapt_guard_grant``
    * - R12
      - A threshold change between qualification and scaling could give a
        negative pulse amplitude.
@@ -104,12 +106,13 @@ First review
      - minor
      - The CFR target is measured on the stage-2 output and the histogram has
        a source select.
-     - ``cfr_papr`` and ``histogram`` (present)
+     - ``one_carrier_cfr_target``, ``hist_gap`` and the guard unit tests
+       (present)
    * - R14
      - ``c_cur`` had no reset value.
      - minor
      - Identity at reset, and firmware builds the identity LUT before ENABLE.
-     - reset-state test of the adaptation registers (to come)
+     - ``adapt_reset`` and ``min_adapt_reset``
    * - R15
      - The Gram RAM could not hold 560 entries of 96 bits, and four lags per
        pass missed the alignment budget.
@@ -121,7 +124,7 @@ First review
        counters had two owners.
      - minor
      - Wording fixed, and the guard owns the clip counters.
-     - none needed
+     - guard unit test ``clear_same_cycle`` (present)
 
 Second review
 -------------
@@ -143,7 +146,7 @@ Second review
      - serious
      - A build rejects with reason LUT_OVERFLOW when any branch entry exceeds
        the LUT format before saturation. The gain check stays.
-     - LUT build with an overflowing entry (to come)
+     - ``adapt_lut_overflow``
    * - S2
      - Rows at the capture edges, without valid delayed samples or aligned
        data, enter the fit and dominate the memory-tap directions. A reference
@@ -152,14 +155,14 @@ Second review
      - Alignment reports the first and last valid aligned sample, and only
        rows whose delayed samples are all valid are accumulated, in the
        design and the reference alike.
-     - accumulation at zero and large lags against the reference (to come)
+     - ``min_adapt_capture_edges``
    * - S3
      - The loaded pivot never falls below ``2^-LAMBDA G_ii``, so a pivot limit
        of ``2^-16 G_ii`` can never trip for LAMBDA up to 16, and a
        constant-envelope capture is accepted.
      - serious
      - The limit is a multiple, greater than one, of the loading term.
-     - constant-envelope capture rejected with PIVOT (to come)
+     - ``min_adapt_constant_envelope``
    * - S4
      - A BUILD rejected by the gain check left its coefficients in ``c_cur``,
        and the next damped update blended half of them into a LUT that went
@@ -167,4 +170,4 @@ Second review
      - serious
      - BUILD builds from ``c_new``, and ``c_cur`` takes ``c_new`` only at the
        swap acknowledge.
-     - rejected BUILD followed by an adaptation (to come)
+     - ``min_adapt_build_reject_then_adapt``

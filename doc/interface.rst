@@ -144,10 +144,22 @@ table                  content
 ``RSQRT_SEED[i]``      ``round(65536 / sqrt((i + 0.5) / 256))`` for *i* from 64 to 255
 =====================  ===============================================================
 
-The channel filter passes an 18 MHz occupied carrier at 30.72 Msample/s
-(passband edge 9 MHz, stopband edge 11 MHz). The interpolator passes the
-composite band of ±13.5 MHz at 153.6 Msample/s and stops from 17.22 MHz, the
-lowest image frequency.
+Both filters are linear phase, and their coefficients as quantized meet the
+responses below. The ripple is the largest deviation of the passband gain from
+its nominal value, which is 1 for the channel filter and 5 for the
+interpolator (1 for each of its phases). The attenuation is taken relative to
+that nominal gain, from the stopband edge to half the sample rate.
+
+==============  ===============  =============  =============  ========  ==============
+filter          sample rate      passband edge  stopband edge  ripple    attenuation
+==============  ===============  =============  =============  ========  ==============
+channel filter  30.72 Msample/s  9 MHz          11 MHz         ±0.05 dB  at least 60 dB
+interpolator    153.6 Msample/s  10.5 MHz       20.22 MHz      ±0.05 dB  at least 70 dB
+==============  ===============  =============  =============  ========  ==============
+
+The channel filter passes an 18 MHz occupied carrier. The interpolator passes
+the composite band of ±10.5 MHz and stops from 20.22 MHz, the lowest image of
+that band (30.72 MHz less 10.5 MHz).
 
 Carrier path
 ~~~~~~~~~~~~
@@ -190,9 +202,11 @@ composite sample is constant in every mode. Its value is printed by
 ``hmp_sim``.
 
 The composite is formed at 30.72 Msample/s, so the occupied bands of the
-carriers after their NCO offsets must lie within ±13.5 MHz (for example one
-18 MHz carrier at 0 Hz, or two 9 MHz carriers at ±6 MHz). Outside that limit
-the carriers fold onto each other. Nothing in the block checks this limit.
+carriers after their NCO offsets must lie within ±10.5 MHz, the
+interpolator's passband (for example one 18 MHz carrier at 0 Hz, or two 9 MHz
+carriers at ±6 MHz). Outside that limit the interpolator no longer passes the
+band flat or suppresses its images, and past ±15.36 MHz the carriers fold onto
+each other. Nothing in the block checks this limit.
 
 CFR stage
 ~~~~~~~~~
@@ -217,7 +231,9 @@ on unsigned integers and every shift a truncation.
 4. ``q = min((T y1) >> (16 - k), 65535)``.
 
 The clip value is ``clip_I = round(x_I q, 16)`` and ``clip_Q = round(x_Q q,
-16)`` on signed products, and the pulse amplitude is ``c = x - clip``.
+16)`` on signed products, and the pulse amplitude is ``c = x - clip``. The
+generators use it rounded to 10 bits, ``c' = sat10(round(c, 6))`` per
+component, where ``sat10`` clamps symmetrically to ±511.
 
 Peaks are allocated in sample order to the lowest-numbered free pulse
 generator. A generator given the peak in pair *j* is free again for a peak in
@@ -225,15 +241,17 @@ pair ``j + 129`` or later. A peak that finds no free generator is hard-clipped:
 ``x[n]`` is replaced by its clip value, no pulse is started, the stage's clip
 counter increments and IRQ_STATUS.CFR_CLIP is set.
 
-The pulse table ``h[t]``, *t* from 0 to 254, holds complex taps with 15
-fractional bits, centred on tap 127. With ``x'`` the input after hard
-clipping, the stage output is
+The pulse table ``h[t]``, *t* from 0 to 254, holds complex 16-bit taps with
+15 fractional bits, centred on tap 127. The generators use the top 11 bits of
+every tap, ``h'[t] = h[t] >> 5`` per component (an arithmetic shift). The low
+5 bits are stored and read back but take no part in the output. With ``x'``
+the input after hard clipping, the stage output is
 
-``out[n] = sat(round(x'[n] 2^15 - sum c_e h_e[n - n_e + 127], 15))``
+``out[n] = sat(round(x'[n] 2^4 - sum c'_e h'_e[n - n_e + 127], 4))``
 
 per component, the sum taken over every allocated peak *e* at sample ``n_e``
-with ``|n - n_e| <= 127``, using the table ``h_e`` in force at sample ``n_e``.
-The complex product ``c h`` is exact.
+with ``|n - n_e| <= 127``, using the table ``h'_e`` in force at sample
+``n_e``. The complex products ``c' h'`` and their sum are exact.
 
 Predistorter
 ~~~~~~~~~~~~

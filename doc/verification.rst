@@ -33,19 +33,27 @@ simulation.
 pulse routine, a generalized memory polynomial PA with compression and AM/PM
 whose coefficients can change at a given sample, the observation path
 (integer and fractional delay, complex gain, DC offset, noise and 14-bit
-quantization) and a double-precision predistorter of the same structure,
-fitted offline by indirect learning. ``dv/scripts/analyze.py`` computes ACLR
+quantization), a double-precision predistorter of the same structure,
+fitted offline by indirect learning, the specified DC removal, capture
+statistics and alignment (``hmp_align_ref``), and a double-precision model of
+the on-chip adaptation (``hmp_adapt_ref``). ``make adapt-check`` checks the
+streaming PA and observation models against the whole-vector ones, the LUT
+build, damped update, alignment and DC removal against known answers, and
+``check_coef.py`` on synthetic captures. ``dv/scripts/analyze.py`` computes ACLR
 (E-UTRA definition, adjacent channels at ±B/0.9 over the occupied bandwidth
 B), EVM and the PAPR at a CCDF of 0.01 % with ``scipy.signal.welch`` and
 NumPy, and ``dv/scripts/check_filters.py`` checks the composite and the
-interpolator output of a run against ``scipy.signal.upfirdn``.
+interpolator output of a run against ``scipy.signal.upfirdn`` and both
+filters' coefficient tables against their specified responses.
 
 Unit testbenches
 ----------------
 
-The CFR stage and the predistorter have testbenches of their own
-(``dv/unit``), which drive the unit ports directly and compare every output
-sample with the model.
+The CFR stage, the predistorter, the guard and the register file have
+testbenches of their own (``dv/unit``), which drive the unit ports directly
+and compare every output sample with the model. The guard and register file
+testbenches place the same-cycle cases of the table of requests that meet in
+the interface specification, and expect the outcome that its rules give.
 
 ==================  ==========================================================
 testbench           tests
@@ -63,6 +71,18 @@ predistorter        identity LUT, random LUTs with saturation, ENABLE right
                     commit after reset, reset in mid-traffic, random initial
                     state, random traffic (MEM_DEPTH 2 and 4, LUT_ENTRIES 16,
                     32 and 64)
+guard               reset state, power and peak trips in one pair and in one
+                    window, CLEAR_COUNTERS in the cycle of a trip, a clip and
+                    a saturation, HIST_START while busy, histograms started
+                    after reset and across gaps in both sources (HIST_TS and
+                    bins), random trips and releases with gaps from random
+                    initial state
+register file       reset values and an access in cycle 0, read-back of the
+                    transmit registers, W1C of IRQ_STATUS in the cycle of an
+                    event for every transmit interrupt, CLEAR_COUNTERS in the
+                    cycle of an underflow, COMMIT in the cycle of a frame
+                    strobe edge, refusals while armed and in flight, MUTE and
+                    RELEASE in one write, SAMPLE_COUNT
 ==================  ==========================================================
 
 Top-level tests
@@ -95,48 +115,232 @@ cfr_overflow               more coincident peaks than generators
 guard, guard_retrip        power and peak trips, ramp, ``pa_mute``, RELEASE,
                            firmware MUTE, histogram, RELEASE into a standing
                            fault
+hist_gap                   histograms started after a reset in gapped traffic,
+                           before the stage-2 output and before the
+                           predistorter output are valid, HIST_TS exact
 counters, sample_count     counters, CLEAR_COUNTERS, interrupts, SAMPLE_COUNT
 reset_traffic              reset in mid-traffic, APB access and carrier
                            transfer in the first cycle after reset, reset
                            values of every register and port
 random_init_*              runs from random initial state
 min_*, max_*               the parameter extremes
+mid_*                      memory depth 3 and a 2,048-sample capture
 one_carrier_pa             fixed-LUT linearization against the PA model
-adapt_*                    adaptation (not built, known failures)
+two_carrier_retune_late    the requirements' second command, a retune of
+                           carrier 1 at composite sample 120,000
+adapt_*                    adaptation, see below
 =========================  ===================================================
+
+Adaptation runs
+~~~~~~~~~~~~~~~
+
+With ``--adapt N`` the harness closes the loop through its own models. Every
+DAC pair goes through the PA model and the observation model and is driven on
+``obs_data`` in the next cycle with ``obs_valid`` high. The PA is scaled so
+that its 1 dB compression point lies the back-off above the DAC rms without
+predistortion, so ``G_out`` is part of the plant. The observation path delays
+by 37.3 samples, applies a gain of 0.17 + 0.11j, a DC offset of 12 - 7j and
+1 LSB of noise per component, and rounds and saturates to 14 bits. While
+``tdd_tx_on`` is low the PA output is zero. OBS_DELAY is set to the even part
+of the loop delay from ``v`` to ``obs_data``, which the harness takes from its
+taps. Firmware builds the identity LUT with BUILD, sets ENABLE, starts traffic
+at a composite rms of -10 dBFS and runs N runs of ITER_COUNT 1 at MU 0.75
+(``--mu``). The level matters: at -13 dBFS the fitted polynomials overflow the
+LUT format at the top of the grid from the second iteration on, in the
+double-precision model as well, because the grid reaches far above the
+largest magnitude of the capture.
+
+A monitor on the LUT build port mirrors the shadow bank. Each acknowledged
+swap hands the mirrored bank to the scoreboard, which places it by SWAP_TS as
+it places LUT_SWAP, so the actuator output is checked bit for bit across every
+on-chip swap. After every run the harness reads back the captures, ALIGN_*,
+PRESCALE, SOLVE_CTRL, CYCLES_* and the three coefficient vectors, writes them
+to files and checks the following.
+
+==================  ==========================================================
+check               rule
+==================  ==========================================================
+``c_ls``            ``check_coef.py`` builds the basis from the read-back
+                    ``y'`` as specified and solves the loaded problem with
+                    ``numpy.linalg.lstsq``. The normalized error must be at
+                    most -40 dB.
+``c_new``           equal to ``c_cur + ((c_ls - c_cur) MU) >> 15`` from the
+                    ``c_cur`` read before the run
+``c_cur``           equal to ``c_new`` after an accepted iteration
+LUT                 every entry written on the build port equals the build of
+                    ``c_cur`` by the specified Horner arithmetic, and that
+                    build passes its checks. A GAIN_BOUND or LUT_OVERFLOW
+                    reject must be the one the same arithmetic gives for
+                    ``c_new``.
+reference capture   equal to the model's branch sum ``v`` from CAPTURE_TS on
+observation         the harness keeps every pair it drove on ``obs_data``,
+                    replays the DC estimate up to the capture and stores the
+                    capture as specified. CAPTURE_SAT, CAPTURE_POWER and
+                    CAPTURE_PEAK must equal the replay, and ALIGN_DELAY,
+                    ALIGN_GAIN, ALIGN_RANGE and every sample of ``y'`` must
+                    equal the specified alignment of the replayed observation
+                    against the read-back reference capture. The replay is
+                    skipped after a discarded capture, whose cycles are not
+                    visible.
+PRESCALE            equal to the fields that the peak of ``y'`` over
+                    ALIGN_RANGE gives, and each field puts the largest scaled
+                    component of its power in [2^15, 2^17) where the range
+                    allows it
+bench               ALIGN_DELAY within 2.5 samples of the delay the bench
+                    applies beyond OBS_DELAY, ALIGN_GAIN within 15 % of half
+                    the inverse of the observation gain times ``G_out`` (the
+                    filtered observation has one more fractional bit),
+                    ALIGN_RANGE spanning the capture less the lag and 16
+                    samples
+cycles              wait at most SETTLE + 128, capture at most
+                    CAPTURE_LEN/2 + OBS_DELAY/2 + 128, alignment 60,000,
+                    accumulation 600,000, solve 40,000, build 4,000,
+                    sequencing 2,000 and the iteration 768,000, in every build
+==================  ==========================================================
+
+With ``--adapt-single`` the harness runs one ADAPT with ITER_COUNT N instead
+and checks the last iteration only. The exact update is not checked then,
+because ``c_cur`` of the previous iteration cannot be read during a run.
+
+After the last iteration the harness measures 120,000 samples that start
+4,096 samples after the last swap. The PA model is run on the DAC samples, on
+the stage-2 output scaled by ``G_out`` (no predistortion) and on the DAC
+stream of the double-precision model. That model has the same 2M branches,
+basis, rows, LAMBDA, MU and iteration count. It captures at the chip's
+CAPTURE_TS positions from the same PA model, with the observation noise
+referred to the PA output, aligns ideally, fits by the loaded least squares
+and applies the damped update, all in double precision. The adapted ACLR must
+lie within 2 dB of the double-precision model's. For one carrier on the
+default PA at 6 dB back-off after six or more iterations it must also improve
+on no predistortion by at least 15 dB. Every run prints ACLR, EVM and the
+0.01 % PAPR of the stage-2 output, the DAC port and the three PA outputs, and
+the cycles of each iteration and phase.
+
+=========================  ===================================================
+test                       what it exercises
+=========================  ===================================================
+adapt_one_carrier          the requirements' first command, six checked
+                           iterations, the improvement target, the CFR target
+adapt_two_carrier          two 9 MHz carriers at ±6 MHz, three iterations in
+                           one run
+adapt_gout_08              ``G_out`` of 0.8, six iterations in one run, the
+                           improvement target and the double-precision model
+                           at unity ``G_out`` within 2 dB (design review R1)
+min_adapt_one_carrier      1,024-sample capture, memory depth 2, 16 entries,
+                           six iterations
+mid_adapt_one_carrier      2,048-sample capture, memory depth 3
+max_adapt_one_carrier      64 entries, two iterations
+adapt_pa_step              the requirements' third command: the PA changes
+                           from the default to the strong model halfway
+                           through the observation capture of iteration 4 of
+                           8, every iteration checked, and the final ACLR
+                           within 2 dB of the double-precision model that
+                           sees the same step
+=========================  ===================================================
+
+Adaptation controls
+~~~~~~~~~~~~~~~~~~~
+
+The directed adaptation tests drive ``tdd_tx_on`` and the observation port
+through the PA and observation models and check every outcome against the
+adaptation rules of the interface specification. A rejected run or build is
+checked for its reason, the idle status, free windows, ``c_cur`` and SWAP_TS
+read back unchanged, the stale mark and the absence of a swap on the LUT build
+port, and the scoreboard confirms at the end that the actuator never used a
+rejected bank. ADAPT_REJECT must follow an ABORT write within 72 cycles, the
+64 in which the phase stops and 8 for the handshake. The build and swap phases
+are placed by reading ADAPT_STATUS back to back. After an ABORT in CAPTURE
+the next run starts 100,000 cycles later, because the ports only bound the
+cycle in which the aborted capture stops and the DC estimate resumes, and the
+harness replays the next capture exactly. Tests that need whole iterations run
+on the smallest build, where a capture is 1,024 samples.
+
+=================================  ===========================================
+test                               what it exercises
+=================================  ===========================================
+adapt_reset, min_adapt_reset       reset value of every adaptation register,
+                                   the vectors in the coefficient and Gram
+                                   windows, reads in cycle 0 and a refused
+                                   ``c_new`` write while the vectors are set,
+                                   field masks, then a reset during a run,
+                                   and the identity BUILD once the vectors are
+                                   set and while they are being set
+adapt_refusals,                    ADAPT with ITER_COUNT 0, two commands or
+min_adapt_refusals                 ABORT with a command in one write, ABORT
+                                   with nothing running, read-only and unmapped
+                                   window words, commands, windows, settings
+                                   and LUT writes refused during a run and a
+                                   BUILD, ITER_COUNT and MU kept by a plain
+                                   DPD_CTRL write during a run
+adapt_saturated                    SATURATED, also under the highest
+                                   SILENT_LIMIT, and the same observation
+                                   taken at SAT_LIMIT 0xFFFF
+adapt_silent                       SILENT, and the same observation taken at
+                                   SILENT_LIMIT 0
+min_adapt_tdd_restart              ``tdd_tx_on`` and ``obs_valid`` low during
+                                   captures, RESTART_COUNT, CAPTURE_TS and the
+                                   reference capture of the capture that
+                                   completes the iteration
+adapt_restart_limit                a fall of ``tdd_tx_on`` during the settle
+                                   time (no restart), RESTART_LIMIT 2 and 0
+                                   against periodic transmit bursts
+adapt_short_bursts                 bursts shorter than SETTLE and a capture end
+                                   the run with RESTART_LIMIT
+min_adapt_abort_wait to            ABORT in WAIT, CAPTURE, ALIGN, ACCUM, SOLVE
+min_adapt_abort_build              and BUILD, each followed by a whole
+                                   iteration checked against the reference
+min_adapt_abort_after_grant        ABORT in SWAP accepts that iteration, then
+                                   rejects the run
+min_adapt_guard_grant              firmware mute late in BUILD (GUARD, stale
+                                   shadow, no swap) and in SWAP (iteration
+                                   accepted, the next one rejected)
+adapt_mute_capture                 mute during a capture, WAIT held while the
+                                   gain ramps up, a mute present at the start
+                                   of a run, and a BUILD while muted
+adapt_lut_overflow                 branch entries beyond the LUT format with
+                                   the summed gain within the bound, the
+                                   rounding edge at 32767 and -32768, and
+                                   LUT_SWAP refused after one shadow write
+adapt_gain_bound                   static gain over, at and one LSB over
+                                   GAIN_BOUND, complex gains, a bound of one
+min_adapt_build_reject_then_adapt  a BUILD rejected by the gain bound leaves
+                                   ``c_cur``, and the update with MU 0.5 that
+                                   follows starts from it
+min_adapt_constant_envelope        a tone capture rejects with PIVOT at the
+                                   default LAMBDA and leaves the vectors
+min_adapt_capture_edges            residual lags 0, +60 and -60 with
+                                   ALIGN_DELAY, ALIGN_RANGE and the
+                                   coefficients against the reference, then
+                                   lags +64, -65 and ±66 rejected with
+                                   ALIGN_RANGE, the lag search recomputed
+                                   from the captures
+adapt_align_range                  the ALIGN_RANGE rejects at the default
+                                   capture length
+adapt_phase_cycles                 every CYCLES register against its budget
+                                   and against the phases read by polling
+=================================  ===========================================
 
 Mutation testing
 ----------------
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv``, a table of
 deliberate test bugs, to its own copy of the source and runs the test named in
-the row. ``dv/mutants/README.rst`` describes the draw and the outcomes.
+the row, for the units whose own tests pass (every unit). It fails on a
+mutant that is neither killed, proved equivalent by ``eqy`` nor one of at most
+two waivers, and an ``eqy`` proof that cannot run counts as not proved. CI
+runs it. ``make mutants-all`` runs every row. Of the 30 rows, 25 are killed,
+three are proved equivalent by ``eqy`` and two are waived. The adaptation rows
+are tested in the unit testbenches of ``hmp_gram``, ``hmp_align`` and
+``hmp_solve``, where ``abort_filter`` of the alignment testbench was added for
+a mutant that the other cases missed. ``dv/mutants/README.rst`` describes the
+draw, the outcomes and the run time.
 
 Not yet covered
 ---------------
 
-The adaptation path is not built, so the ACLR improvement target, the
-coefficient check against the regularized least-squares solution and every
-adaptation case of the design review are still to come. The test plan for it
-already holds these cases, each from the adaptation rules of the interface
-specification:
+The adaptation tests stay in ``dv/tests/known_failures.txt`` until the
+adaptation path passes them, each with its reason.
 
-=========================  ===================================================
-planned test               expected outcome
-=========================  ===================================================
-lut_overflow               a solve whose branch entry exceeds the LUT format
-                           while the summed gain passes is rejected with
-                           LUT_OVERFLOW, the shadow is stale and ``c_cur``
-                           and the active LUT are unchanged
-capture_edges              at lags of 0 and ±40 only rows with every delayed
-                           sample valid are accumulated, and the coefficients
-                           match the reference on the same rows within -40 dB
-constant_envelope          a constant-envelope capture is rejected with PIVOT
-                           at the default LAMBDA
-build_reject_then_adapt    a BUILD rejected by the gain bound leaves ``c_cur``
-                           unchanged, and a following adaptation with
-                           ``mu = 0.5`` lands on the value computed without it
-=========================  =================================================== Two trips of both
-causes in one window, and an IRQ_STATUS write-one-to-clear in the same cycle
-as a new event, are not tested at the top level, because the exact cycle
-cannot be placed from the ports.
+Two trips of both causes in one window, and an IRQ_STATUS write-one-to-clear
+in the same cycle as a new event, cannot be placed at an exact cycle from the
+ports, so the guard and register file testbenches place them.

@@ -12,7 +12,7 @@ CASES = ROOT / "dv" / "tests" / "cases" / "tests.txt"
 KNOWN = ROOT / "dv" / "tests" / "known_failures.txt"
 BUILD = Path(os.environ.get("HMP_BUILD", ROOT / "build")).resolve()
 MAX_JOBS = 6
-TIME_LIMIT = 600
+TIME_LIMIT = 1200
 
 
 def read_cases(path):
