@@ -20,7 +20,11 @@ SIM_DEPS := $(wildcard rtl/*.sv rtl/*.f dv/sva/*.sv dv/sva/*.f dv/sim/*.sv dv/si
 
 .PHONY: sim $(addprefix sim-,$(SIM_CONFIGS))
 
-sim: $(addprefix sim-,$(SIM_CONFIGS))
+# the configurations build side by side, each with four jobs
+SIM_PARALLEL ?= 4
+
+sim:
+	@$(MAKE) --no-print-directory -j$(SIM_PARALLEL) $(addprefix sim-,$(SIM_CONFIGS))
 
 $(addprefix sim-,$(SIM_CONFIGS)): sim-%: $(SIM_BUILD)/%/hmp_sim
 

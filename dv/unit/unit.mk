@@ -45,19 +45,16 @@ unit-cfr: unit-run-cfr_cpg4
 
 unit-act: unit-run-act_m4_l32
 
-# one configuration at a time, because every build already uses four jobs
+# a few configurations at a time, each build with four jobs
+UNIT_PARALLEL ?= 3
+
 unit-test:
 	@mkdir -p $(UNIT_CASES)
-	@rm -f $(UNIT_CASES)/cfr_stage.txt $(UNIT_CASES)/dpd_act.txt
-	@failed=""; \
-	for config in $(UNIT_TEST_CONFIGS); do \
-	  $(MAKE) --no-print-directory unit-run-$$config || failed="$$failed $$config"; \
-	done; \
-	for target in $(UNIT_EXTRA_TARGETS); do \
-	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
-	done; \
-	if [ -n "$$failed" ]; then echo "unit tests failed:$$failed"; exit 1; fi; \
-	echo "unit tests passed"
+	@rm -f $(UNIT_CASES)/cfr_stage.txt $(UNIT_CASES)/dpd_act.txt $(UNIT_BUILD)/failed.txt
+	@printf '%s\n' $(addprefix unit-run-,$(UNIT_TEST_CONFIGS)) $(UNIT_EXTRA_TARGETS) | \
+	  xargs -P $(UNIT_PARALLEL) -I{} sh -c '$(MAKE) --no-print-directory {} || echo {} >> $(UNIT_BUILD)/failed.txt'
+	@if [ -s $(UNIT_BUILD)/failed.txt ]; then echo "unit tests failed:"; cat $(UNIT_BUILD)/failed.txt; exit 1; fi
+	@echo "unit tests passed"
 
 $(addprefix unit-run-,$(UNIT_CFR_CONFIGS) $(UNIT_ACT_CONFIGS)): unit-run-%: $(UNIT_BUILD)/%/tb
 	@mkdir -p $(UNIT_CASES)
