@@ -53,8 +53,10 @@ module hmp_carrier
   logic [NUM_CARRIERS-1:0][PHASE_WIDTH-1:0] phase;
   logic [NUM_CARRIERS-1:0] underflow;
   iq_t line[NUM_CARRIERS][CHAN_TAPS];
+  logic line_clk;
 
   logic engine_carrier;
+  logic engine_carrier_next;
   tag_t engine_tag;
   tag_t tag_pipe[SUM_STAGE];
   logic [ANGLE_WIDTH-1:0] engine_angle;
@@ -128,25 +130,39 @@ module hmp_carrier
     end
   end
 
+  // The delay lines shift only in slots, so they run on a gated clock instead of holding
+  // through an enable multiplexer per flop. The gate also opens in reset to clear them.
+  hmp_clock_gate u_line_gate (
+      .clk(clk),
+      .enable(slot || !rst_n),
+      .gated_clk(line_clk)
+  );
+
   // carrier inputs, delay lines and phase accumulators
   for (genvar q = 0; q < NUM_CARRIERS; q++) begin : g_input
     iq_t accepted;
 
     assign accepted = (tready[q] && s_axis_tvalid[q]) ? s_axis_tdata[q] : '0;
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge line_clk) begin
       if (!rst_n) begin
         for (int k = 0; k < CHAN_TAPS; k++) begin
           line[q][k] <= '0;
         end
+      end else begin
+        line[q][0] <= accepted;
+        for (int k = 1; k < CHAN_TAPS; k++) begin
+          line[q][k] <= line[q][k-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
         phase[q] <= '0;
         underflow[q] <= 1'b0;
       end else begin
         if (slot) begin
-          line[q][0] <= accepted;
-          for (int k = 1; k < CHAN_TAPS; k++) begin
-            line[q][k] <= line[q][k-1];
-          end
           phase[q] <= phase[q] + freq[q];
         end
         underflow[q] <= slot && tready[q] && !s_axis_tvalid[q];
@@ -167,15 +183,29 @@ module hmp_carrier
 
   // filter engine, carrier 0 in the cycle after a slot and carrier 1 in the next
   assign engine_carrier = (cadence == CADENCE_WIDTH'(2)) || (cadence == CADENCE_WIDTH'(4));
+  assign engine_carrier_next = (cadence_next == CADENCE_WIDTH'(2)) ||
+      (cadence_next == CADENCE_WIDTH'(4));
   assign engine_tag = '{valid: (cadence != '0), carrier: engine_carrier, mark: slot_mark};
 
   if (NUM_CARRIERS > 1) begin : g_two_engine
     iq_t engine_taps[CHAN_TAPS];
 
-    always_comb begin
-      for (int k = 0; k < CHAN_TAPS; k++) begin
-        engine_taps[k] = engine_carrier ? line[1][k] : line[0][k];
+    // One select register per tap, so no net drives the multiplexers of the whole line.
+    // Each copy is a one-bit register of its own with the keep attribute, because
+    // synthesis splits a wider register into bits that lose the attribute and merges them.
+    for (genvar k = 0; k < CHAN_TAPS; k++) begin : g_tap
+      logic select;
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          select <= 1'b0;
+        end else begin
+          select <= engine_carrier_next;
+        end
       end
+
+      assign engine_taps[k] = select ? line[1][k] : line[0][k];
     end
     assign engine_angle = engine_carrier ? phase[1][PHASE_WIDTH-1-:ANGLE_WIDTH]
         : phase[0][PHASE_WIDTH-1-:ANGLE_WIDTH];
@@ -186,7 +216,10 @@ module hmp_carrier
         .filtered(filtered)
     );
   end else begin : g_one_engine
-    assign engine_angle = phase[0][PHASE_WIDTH-1-:ANGLE_WIDTH];
+    logic unused_select;
+
+    assign unused_select = engine_carrier_next;
+    assign engine_angle  = phase[0][PHASE_WIDTH-1-:ANGLE_WIDTH];
 
     hmp_chan_fir u_fir (
         .clk(clk),

@@ -118,15 +118,15 @@ module hmp_dpd_act #(
   // index stage
   logic [HALF_INDEX_WIDTH-1:0] even_index[WINDOW];
   logic [HALF_INDEX_WIDTH-1:0] odd_index[WINDOW];
-  logic [WINDOW-1:0] low_is_odd_q;
+  logic [WINDOW-1:0] low_is_odd;
   logic [FRAC_WIDTH-1:0] frac_q[WINDOW];
 
   // lookup and interpolation
   logic [BRANCHES-1:0][LANES-1:0][IQ_WIDTH-1:0] even_data;
   logic [BRANCHES-1:0][LANES-1:0][IQ_WIDTH-1:0] odd_data;
-  iq_t even_q[LANES][BRANCHES];
-  iq_t odd_q[LANES][BRANCHES];
-  logic look_odd_q[LANES][BRANCHES];
+  logic [BRANCHES-1:0][LANES-1:0] low_is_odd_port;
+  iq_t low_q[LANES][BRANCHES];
+  iq_t high_q[LANES][BRANCHES];
   logic [FRAC_WIDTH-1:0] look_frac_q[LANES][BRANCHES];
   iq_t diff_low_q[LANES][BRANCHES];
   logic signed [DIFF_WIDTH-1:0] diff_i_q[LANES][BRANCHES];
@@ -362,9 +362,9 @@ module hmp_dpd_act #(
 
     assign even_index[position] = even_entry[INDEX_WIDTH-1:1];
     assign odd_index[position] = index[INDEX_WIDTH-1:1];
+    assign low_is_odd[position] = index[0];
 
     always_ff @(posedge clk) begin
-      low_is_odd_q[position] <= index[0];
       frac_q[position] <= frac;
     end
 
@@ -377,14 +377,39 @@ module hmp_dpd_act #(
     logic [LANES-1:0][HALF_INDEX_WIDTH-1:0] even_index_q;
     logic [LANES-1:0][HALF_INDEX_WIDTH-1:0] odd_index_q;
 
-    // Every read port has its own index register, so a select net drives one port only.
-    // The keep attribute stops synthesis from merging the copies.
-    (* keep *)
-    always_ff @(posedge clk) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        even_index_q[lane] <= even_index[read_position(lane, branch)];
-        odd_index_q[lane]  <= odd_index[read_position(lane, branch)];
+    // Every read port has its own index and entry-order register, so a select net drives
+    // one port only. Each bit is a one-bit register of its own with the keep attribute,
+    // because synthesis splits a wider register into bits that lose the attribute and
+    // merges the copies of ports that read the same position.
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_port
+      localparam int unsigned POSITION = read_position(lane, branch);
+
+      logic low_is_odd_q;
+
+      for (genvar bit_index = 0; bit_index < HALF_INDEX_WIDTH; bit_index++) begin : g_bit
+        logic even_bit;
+        logic odd_bit;
+
+        (* keep *)
+        always_ff @(posedge clk) begin
+          even_bit <= even_index[POSITION][bit_index];
+        end
+
+        (* keep *)
+        always_ff @(posedge clk) begin
+          odd_bit <= odd_index[POSITION][bit_index];
+        end
+
+        assign even_index_q[lane][bit_index] = even_bit;
+        assign odd_index_q[lane][bit_index]  = odd_bit;
       end
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        low_is_odd_q <= low_is_odd[POSITION];
+      end
+
+      assign low_is_odd_port[branch][lane] = low_is_odd_q;
     end
 
     hmp_lut_array #(
@@ -406,27 +431,23 @@ module hmp_dpd_act #(
     );
   end
 
-  // every lookup of both lanes in this one stage
+  // every lookup of both lanes in this one stage, put in entry order as it is taken
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int branch = 0; branch < BRANCHES; branch++) begin
-        even_q[lane][branch] <= even_data[branch][lane];
-        odd_q[lane][branch] <= odd_data[branch][lane];
+        if (low_is_odd_port[branch][lane]) begin
+          low_q[lane][branch]  <= odd_data[branch][lane];
+          high_q[lane][branch] <= even_data[branch][lane];
+        end else begin
+          low_q[lane][branch]  <= even_data[branch][lane];
+          high_q[lane][branch] <= odd_data[branch][lane];
+        end
         look_frac_q[lane][branch] <= frac_q[read_position(lane, branch)];
       end
     end
   end
 
-  // entry order and fraction per lookup, kept apart to split their fan-out
-  (* keep *)
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int branch = 0; branch < BRANCHES; branch++) begin
-        look_odd_q[lane][branch] <= low_is_odd_q[read_position(lane, branch)];
-      end
-    end
-  end
-
+  // fraction per lookup, kept apart to split its fan-out
   (* keep *)
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -440,13 +461,9 @@ module hmp_dpd_act #(
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int branch = 0; branch < BRANCHES; branch++) begin
-        iq_t low;
-        iq_t high;
-        low  = look_odd_q[lane][branch] ? odd_q[lane][branch] : even_q[lane][branch];
-        high = look_odd_q[lane][branch] ? even_q[lane][branch] : odd_q[lane][branch];
-        diff_i_q[lane][branch] <= DIFF_WIDTH'(high.i) - DIFF_WIDTH'(low.i);
-        diff_q_q[lane][branch] <= DIFF_WIDTH'(high.q) - DIFF_WIDTH'(low.q);
-        diff_low_q[lane][branch] <= low;
+        diff_i_q[lane][branch] <= DIFF_WIDTH'(high_q[lane][branch].i) - DIFF_WIDTH'(low_q[lane][branch].i);
+        diff_q_q[lane][branch] <= DIFF_WIDTH'(high_q[lane][branch].q) - DIFF_WIDTH'(low_q[lane][branch].q);
+        diff_low_q[lane][branch] <= low_q[lane][branch];
 
         slope_i_q[lane][branch] <= slope_top(diff_i_q[lane][branch], diff_frac_q[lane][branch]);
         slope_q_q[lane][branch] <= slope_top(diff_q_q[lane][branch], diff_frac_q[lane][branch]);
