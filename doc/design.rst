@@ -664,3 +664,49 @@ LUT banks            hmp_dpd_act     8 branches x 32 entries x 32 bits, 2   latc
 reference capture    hmp_obs         2,048 x 64, two samples a word         1P 2048x64
 observation capture  hmp_obs         2,048 x 64, two samples a word         1P 2048x64
 ===================  ==============  =====================================  ==========
+
+Area and timing
+---------------
+
+Standard-cell area is judged on the ``make synth`` netlist without the
+buffers and delay cells that synthesis inserts, because the flow's floorplan
+step removes all of them before placement adds the buffers it needs.
+``make synth`` prints both figures per unit and splits every unit by cell
+class. SRAM macros are reported apart. The table gives the run on the
+current design.
+
+=====================================  ========  ==========  ===========
+unit                                   budget    without     with
+                                       (mm²)     buffers     buffers
+=====================================  ========  ==========  ===========
+hmp_regs                               0.12      0.077       0.086
+hmp_carrier                            0.55      0.998       1.579
+hmp_interp                             0.30      0.383       0.515
+CFR stage 1                            0.50      0.679       0.838
+CFR stage 2                            0.50      0.699       1.171
+hmp_dpd_act                            1.55      2.491       3.671
+hmp_guard                              0.20      0.328       0.432
+hmp_obs                                0.05      0.161       0.178
+gram, align, solve and LUT build       0.64      1.726       2.530
+total                                  4.5       7.541       11.000
+=====================================  ========  ==========  ===========
+
+Timing is judged at the slow corner after the high-fanout nets have been
+buffered, which ``make timing`` does with the flow's floorplan, global
+placement and resize steps. Before placement, a select with thousands of
+loads shows tens of nanoseconds, so the selects that would fan out across a
+whole datapath are duplicated in the RTL:
+
+* the carrier select of the channel filter engine has one register per tap,
+  and the delay lines run on a gated clock, so the slot decode drives one
+  clock-gate enable instead of 4,032 enable multiplexers,
+* every LUT read port of the predistorter has its own index and entry-order
+  register, and the two entries are put in order as they are registered, so
+  the interpolation subtraction has no select in front of it.
+
+Each copy is a one-bit register of its own with the keep attribute. Synthesis
+splits a wider register into bits that lose the attribute and merges the
+copies again, which is what happens to the fraction registers of the
+predistorter. In ``make synth`` the worst setup slack before placement is
+-7.58 ns, on those fraction registers. The run on the transmit path before
+the duplication gave -68.05 ns on the carrier filter select.

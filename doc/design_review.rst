@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked concrete cases through it. A second review of the plan added the
 cases S1 to S4. Each row gives the failing case, its severity, the fix and the
-test or run that covers it. A test marked "to come" belongs to a unit that is
-not built yet.
+test or run that covers it.
 
 First review
 ------------
@@ -25,7 +24,8 @@ First review
        is removed, and at 0.5 ACLR gets worse.
      - serious
      - The capture reference is the branch sum ``v`` before ``G_out``.
-     - adaptation runs at ``G_out`` 0.8 and 1.0 (to come)
+     - ``adapt_gout_08`` and ``adapt_one_carrier`` (each meets the
+       improvement target and the 2 dB margin on its own)
    * - R2
      - A commit that switched every unit in the same clock left about 190
        old-level samples between the carrier unit and CFR stage 2 facing the
@@ -40,14 +40,14 @@ First review
      - serious
      - The reference is the least-squares solution of the same regularized
        problem on the same aligned capture.
-     - coefficient check in every adaptation test (to come)
+     - coefficient check in every checked iteration of ``adapt_*``
    * - R4
      - An unscaled 18-bit basis keeps too few bits in the highest orders, and
        a 24-bit solve mantissa gives only -22 dB coefficient error.
      - serious
      - Power-of-two prescale per basis order, mantissas of at least 32 bits.
-     - coefficient check, solve unit test on an ill-conditioned matrix (to
-       come)
+     - coefficient check, solve unit tests ``ill_conditioned`` and
+       ``constant_envelope``
    * - R5
      - ABORT or a guard trip could not stop a running phase, and a trip in the
        clock of the swap acknowledge reported a reject for a live LUT.
@@ -84,7 +84,7 @@ First review
      - serious
      - A multiplier count per unit and the area-saving structures of the plan,
        with an early synthesis.
-     - ``make synth`` (to come)
+     - ``make synth``, which counts the multipliers of every unit
    * - R10
      - Unbounded TDD restarts hung a run without an interrupt.
      - minor
@@ -118,7 +118,7 @@ First review
        pass missed the alignment budget.
      - minor
      - Three 1024x32 macros, eight lags per pass.
-     - cycle count per phase (to come)
+     - ``adapt_phase_cycles``, gram and align unit tests (cycle budgets)
    * - R16
      - The pulse start parity was stated the wrong way round, and the clip
        counters had two owners.
@@ -171,3 +171,60 @@ Second review
      - BUILD builds from ``c_new``, and ``c_cur`` takes ``c_new`` only at the
        swap acknowledge.
      - ``min_adapt_build_reject_then_adapt``
+
+Review of the area budget
+-------------------------
+
+After the first synthesis the revised plan was reviewed once more for budgets
+that cannot be met as written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - At 16-bit LUT entries and an 11-bit fraction the actuator's floor is
+       about 1.8 mm², over its 1.55 mm² line.
+     - serious
+     - Entry and fraction widths are chosen from a model sweep against the
+       linearization target and its 2 dB margin, then fixed in the
+       specification and model.
+     - ``make width-sweep-act`` (recorded, 16-bit entries kept), ``make
+       synth`` per unit
+   * - A2
+     - A ±13.5 MHz composite needs about 150 interpolator taps and 0.55 to
+       0.7 mm² of constant-filter adders.
+     - serious
+     - The composite limit is ±10.5 MHz and the interpolator stops from
+       20.22 MHz.
+     - filter check of the coefficients, two-carrier tests at the new edge,
+       ``make synth`` per unit
+   * - A3
+     - Alignment, accumulation and the solve each need their own arithmetic,
+       which together exceeds their area lines, and ``c_cur`` in flops alone
+       is 0.07 mm².
+     - serious
+     - The phases share the four complex MACs of ``hmp_gram`` under one
+       0.64 mm² line, and the coefficient vectors live in spare Gram RAM
+       words.
+     - ``make synth`` per unit, cycle count per phase in the adaptation tests
+   * - A4
+     - The guard's ramp, squarers, window accumulators and histogram exceed
+       its 0.12 mm² line.
+     - serious
+     - The guard line is 0.20 mm², and the histogram bins stay in flops.
+     - ``make synth`` per unit
+   * - A5
+     - Dropping resets saves no area in this library, and fewer flops save
+       only about 0.45 mm².
+     - serious
+     - Holding banks run on a gated clock instead of an enable multiplexer
+       per flop, and the word-width sweeps carry the rest of the cut.
+     - ``make synth`` per unit, and ``make unit-area UNIT=u_carrier`` before
+       and after the gated channel-filter delay lines, which include the 63
+       added select copies (0.803 to 0.777 mm²)

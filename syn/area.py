@@ -14,21 +14,20 @@ MACRO_PREFIX = "RM_IHPSG13_"
 AREA_TARGET_MM2 = 4.5
 MM2 = 1e-6
 
-# plan estimates per unit in mm2 (architecture, Standard-cell area)
-PLAN_MM2 = {
-    "hmp_regs": 0.15,
-    "hmp_carrier": 0.45,
+# budgets per unit in mm2, without synthesis buffers (design document, Area and timing)
+BUDGET_MM2 = {
+    "hmp_regs": 0.12,
+    "hmp_carrier": 0.55,
     "hmp_interp": 0.30,
-    "cfr stage 1": 0.375,
-    "cfr stage 2": 0.375,
-    "hmp_dpd_act": 1.40,
-    "hmp_guard": 0.15,
+    "cfr stage 1": 0.50,
+    "cfr stage 2": 0.50,
+    "hmp_dpd_act": 1.55,
+    "hmp_guard": 0.20,
     "hmp_obs": 0.05,
-    "hmp_align": 0.12,
-    "hmp_gram": 0.40,
-    "hmp_solve": 0.15,
-    "hmp_lutgen": 0.12,
 }
+
+# the adaptation units that share one budget line
+SHARED_BUDGET = ("adaptation", ("hmp_gram", "hmp_align", "hmp_solve", "hmp_lutgen"), 0.64)
 
 UNIT_INSTANCES = {
     "u_regs": "hmp_regs",
@@ -38,6 +37,11 @@ UNIT_INSTANCES = {
     "u_cfr2": "cfr stage 2",
     "u_dpd_act": "hmp_dpd_act",
     "u_guard": "hmp_guard",
+    "u_obs": "hmp_obs",
+    "u_align": "hmp_align",
+    "u_gram": "hmp_gram",
+    "u_solve": "hmp_solve",
+    "u_lutgen": "hmp_lutgen",
 }
 REQUIRED_UNITS = list(UNIT_INSTANCES.values())
 REST = "rest"
@@ -47,6 +51,20 @@ MULT_UNIT_BITS = 16 * 16
 
 # the flow's own limit on an inferred memory, kept for anything that can be written
 MEMORY_MAX_BITS = 4096
+
+# modules whose adders make up the constant-coefficient filters
+CONSTANT_FILTER_MODULES = ("hmp_csd_mult", "hmp_carrier_sum_tree", "hmp_chan_fir")
+
+# cell classes of the area split, by library cell name
+CELL_CLASSES = (
+    ("flop", r"sg13g2_s?df"),
+    ("latch", r"sg13g2_dl[hl]"),
+    ("gate", r"sg13g2_s?lgcp"),
+    ("mux", r"sg13g2_mux"),
+    # floorplanning removes the delay cells along with the buffers
+    ("buffer", r"sg13g2_(buf_|dlygate)"),
+)
+OTHER_CLASS = "logic"
 
 WORST_PATHS = 10
 
@@ -132,13 +150,13 @@ def parse_stat(path):
     return modules, chip_area, top_area
 
 
-def macro_areas(text):
-    """Unit area of every SRAM macro, from the Liberty attributes in the elaborated design."""
+def cell_areas(text):
+    """Unit area of every library cell and SRAM macro, from the Liberty attributes in the elaborated design."""
     areas = {}
-    pattern = r'attribute \\area "([0-9.]+)"\n(?:attribute .*\n)*module \\(' + MACRO_PREFIX + r"\S+)"
+    pattern = r'attribute \\area "([0-9.]+)"\n(?:attribute .*\n)*module \\((?:' + MACRO_PREFIX + r"|sg13g2_)\S+)"
     for match in re.finditer(pattern, text):
         areas[match.group(2)] = float(match.group(1))
-    if not areas:
+    if not any(name.startswith(MACRO_PREFIX) for name in areas):
         raise ReportError("no SRAM macro area in the elaborated design")
     return areas
 
@@ -227,12 +245,35 @@ def count_multipliers(text):
     return result
 
 
+def count_adders(text):
+    """Sum the result widths of adders and subtractors per unit, and those of the constant filters."""
+    result = {}
+    for match in re.finditer(r"^module \\?(\S+)$(.*?)^end$", text, flags=re.M | re.S):
+        module, body = match.group(1), match.group(2)
+        if module.startswith("sg13g2_") or module.startswith(MACRO_PREFIX):
+            continue
+        constant = module.split("$", 1)[0] in CONSTANT_FILTER_MODULES
+        for cell in re.finditer(r"^\s*cell \$(add|sub|neg) \S+$(.*?)^\s*end$", body, flags=re.M | re.S):
+            width = re.search(r"parameter \\Y_WIDTH (\d+)", cell.group(2))
+            if not width:
+                raise ReportError(f"adder without a result width in {module}")
+            unit = unit_of(instance_path(module))
+            bits, constant_bits = result.get(unit, (0, 0))
+            bits += int(width.group(1))
+            if constant:
+                constant_bits += int(width.group(1))
+            result[unit] = (bits, constant_bits)
+    if not result:
+        raise ReportError("no adder in the elaborated design")
+    return result
+
+
 def parameter(value):
     return int(value, 2) if isinstance(value, str) else int(value)
 
 
 def check_memories(path):
-    """Return the inferred ROMs over the flow's limit, and fail on a large writable memory."""
+    """Return the inferred ROMs, and fail on a writable memory over the flow's limit."""
     if not path.is_file():
         raise ReportError(f"missing {path}")
     roms = []
@@ -242,10 +283,10 @@ def check_memories(path):
                 continue
             size = parameter(cell["parameters"]["SIZE"])
             width = parameter(cell["parameters"]["WIDTH"])
-            if size * width <= MEMORY_MAX_BITS:
-                continue
             if parameter(cell["parameters"]["WR_PORTS"]) != 0:
-                raise ReportError(f"writable memory of {size} x {width} in {module} missed the RAM wrapper")
+                if size * width > MEMORY_MAX_BITS:
+                    raise ReportError(f"writable memory of {size} x {width} in {module} missed the RAM wrapper")
+                continue
             roms.append((unit_of(instance_path(module)), size, width))
     return roms
 
@@ -282,13 +323,43 @@ def pin_unit(pin):
     return UNIT_INSTANCES.get(parts[0], parts[0])
 
 
+def cell_class(cell):
+    for name, pattern in CELL_CLASSES:
+        if re.match(pattern, cell):
+            return name
+    return OTHER_CLASS
+
+
+def print_timing(title, summary):
+    corner, period, paths, unit_paths = summary
+    paths.sort(key=lambda path: path[0])
+    print(f"Setup at the {corner} corner, period {period:.2f} ns, {title}")
+    print()
+    print("ten worst endpoints")
+    for slack, start, end in paths[:WORST_PATHS]:
+        print(f"{slack:>8.3f}  {pin_unit(end):<14}{start} -> {end}")
+    print()
+    print("worst endpoint per unit, with failing endpoints and their total negative slack (ns)")
+    for instance, slack, failing, negative, start, end in sorted(unit_paths, key=lambda entry: entry[1]):
+        unit = UNIT_INSTANCES.get(instance, instance)
+        print(f"{slack:>8.3f}  {unit:<14}{failing:>7}{negative:>11.1f}  {start} -> {end}")
+    print()
+    print(f"worst setup slack {paths[0][0]:.3f} ns")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("work_home", type=Path, help="the flow's WORK_HOME")
+    parser.add_argument("--placed", action="store_true", help="report timing after placement and resize only")
     args = parser.parse_args()
 
     reports = args.work_home / "reports" / PLATFORM / DESIGN / "base"
     results = args.work_home / "results" / PLATFORM / DESIGN / "base"
+
+    if args.placed:
+        summary = parse_timing(reports / "placed_timing_paths.txt")
+        print_timing("after global placement and resize, ideal clock", summary)
+        return 0
 
     modules, chip_area, top_area = parse_stat(reports / "synth_stat.txt")
     counts = instance_counts(modules)
@@ -296,14 +367,14 @@ def main():
     if not elaborated.is_file():
         raise ReportError(f"missing {elaborated}")
     text = elaborated.read_text()
-    macro_unit_area = macro_areas(text)
+    unit_area = cell_areas(text)
     multipliers = count_multipliers(text)
+    adders = count_adders(text)
     roms = check_memories(results / "mem.json")
-    corner, period, paths, unit_paths = parse_timing(reports / "synth_timing_paths.txt")
+    summary = parse_timing(reports / "synth_timing_paths.txt")
 
     std_area = {}
-    seq_area = {}
-    buffer_area = {}
+    class_area = {}
     part_area = {}
     macros = {}
     for module, (cells, _) in modules.items():
@@ -315,16 +386,15 @@ def main():
         local_macro_area = 0.0
         for cell, (count, area) in cells.items():
             number = count * counts[module]
+            if cell not in unit_area:
+                raise ReportError(f"no area for cell {cell}")
             if cell.startswith(MACRO_PREFIX):
-                if cell not in macro_unit_area:
-                    raise ReportError(f"no area for macro {cell}")
                 total, total_area = macros.get(cell, (0, 0.0))
-                macros[cell] = (total + number, total_area + number * macro_unit_area[cell])
-                local_macro_area += count * macro_unit_area[cell]
-            elif re.match(r"sg13g2_(df|dl|sdf|lgcp)", cell):
-                seq_area[unit] = seq_area.get(unit, 0.0) + area * counts[module]
-            elif cell.startswith("sg13g2_buf_"):
-                buffer_area[unit] = buffer_area.get(unit, 0.0) + area * counts[module]
+                macros[cell] = (total + number, total_area + number * unit_area[cell])
+                local_macro_area += count * unit_area[cell]
+            else:
+                key = (unit, cell_class(cell))
+                class_area[key] = class_area.get(key, 0.0) + number * unit_area[cell]
         local = (chip_area[module] - local_macro_area) * counts[module]
         std_area[unit] = std_area.get(unit, 0.0) + local
         if part:
@@ -340,36 +410,71 @@ def main():
         raise ReportError(
             f"unit areas add to {std_total + macro_total:.1f} um2, the report says {top_area:.1f} um2"
         )
+    for unit, area in std_area.items():
+        classes = sum(value for (owner, _), value in class_area.items() if owner == unit)
+        if abs(classes - area) > 1e-4 * area + 1.0:
+            raise ReportError(f"cell classes of {unit} add to {classes:.1f} um2, its area is {area:.1f} um2")
 
-    units = [unit for unit in REQUIRED_UNITS] + sorted(
-        unit for unit in std_area if unit not in REQUIRED_UNITS and unit != REST
-    )
+    def buffers(unit):
+        return class_area.get((unit, "buffer"), 0.0)
+
+    units = list(REQUIRED_UNITS) + sorted(unit for unit in std_area if unit not in REQUIRED_UNITS and unit != REST)
     units.append(REST)
+    shared_name, shared_units, shared_budget = SHARED_BUDGET
+
     print("Standard-cell area per unit (mm2)")
     print()
-    print(f"{'unit':<22}{'area':>8}{'plan':>8}{'seq':>8}{'buffer':>8}{'mult':>6}{'16x16':>8}")
+    print("The budget and the target apply to the area without the synthesis buffers, which the")
+    print("flow's floorplan step removes before repair adds the buffers that placement needs.")
+    print()
+    print(f"{'unit':<22}{'with buf':>9}{'without':>9}{'budget':>8}")
     for unit in units:
         area = std_area.get(unit, 0.0) * MM2
-        plan = PLAN_MM2.get(unit)
-        plan_text = f"{plan:.3f}" if plan is not None else "-"
-        count, cost = multipliers.get(unit, (0, 0.0))
-        seq = seq_area.get(unit, 0.0) * MM2
-        buffer = buffer_area.get(unit, 0.0) * MM2
-        print(f"{unit:<22}{area:>8.3f}{plan_text:>8}{seq:>8.3f}{buffer:>8.3f}{count:>6}{cost:>8.1f}")
+        bare = area - buffers(unit) * MM2
+        budget = BUDGET_MM2.get(unit)
+        budget_text = f"{budget:.3f}" if budget is not None else "-"
+        print(f"{unit:<22}{area:>9.3f}{bare:>9.3f}{budget_text:>8}")
         for (stage, part), value in sorted(part_area.items()):
             if stage == unit:
-                print(f"  {part:<20}{value * MM2:>8.3f}")
-    mult_count = sum(count for count, _ in multipliers.values())
-    mult_cost = sum(cost for _, cost in multipliers.values())
-    seq_total = sum(seq_area.values()) * MM2
-    buffer_total = sum(buffer_area.values()) * MM2
-    print(
-        f"{'total':<22}{std_total * MM2:>8.3f}{AREA_TARGET_MM2:>8.3f}{seq_total:>8.3f}"
-        f"{buffer_total:>8.3f}{mult_count:>6}{mult_cost:>8.1f}"
-    )
-    verdict = "within" if std_total * MM2 <= AREA_TARGET_MM2 else "over"
-    print(f"standard-cell total {std_total * MM2:.3f} mm2 is {verdict} the target of {AREA_TARGET_MM2} mm2")
-    print(f"without buffers, which floorplanning removes and repair adds back, {std_total * MM2 - buffer_total:.3f} mm2")
+                print(f"  {part:<20}{value * MM2:>9.3f}")
+    shared_area = sum(std_area.get(unit, 0.0) - buffers(unit) for unit in shared_units) * MM2
+    print(f"{shared_name + ' (' + ', '.join(u[4:] for u in shared_units) + ')':<40}{shared_area:>8.3f}{shared_budget:>8.3f}")
+    buffer_total = sum(buffers(unit) for unit in std_area)
+    bare_total = (std_total - buffer_total) * MM2
+    print(f"{'total':<22}{std_total * MM2:>9.3f}{bare_total:>9.3f}{AREA_TARGET_MM2:>8.3f}")
+    verdict = "within" if bare_total <= AREA_TARGET_MM2 else "over"
+    print(f"without synthesis buffers {bare_total:.3f} mm2 is {verdict} the target of {AREA_TARGET_MM2} mm2")
+    print(f"with synthesis buffers {std_total * MM2:.3f} mm2")
+    print()
+
+    classes = [name for name, _ in CELL_CLASSES] + [OTHER_CLASS]
+    print("Area split per unit (mm2 by cell class, then operator counts from elaboration)")
+    print()
+    print("Multipliers, adders and ROMs are mapped into logic and multiplexer cells, so they are")
+    print("counted here: multipliers with two signal operands and their 16 by 16 equivalents,")
+    print("adder result bits with the constant-filter share, and ROM bits.")
+    print()
+    header = "".join(f"{name:>8}" for name in classes)
+    print(f"{'unit':<16}{header}{'mult':>6}{'16x16':>7}{'add bits':>9}{'filter':>8}{'rom bits':>10}")
+    rom_bits = {}
+    for unit, size, width in roms:
+        rom_bits[unit] = rom_bits.get(unit, 0) + size * width
+    for unit in units + ["total"]:
+        owners = std_area if unit == "total" else [unit]
+        values = "".join(
+            f"{sum(class_area.get((owner, name), 0.0) for owner in owners) * MM2:>8.3f}" for name in classes
+        )
+        if unit == "total":
+            count = sum(entry[0] for entry in multipliers.values())
+            cost = sum(entry[1] for entry in multipliers.values())
+            bits = sum(entry[0] for entry in adders.values())
+            filter_bits = sum(entry[1] for entry in adders.values())
+            rom = sum(rom_bits.values())
+        else:
+            count, cost = multipliers.get(unit, (0, 0.0))
+            bits, filter_bits = adders.get(unit, (0, 0))
+            rom = rom_bits.get(unit, 0)
+        print(f"{unit:<16}{values}{count:>6}{cost:>7.1f}{bits:>9}{filter_bits:>8}{rom:>10}")
     print()
 
     print("SRAM macros")
@@ -382,27 +487,15 @@ def main():
     print(f"{'total':<40}{macro_count:>4}{macro_total * MM2:>8.3f}")
     print()
 
-    if roms:
-        print("ROMs mapped to logic")
+    large = [rom for rom in roms if rom[1] * rom[2] > MEMORY_MAX_BITS]
+    if large:
+        print(f"ROMs over {MEMORY_MAX_BITS} bits mapped to logic")
         print()
-        for unit, size, width in sorted(roms):
+        for unit, size, width in sorted(large):
             print(f"{unit:<22}{size:>6} x {width}")
         print()
 
-    paths.sort(key=lambda path: path[0])
-    worst = paths[0][0]
-    print(f"Setup at the {corner} corner, period {period:.2f} ns, data pins only")
-    print()
-    print("ten worst endpoints")
-    for slack, start, end in paths[:WORST_PATHS]:
-        print(f"{slack:>8.3f}  {pin_unit(end):<14}{start} -> {end}")
-    print()
-    print("worst endpoint per unit, with failing endpoints and their total negative slack (ns)")
-    for instance, slack, failing, negative, start, end in sorted(unit_paths, key=lambda entry: entry[1]):
-        unit = UNIT_INSTANCES.get(instance, instance)
-        print(f"{slack:>8.3f}  {unit:<14}{failing:>7}{negative:>11.1f}  {start} -> {end}")
-    print()
-    print(f"worst setup slack {worst:.3f} ns")
+    print_timing("data pins only, before placement", summary)
     return 0
 
 

@@ -31,7 +31,12 @@ HMP_UNITS ?= \
   hmp_cfr_peak$$hmp_top.u_cfr2.u_peak \
   hmp_cfr_cpg$$hmp_top.u_cfr2.u_cpg \
   hmp_dpd_act$$hmp_top.u_dpd_act \
-  hmp_guard$$hmp_top.u_guard
+  hmp_guard$$hmp_top.u_guard \
+  hmp_obs$$hmp_top.u_obs \
+  hmp_align$$hmp_top.u_align \
+  hmp_gram$$hmp_top.u_gram \
+  hmp_solve$$hmp_top.u_solve \
+  hmp_lutgen$$hmp_top.u_lutgen
 export SYNTH_KEEP_MODULES = $(HMP_UNITS)
 
 export CORNERS = slow fast
@@ -52,3 +57,7 @@ export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(HMP_MACROS),$(SRAM_DIR)/lib/$(ma
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(HMP_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
 export ADDITIONAL_TYP_LIBS = $(foreach macro,$(HMP_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
 export ADDITIONAL_GDS = $(foreach macro,$(HMP_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+
+
+# Floorplan and placement settings are kept apart, so changing them does not restart synthesis.
+include $(HMP_ROOT)/syn/place.mk

@@ -8,7 +8,10 @@ HMP_RTL_FILES := $(shell awk '/^-F/ {while ((getline entry < ("rtl/" $$2)) > 0) 
 SYN_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   HMP_ROOT=$(CURDIR) HMP_RTL_FILES="$(HMP_RTL_FILES)" WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth
+SYN_RESULTS = $(SYN_BUILD)/results/ihp-sg13g2/hampstead/base
+HMP_RTL ?= rtl
+
+.PHONY: synth timing unit-area
 
 # the flow rebuilds on source changes only, so a new config or constraint starts afresh
 $(SYN_BUILD)/config.stamp: syn/config.mk syn/constraint.sdc
@@ -18,5 +21,24 @@ $(SYN_BUILD)/config.stamp: syn/config.mk syn/constraint.sdc
 
 synth: $(SYN_BUILD)/config.stamp
 	$(SYN_MAKE) synth
-	$(SYN_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing
+	$(SYN_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing HMP_TIMING_STAGE=synth
 	$(PYTHON) syn/area.py $(SYN_BUILD)
+
+# The power grid is left out: it changes neither placement nor the parasitic estimate,
+# and the macro grid is built by the layout flow, not here.
+timing: $(SYN_BUILD)/config.stamp
+	$(SYN_MAKE) synth
+	$(SYN_MAKE) do-2_1_floorplan do-2_2_floorplan_macro do-2_3_floorplan_tapcell
+	cp $(SYN_RESULTS)/2_3_floorplan_tapcell.odb $(SYN_RESULTS)/2_floorplan.odb
+	cp $(SYN_RESULTS)/2_1_floorplan.sdc $(SYN_RESULTS)/2_floorplan.sdc
+	$(SYN_MAKE) do-3_1_place_gp_skip_io do-3_2_place_iop do-3_3_place_gp do-3_4_place_resized
+	$(SYN_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=placed_timing HMP_TIMING_STAGE=placed
+	$(PYTHON) syn/area.py --placed $(SYN_BUILD)
+
+# quick area of one unit, UNIT is its instance in hmp_top (make unit-area UNIT=u_carrier)
+unit-area:
+	@mkdir -p $(BUILD)/unit_area
+	HMP_UNIT=$(UNIT) HMP_RTL=$(HMP_RTL) HMP_UNIT_REPORT=$(CURDIR)/$(BUILD)/unit_area/$(UNIT).txt \
+	  PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 \
+	  $(YOSYS) -q -l $(BUILD)/unit_area/$(UNIT).log -c syn/unit.tcl
+	@grep -i 'chip area' $(BUILD)/unit_area/$(UNIT).txt

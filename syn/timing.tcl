@@ -1,14 +1,23 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
 
-# The synchronous reset reaches every flop through one unbuffered net before placement,
-# so its paths are cut here and timed after the reset tree is built.
-set_false_path -from [get_ports rst_n]
+set stage $::env(HMP_TIMING_STAGE)
+if { $stage eq "synth" } {
+  load_design 1_synth.odb 1_synth.sdc
+
+  # The synchronous reset reaches every flop through one unbuffered net before placement,
+  # so its paths are cut here and timed after the reset tree is built.
+  set_false_path -from [get_ports rst_n]
+} elseif { $stage eq "placed" } {
+  load_design 3_4_place_resized.odb 2_floorplan.sdc
+  estimate_parasitics -placement
+} else {
+  error "unknown timing stage $stage"
+}
 
 set corner slow
 set path_count 10
-set report_file $::env(REPORTS_DIR)/synth_timing.rpt
-set paths_file $::env(REPORTS_DIR)/synth_timing_paths.txt
+set report_file $::env(REPORTS_DIR)/${stage}_timing.rpt
+set paths_file $::env(REPORTS_DIR)/${stage}_timing_paths.txt
 
 check_setup -verbose
 report_checks -corner $corner -path_delay max -group_path_count $path_count \
@@ -63,4 +72,4 @@ dict for {unit entry} $worst_pin {
     [value_or_zero $failing $unit] [value_or_zero $negative $unit] $start $end]
 }
 close $summary
-puts "synth timing: [llength $paths] paths written to $paths_file"
+puts "$stage timing: [llength $paths] paths written to $paths_file"

@@ -8,11 +8,12 @@ peak-cancellation CFR and a generalized-memory-polynomial LUT predistorter.
 Firmware drives it over APB.
 
 ```
-s0_axis ─┐                                  CFR stage 1        CFR stage 2
-s1_axis ─┴─ hmp_carrier ── hmp_interp ── peak ─ cpg ── peak ─ cpg ── hmp_dpd_act ── hmp_guard ── dac_data
-            30.72 Msps      x5, 2 lanes                                    │ v
-                                                                           └── capture reference (adaptation, not built)
-APB ── hmp_regs ── configuration and status of every unit, LUT and pulse-table windows, irq
+s0_axis ─┐                                   CFR stage 1        CFR stage 2
+s1_axis ─┴─ hmp_carrier ── hmp_interp ── peak ─ cpg ── peak ─ cpg ── hmp_dpd_act ──┬── hmp_guard ── dac_data
+            30.72 Msps      x5, 2 lanes                                           │ v (branch sum before G_out)
+obs_data ── hmp_obs (DC removal, saturation, capture RAMs, sequencer) ◄───────────┘
+              └── hmp_align ── hmp_gram ── hmp_solve ── hmp_lutgen ──► shadow LUT bank in hmp_dpd_act
+APB ── hmp_regs ── configuration and status of every unit, RAM windows, irq
 ```
 
 ## Features
@@ -23,12 +24,13 @@ These work on main and are covered by the tests:
   63-tap shared channel filter from constant shift-and-add products, 32-bit
   NCOs with phase-continuous retune, a shared three-multiplier mixer, gains
   and a rounded, saturated sum.
-- A 5x polyphase interpolator (115 constant taps) with a rate buffer to two
-  samples per clock.
+- A 5x polyphase interpolator (55 constant signed-digit taps) for a
+  composite of ±10.5 MHz, with a rate buffer to two samples per clock.
 - Two CFR stages with peak qualification across lanes and clocks, a
   table-seeded inverse square root with a Newton step, allocation to
   NUM_CPG pulse generators with a counted hard clip on overflow, 255-tap
-  pulse tables in per-generator SRAM copies, and whole-table commits.
+  pulse tables in per-generator SRAM copies used at 11-bit taps and 10-bit
+  amplitudes, and whole-table commits.
 - A predistorter with 2M branches (diagonal and cross-term), latch LUT banks
   with a hitless swap between two pairs, linear interpolation, output gain,
   rounding, saturation and bypass at constant latency.
@@ -37,10 +39,17 @@ These work on main and are covered by the tests:
 - An APB4 register file with shadowed, frame-committed registers, a commit
   marker that switches every unit on the same sample, interrupts, counters
   and timestamps.
-
-Not built yet: the adaptation path (`hmp_obs`, `hmp_align`, `hmp_gram`,
-`hmp_solve`, `hmp_lutgen`). Its registers answer PSLVERR, and its ports are
-unused.
+- On-chip adaptation by indirect learning: DC removal, saturation and
+  silence checks and a synchronized dual capture of the branch sum and the
+  observation (1,024 to 4,096 samples), a sequencer gated by `tdd_tx_on` with
+  restarts, rejects, ABORT and a swap grant as the acceptance point,
+  alignment by envelope correlation over ±64 samples with a parabolic
+  fraction, an 8-tap Farrow filter and complex gain normalization, Gram
+  accumulation with four complex MACs into SRAM, a block-floating-point
+  diagonally loaded LDL^H solve with a damped update, and a Horner LUT build
+  with overflow and gain-bound checks into the shadow bank, swapped
+  hitlessly. Alignment, solve and build borrow the four MACs of the Gram unit.
+  DPD_CTRL.BUILD builds a LUT from coefficients written over APB.
 
 ## Layout
 
@@ -57,17 +66,28 @@ unused.
 The test command is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
-`.ci/run` installs what this needs (Debian and pip packages) and runs it. It
-expects Verilator 5.052, slang and Yosys with `read_slang` on PATH. Further
-targets are `make mutants` (mutation testing), `make synth` (OpenROAD flow
-synthesis for IHP SG13G2) and single runs of the harness, for example:
+`.ci/run` installs what this needs (Debian and pip packages, ccache for the
+mutant builds) and runs it. It expects Verilator 5.052, slang, Yosys with
+`read_slang`, eqy and sby on PATH. The shipped builds are default, min
+(NUM_CARRIERS 1, MEM_DEPTH 2, LUT_ENTRIES 16, NUM_CPG 2, CAPTURE_LEN 1024),
+mid (MEM_DEPTH 3, CAPTURE_LEN 2048) and max (LUT_ENTRIES 64, NUM_CPG 8).
+`make mutants` runs the mutation table for the units whose tests pass, which
+is now every unit. Further targets are `make mutants-all` (the whole table),
+`make synth` (OpenROAD flow synthesis for IHP SG13G2 with per-unit area),
+`make timing` (synthesis, floorplan and global placement with resize, then
+timing after buffering), `make unit-area UNIT=u_carrier` (a quick per-unit
+area), `make width-sweep-cfr` and `make width-sweep-act` (the word-width
+sweeps), and single runs of the harness, for example:
 
 ```
 make sim-default
-build/sim/default/hmp_sim --scenario one_carrier --pa default --backoff 6 --cfr-papr 8.0 --seed 11
+build/sim/default/hmp_sim --scenario one_carrier --pa default --backoff 6 --cfr-papr 8.0 --adapt 6 --seed 11
+build/sim/default/hmp_sim --scenario two_carrier --retune 1 --at 120000 --seed 4
+make sim-min
+build/sim/min/hmp_sim --scenario pa_step --adapt 8 --params lut=16,mem=2,cpg=2
 ```
 
 ## Measured results
@@ -77,54 +97,59 @@ the requirements' figures.
 
 | quantity | target | measured | measured by |
 |---|---|---|---|
-| CFR, 0.01 % PAPR at the stage-2 output, one 18 MHz carrier, programmed 8.0 dB | 8.0 dB within 0.3 dB | 8.00 dB | `make test` (test `one_carrier_cfr_target`) |
+| ACLR improvement over no predistortion after six adaptation iterations, default PA at 6 dB back-off, one 18 MHz 64-QAM carrier, CFR at 8.0 dB | at least 15 dB | 24.28 dB (-34.52 to -58.80 dBc) | `make test` (test `adapt_one_carrier`) |
+| ACLR against the double-precision model of the same structure, same run | within 2 dB | 0.68 dB (model -59.48 dBc) | `make test` (test `adapt_one_carrier`) |
+| coefficient error against `numpy.linalg.lstsq` of the same regularized problem, every iteration | at most -40 dB | -53.8 to -70.1 dB | `make test` (test `adapt_one_carrier`) |
+| cycles per adaptation iteration, default build, 4,096-sample capture | at most 768,000 | 648,510 (capture 2,080, alignment 44,483, accumulation 577,030, solve 22,839, build and swap 1,053, wait 1,025) | `make test` (tests `adapt_one_carrier`, `adapt_phase_cycles`) |
+| CFR, 0.01 % PAPR at the stage-2 output, one 18 MHz carrier, programmed 8.0 dB | 8.0 dB within 0.3 dB | 8.01 dB | `make test` (test `one_carrier_cfr_target`) |
 | CFR, rms EVM at the stage-2 output, same run | at most 4 % | 1.89 % | `make test` (test `one_carrier_cfr_target`) |
-| CFR, 0.01 % PAPR and EVM, two 9 MHz carriers at ±6 MHz | as above | 8.01 dB, 1.93 % | `make test` (test `two_carrier_cfr_target`) |
-| ACLR improvement after six adaptation iterations, default PA at 6 dB back-off | at least 15 dB | not measured, adaptation not built | |
-| cycles per adaptation iteration | at most 768,000 | not measured, adaptation not built | |
-| standard-cell area, whole design as built (transmit path only, before the area cuts below) | at most 4.5 mm² | 12.22 mm², of which 4.56 mm² are synthesis buffers that placement removes (7.66 mm² without them) | `make synth` |
-| SRAM macros, reported separately | | 8 x 1P 256x64 and 4 x 2P 256x32, 1.131 mm² | `make synth` |
-| worst setup slack before placement, slow corner, data pins, 13.02 ns (same run) | no negative slack | -55.6 ns (carrier), -15.9 ns (interpolator), -13.4 ns (predistorter), CFR and guard met | `make synth` |
-| latency from a carrier slot to the DAC pair | constant | 225 cycles in every mode | `make test` (printed by `hmp_sim`) |
+| CFR, 0.01 % PAPR and EVM, two 9 MHz carriers at ±6 MHz | as above | 8.02 dB, 1.93 % | `make test` (test `two_carrier_cfr_target`) |
+| standard-cell area without synthesis buffers, whole design | at most 4.5 mm² | 7.54 mm² (11.00 mm² with the 3.46 mm² of synthesis buffers and delay cells that the floorplan step removes) | `make synth` |
+| SRAM macros, reported separately | | 8 x 1P 256x64, 4 x 2P 256x32, 2 x 1P 2048x64 and 3 x 1P 1024x32, 2.534 mm² | `make synth` |
+| worst setup slack before placement, slow corner, data pins, 13.02 ns | no negative slack | -7.58 ns (predistorter), -5.01 ns (carrier), -2.25 ns (Gram unit), every other unit met | `make synth` |
+| worst setup slack after placement and resize, slow corner, 13.02 ns | no negative slack | not measured on this tree | `make timing` |
+| latency from a carrier slot to the DAC pair | constant | 216 cycles in every mode | `make test` (printed by `hmp_sim`) |
 | bit-exact match with the reference model at every stream point | every sample | every sample of every test | `make test` |
 
-After that synthesis run, one round of area cuts was made unit by unit. It
-was measured with per-unit Yosys runs, not with `make synth`: against the
-typical-corner library for the carrier, interpolator, CFR stage and guard,
-and with the flow's own synthesis script for the predistorter, so only the
-before and after figures of one unit compare with each other:
+Adaptation in the other builds and scenarios, all at 6 dB back-off on the
+default PA unless named:
 
-| unit | plan's share (mm²) | before (mm²) | after (mm²) |
-|---|---|---|---|
-| hmp_carrier | 0.45 | 0.938 | 0.833 |
-| hmp_interp | 0.30 | 0.921 | 0.832 |
-| CFR stage, each of two | 0.375 | 1.017 | 0.942 |
-| hmp_dpd_act (including 1.17 mm² of synthesis buffers) | 1.40 | 3.669 | 3.635 |
-| hmp_guard | 0.15 | 0.354 | 0.283 |
+| test | build | ACLR adapted | without predistortion | double-precision model |
+|---|---|---|---|---|
+| `adapt_two_carrier` (two 9 MHz carriers, 3 iterations in one run) | default | -58.52 dBc | -31.37 dBc | -58.52 dBc |
+| `adapt_gout_08` (G_out 0.8, 6 iterations in one run) | default | -59.76 dBc | -34.48 dBc | -59.71 dBc |
+| `adapt_pa_step` (PA step in iteration 4 of 8) | min | -60.94 dBc | -33.17 dBc | -61.07 dBc |
+| `min_adapt_one_carrier` (M 2, 16 entries, 1,024 capture) | min | -59.02 dBc | -34.59 dBc | -59.51 dBc |
+| `mid_adapt_one_carrier` (M 3, 2,048 capture, 3 iterations) | mid | -58.13 dBc | -34.66 dBc | -58.63 dBc |
+| `max_adapt_one_carrier` (64 entries, 8 generators, 2 iterations) | max | -56.15 dBc | -34.65 dBc | -56.10 dBc |
 
-Fixed-LUT linearization. The harness fits a predistorter of the specified
-structure offline, in double precision, from its own PA model on the stage-2
-CFR output, quantizes it to the LUT format, loads it over APB and swaps it in.
-This exercises the actuator with a meaningful LUT against the PA model. It is
-not the adaptation target, which needs the on-chip adaptation.
+Fixed-LUT linearization. The harness also fits a predistorter of the
+specified structure offline, in double precision, from its own PA model,
+loads it over APB and swaps it in, which exercises the actuator on its own.
 
 | PA model, 6 dB back-off, one 18 MHz carrier | ACLR without predistortion | ACLR with the fixed LUT | measured by |
 |---|---|---|---|
-| default | -34.59 dBc | -63.50 dBc | `make test` (test `one_carrier_pa`) |
-| strong | -33.36 dBc | -66.75 dBc | `make test` (test `one_carrier_pa_strong`) |
+| default | -34.60 dBc | -64.96 dBc | `make test` (test `one_carrier_pa`) |
+| strong | -33.37 dBc | -71.14 dBc | `make test` (test `one_carrier_pa_strong`) |
+
+`.ci/run` (`make lint test elab mutants`) took 1,406 s on a clean clone on an
+8-core machine, with a synthesis run of the same tree going on beside it.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| The adaptation path (`hmp_obs`, `hmp_align`, `hmp_gram`, `hmp_solve`, `hmp_lutgen`) is not built. | Later work. Its registers and windows answer PSLVERR, and `obs_data`, `obs_valid`, `tdd_tx_on` and the branch-sum stream `v` are unused. |
-| Tests `adapt_one_carrier` and `adapt_pa_step` fail. | They need the adaptation path. They are listed in `dv/tests/known_failures.txt` and do not fail CI. |
-| The ACLR improvement target, the adaptation-time target and the coefficient check are not measured. | They need the adaptation path. |
-| Standard-cell area is over the 4.5 mm² target. | 12.22 mm² in `make synth` (7.66 mm² without synthesis buffers) before one round of cuts, which saved about 0.5 mm² in per-unit runs. The transmit units are 2 to 3 times their planned shares, and the multiplier counts are over the plan (predistorter 70 against 56, CFR 68 against 56, guard 12 against 2). `make synth` has not been rerun on the cut RTL. |
-| Setup timing before placement fails at 13.02 ns. | -55.6 ns in `make synth`, on select and valid nets with up to 1,500 loads (carrier, interpolator, predistorter) that are not yet duplicated in the RTL. The area cuts deepened the carrier and interpolator stages to groups of eight CSD digits, which is not yet timed. |
-| `make pnr`, coverage and formal are not set up. | `make pnr` is a release step; coverage and formal join CI once every unit runs at the top level. |
-| The double-precision fit `fit_dpd` does not report a diverging fit. | It returns its last result even when samples clamp and the error grows, so a bad setup would go unnoticed outside the ACLR check of `one_carrier_pa`. |
-| Two trips of both causes in one guard window, and an IRQ_STATUS write-one-to-clear in the cycle of a new event, are not tested at the top level. | The exact cycle cannot be placed from the ports. |
-| HIST_TS assumes a continuous stream. | A histogram started before the predistorter output is valid would get a wrong stamp. |
-| `make mutants` is not yet part of the CI command. | Its first run on the drawn table: 19 killed, M17 proved equivalent by eqy, M19 and M20 survive and are waived as equivalent (reset values that are replaced before use), and M24 survives unwaived, because it is equivalent by the same kind of argument (a guard flag cleared in an idle stage is masked two stages later) but a third waiver is not allowed and its eqy proof is not written yet. M23 did not build and left the table, so `hmp_regs` has no row until the next draw. |
-| CI takes longer than the ten-minute aim. | `.ci/run` took 742 s on a clean clone on an 8-core machine, most of it in the harness, unit-testbench and model builds and the two-minute elaboration. |
+| Standard-cell area is over the 4.5 mm² target. | 7.54 mm² without synthesis buffers in `make synth`. The three largest units are the predistorter (2.49 mm² against its 1.55 mm² line), the Gram unit (1.04 mm², part of the 0.64 mm² line it shares with alignment, solve and LUT build) and the carrier (1.00 mm² against 0.55 mm²). The CFR stages are 0.68 and 0.70 mm² against 0.50 mm² each. Per-unit figures are in the design document. |
+| Setup timing fails at 13.02 ns at the slow corner. | Before placement `make synth` gives -7.58 ns on the predistorter's interpolation fraction registers, which synthesis merges to one copy per window position so that each drives several slope multipliers, -5.01 ns on the carrier's NCO table read (quadrant fold, 1,024-entry table and negation in one stage) and -2.25 ns on the sum enable of the Gram unit's array. `make timing` has not completed on this tree. On the transmit-path netlist from before the adaptation units and the fan-out fixes it gave -11.98 ns after resize, on APB address paths into the CFR pulse tables across a 5.6 mm die and on the carrier filter select that is now registered per tap. |
+| The adaptation units are over their area lines. | In `make synth` without buffers the Gram unit is 1.04 mm², alignment 0.19 mm², the solve 0.34 mm² and the LUT build 0.16 mm², 1.73 mm² against their shared 0.64 mm² line, and `hmp_obs` is 0.16 mm² against 0.05 mm². Most of the Gram unit is its arithmetic array (33 multipliers, 37 in 16 by 16 equivalents). |
+| Coverage and formal targets are not set up, and neither is `make pnr`. | Every unit now runs at the top level, so coverage (90 % of lines and branches) and SymbiYosys proofs are due in CI; they were not built in this round. `make pnr` is a release step. |
+| The actuator keeps 16-bit LUT entries. | The model sweep (`make width-sweep-act`) shows 14-bit entries with a 4-bit fraction would hold the linearization figures, but the LUT build, its overflow rule and the adaptation tests are specified on the 16-bit format, so the narrower words were not built. |
+| A drive level well below the default can make a build reject with LUT_OVERFLOW. | At a composite of -13 dBFS the fitted polynomial is evaluated on LUT grid points far above the capture's peak magnitude and overflows there in the second iteration; the specification's arithmetic and the double-precision model agree. The adaptation tests run at -10 dBFS. Holding the polynomial above the capture peak would remove this and is not built. |
+| Coefficients beyond ±128 cannot be represented. | Very low-level or nearly collinear captures can give a least-squares solution outside the 32-bit format with 24 fractional bits; such a capture misses the -40 dB coefficient check (seen in the solve unit testbench, not at the top level). |
+| The exact cycle in which the DC estimate resumes after an aborted capture is not specified. | The harness replay cannot follow it, so `min_adapt_abort_capture` and its neighbours wait 100,000 cycles before the next checked iteration. |
+| A guard RELEASE during the ramp to mute is not tested at the top level. | The harness's guard model kept ramping down until the release pair where the specification holds the gain, and the test now waits for `pa_mute` first. Either the model or the specification's wording needs fixing. |
+| The guard trip around the swap grant is tested with a firmware mute, not a power or peak trip. | The specification says a mute does the same as a trip; a measured trip could not be placed against the grant from the ports. |
+| G_out 0.8 and 1.0 are compared by their figures, not in one test. | `adapt_gout_08` (-59.76 dBc) and `adapt_one_carrier` (-58.80 dBc) each check their own improvement and double-precision margin; no test asserts the difference between the two. |
+| The Gram window is not compared after a run. | The solve factors the matrix in place, so the harness checks the coefficients instead; the Gram words are checked bit-exactly in the `hmp_gram` unit testbench. |
+| `hmp_align` (955 lines), `hmp_regs` (767), `hmp_dpd_act` (741), `hmp_solve` (724) and `hmp_gram` (654) are past the 600-line split guideline. | Not split in this round. |
+| Testbench code is repeated between `tb_align.cpp`, `tb_gram.cpp` and the shared helper header, and between `tb_regs_adapt.sv` and `tb_regs.sv`. | Found by the duplicates check after the adaptation testbenches landed; not merged in this round. |
