@@ -111,6 +111,22 @@ the requirements' figures.
 | latency from a carrier slot to the DAC pair | constant | 216 cycles in every mode | `make test` (printed by `hmp_sim`) |
 | bit-exact match with the reference model at every stream point | every sample | every sample of every test | `make test` |
 
+Standard-cell area per unit without synthesis buffers, from the first
+whole-design synthesis of the transmit path and from `make synth` on the
+design as it stands:
+
+| unit | first synthesis (mm²) | budget (mm²) | now (mm²) |
+|---|---|---|---|
+| hmp_dpd_act | 2.29 to 2.50 | 1.55 | 2.49 |
+| CFR, two stages | 2.0 to 2.1 | 1.00 | 1.38 |
+| hmp_carrier | 1.0 to 1.14 | 0.55 | 1.00 |
+| hmp_interp | 0.85 to 1.07 | 0.30 | 0.38 |
+| hmp_guard | 0.30 to 0.33 | 0.20 | 0.33 |
+| hmp_regs | 0.06 | 0.12 | 0.08 |
+| hmp_gram, hmp_align, hmp_solve, hmp_lutgen | not built | 0.64 | 1.73 |
+| hmp_obs | not built | 0.05 | 0.16 |
+| total | 6.8 to 7.2 (transmit path) | 4.41 (target 4.5) | 7.54 |
+
 Adaptation in the other builds and scenarios, all at 6 dB back-off on the
 default PA unless named:
 
