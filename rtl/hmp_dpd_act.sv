@@ -24,41 +24,45 @@ module hmp_dpd_act #(
   // lut grid
   localparam int unsigned INDEX_WIDTH = $clog2(LUT_ENTRIES);
   localparam int unsigned HALF_INDEX_WIDTH = INDEX_WIDTH - 1;
-  localparam int unsigned GRID_SHIFT = SAMPLE_WIDTH - 1 - INDEX_WIDTH;
-  localparam int unsigned FRAC_WIDTH = GRID_SHIFT;
-  localparam int unsigned MAG_WIDTH = SAMPLE_WIDTH;
-  localparam int unsigned MAG_TOP_WIDTH = MAG_WIDTH - GRID_SHIFT;
+  localparam int unsigned FRACTION_BITS = LUT_FRACTION_BITS;
+  localparam int unsigned WEIGHT_WIDTH = FRACTION_BITS + 1;
+  localparam int unsigned ENTRY_WIDTH = 2 * LUT_WIDTH;
 
-  // lut window address fields
+  // lut window address fields, and the Q field of a window word
   localparam int unsigned WIN_ENTRY_WIDTH = 6;
   localparam int unsigned WIN_BRANCH_WIDTH = WIN_ADDR_WIDTH - WIN_ENTRY_WIDTH;
+  localparam int unsigned WIN_Q_OFFSET = SAMPLE_WIDTH;
 
   // datapath widths
-  localparam int unsigned DIFF_WIDTH = SAMPLE_WIDTH + 1;
-  localparam int unsigned SLOPE_WIDTH = DIFF_WIDTH + FRAC_WIDTH;
-  localparam int unsigned SLOPE_KEPT_WIDTH = SLOPE_WIDTH - GRID_SHIFT + 1;
-  localparam int unsigned PREADD_WIDTH = SAMPLE_WIDTH + 1;
-  localparam int unsigned DIAG_PRODUCT_WIDTH = SAMPLE_WIDTH + PREADD_WIDTH;
-  localparam int unsigned CROSS_GAIN_WIDTH = SAMPLE_WIDTH + $clog2(MEM_DEPTH);
-  localparam int unsigned CROSS_LSUM_WIDTH = SAMPLE_WIDTH + $clog2(BRANCHES);
-  localparam int unsigned CROSS_PRODUCT_WIDTH = SAMPLE_WIDTH + CROSS_LSUM_WIDTH;
-  localparam int unsigned SUM_WIDTH = 2 * SAMPLE_WIDTH + $clog2(BRANCHES) + 1;
-  localparam int unsigned SUM_TERMS = BRANCHES + 3;
+  localparam int unsigned DELTA_WIDTH = LUT_WIDTH + 1;
+  localparam int unsigned DELTA_HIGH_WIDTH = DELTA_WIDTH - FRACTION_BITS;
+  localparam int unsigned LINT_TERMS = FRACTION_BITS + 2;
+  localparam int unsigned GAIN0_TERMS = (MEM_DEPTH + 1) * LINT_TERMS;
+  localparam int unsigned GAIN0_WIDTH = LUT_WIDTH + $clog2(MEM_DEPTH + 1);
+  localparam int unsigned X_SUM_WIDTH = SAMPLE_WIDTH + 1;
+  localparam int unsigned PREADD_WIDTH = LUT_WIDTH + 1;
+  localparam int unsigned PREADD0_WIDTH = GAIN0_WIDTH + 1;
+  localparam int unsigned PRODUCT_WIDTH = LUT_WIDTH + X_SUM_WIDTH;
+  localparam int unsigned PRODUCT0_WIDTH = GAIN0_WIDTH + X_SUM_WIDTH;
+  localparam int unsigned SUM_WIDTH = SAMPLE_WIDTH + LUT_WIDTH + $clog2(BRANCHES) + 2;
+  localparam int unsigned SUM_TERMS = 2 * MEM_DEPTH + 1;
   localparam int unsigned ROUNDED_WIDTH = SUM_WIDTH - LUT_FRAC;
   localparam int unsigned GAIN_PRODUCT_WIDTH = 2 * SAMPLE_WIDTH;
-  localparam int unsigned GAIN_KEPT_WIDTH = GAIN_PRODUCT_WIDTH - GAIN_FRAC + 1;
   localparam int unsigned GAIN_ROUNDED_WIDTH = GAIN_PRODUCT_WIDTH - GAIN_FRAC;
 
   // one borrow per subtracted product, and the rounding half
-  localparam logic [SUM_WIDTH-1:0] RE_CONSTANT = SUM_WIDTH'(32'((1 << (LUT_FRAC - 1)) + MEM_DEPTH + 1));
+  localparam logic [SUM_WIDTH-1:0] RE_CONSTANT = SUM_WIDTH'((1 << (LUT_FRAC - 1)) + MEM_DEPTH);
   localparam logic [SUM_WIDTH-1:0] IM_CONSTANT = SUM_WIDTH'(1 << (LUT_FRAC - 1));
+  localparam logic signed [GAIN_PRODUCT_WIDTH-1:0] GAIN_HALF = GAIN_PRODUCT_WIDTH'(1 << (GAIN_FRAC - 1));
+  localparam logic signed [GAIN0_WIDTH-1:0] BYPASS_GAIN = GAIN0_WIDTH'(1 << LUT_FRAC);
 
-  // stages after the magnitude, counted from its output
-  localparam int unsigned STAGE_INDEX = 1;
-  localparam int unsigned STAGE_LOOKUP = 2;
-  localparam int unsigned STAGE_LINT = 5;
-  localparam int unsigned STAGE_SUM = 8;
-  localparam int unsigned STAGE_OUT = 11;
+  // stages counted from the input pair
+  localparam int unsigned STAGE_INDEX = 5;
+  localparam int unsigned STAGE_LOOKUP = 6;
+  localparam int unsigned STAGE_LINT = 7;
+  localparam int unsigned STAGE_PRODUCT = 8;
+  localparam int unsigned STAGE_SUM = 9;
+  localparam int unsigned STAGE_OUT = 10;
 
   typedef struct packed {
     logic valid;
@@ -69,12 +73,28 @@ module hmp_dpd_act #(
 
   typedef iq_t [LANES-1:0] pair_t;
 
+  typedef struct packed {
+    logic signed [LUT_WIDTH-1:0] q;
+    logic signed [LUT_WIDTH-1:0] i;
+  } entry_t;
+
+  // one component of a lookup: the even entry, the difference to the odd entry above the
+  // fraction, and the rounded product of its low bits with the weight
+  typedef struct packed {
+    logic signed [LUT_WIDTH-1:0] base;
+    logic signed [DELTA_HIGH_WIDTH-1:0] delta_high;
+    logic [FRACTION_BITS-1:0] delta_low;
+  } lookup_t;
+
   if ((MEM_DEPTH < 2) || (MEM_DEPTH > MAX_MEM_DEPTH)) begin : g_depth_check
     $error("hmp_dpd_act: MEM_DEPTH must be 2 to %0d", MAX_MEM_DEPTH);
   end
   if ((LUT_ENTRIES < 16) || (LUT_ENTRIES > 64) || ((1 << INDEX_WIDTH) != LUT_ENTRIES))
   begin : g_entries_check
     $error("hmp_dpd_act: LUT_ENTRIES must be a power of two from 16 to 64");
+  end
+  if (STAGE_OUT != ACT_LATENCY) begin : g_latency_check
+    $error("hmp_dpd_act: ACT_LATENCY must be %0d", STAGE_OUT);
   end
 
   // diagonal branch m reads sample n - m, cross-term branch M + j reads sample n - j - 1
@@ -95,7 +115,7 @@ module hmp_dpd_act #(
   logic win_err_q;
   logic build_write;
   logic [INDEX_WIDTH-1:0] shadow_index;
-  logic [IQ_WIDTH-1:0] shadow_data;
+  logic [ENTRY_WIDTH-1:0] shadow_data;
 
   // swap and status
   logic swap_do_q;
@@ -104,89 +124,50 @@ module hmp_dpd_act #(
   logic stale_q;
   logic [BRANCHES-1:0][LUT_ENTRIES-1:0] written_q;
 
-  // magnitude
-  logic [MAG_WIDTH-1:0] magnitude[LANES];
-  pair_ctrl_t mag_ctrl;
-  pair_t mag_pair;
-  logic [MAG_WIDTH-1:0] mag_window[WINDOW];
-  logic [MAG_WIDTH-1:0] mag_history_q[MEM_DEPTH];
-
   // control and sample delay lines
   pair_ctrl_t ctrl_q[1:STAGE_OUT];
-  pair_t pair_q[1:STAGE_SUM];
+  pair_t x_q[1:STAGE_LINT];
 
-  // index stage
+  // index window
   logic [HALF_INDEX_WIDTH-1:0] even_index[WINDOW];
   logic [HALF_INDEX_WIDTH-1:0] odd_index[WINDOW];
-  logic [WINDOW-1:0] low_is_odd;
-  logic [FRAC_WIDTH-1:0] frac_q[WINDOW];
+  logic [WEIGHT_WIDTH-1:0] odd_weight[WINDOW];
+  logic [HALF_INDEX_WIDTH-1:0] even_history_q[MEM_DEPTH];
+  logic [HALF_INDEX_WIDTH-1:0] odd_history_q[MEM_DEPTH];
+  logic [WEIGHT_WIDTH-1:0] weight_history_q[MEM_DEPTH];
+  logic index_history_clk;
+  logic [WEIGHT_WIDTH-1:0] weight_q[WINDOW];
 
   // lookup and interpolation
-  logic [BRANCHES-1:0][LANES-1:0][IQ_WIDTH-1:0] even_data;
-  logic [BRANCHES-1:0][LANES-1:0][IQ_WIDTH-1:0] odd_data;
-  logic [BRANCHES-1:0][LANES-1:0] low_is_odd_port;
-  iq_t low_q[LANES][BRANCHES];
-  iq_t high_q[LANES][BRANCHES];
-  logic [FRAC_WIDTH-1:0] look_frac_q[LANES][BRANCHES];
-  iq_t diff_low_q[LANES][BRANCHES];
-  logic signed [DIFF_WIDTH-1:0] diff_i_q[LANES][BRANCHES];
-  logic signed [DIFF_WIDTH-1:0] diff_q_q[LANES][BRANCHES];
-  logic signed [FRAC_WIDTH:0] diff_frac_q[LANES][BRANCHES];
-  iq_t slope_low_q[LANES][BRANCHES];
-  logic signed [SLOPE_KEPT_WIDTH-1:0] slope_i_q[LANES][BRANCHES];
-  logic signed [SLOPE_KEPT_WIDTH-1:0] slope_q_q[LANES][BRANCHES];
-  iq_t lint_q[LANES][BRANCHES];
+  logic [BRANCHES-1:0][LANES-1:0][ENTRY_WIDTH-1:0] even_data;
+  logic [BRANCHES-1:0][LANES-1:0][ENTRY_WIDTH-1:0] odd_data;
+  lookup_t lookup_i_q[LANES][BRANCHES];
+  lookup_t lookup_q_q[LANES][BRANCHES];
+  entry_t lint_q[LANES][1:MEM_DEPTH-1];
+  logic signed [GAIN0_WIDTH-1:0] gain0_i_q[LANES];
+  logic signed [GAIN0_WIDTH-1:0] gain0_q_q[LANES];
 
   // operands of the complex products
   iq_t x_window[X_WINDOW];
+  logic signed [X_SUM_WIDTH-1:0] x_sum_window[X_WINDOW];
+  logic signed [X_SUM_WIDTH-1:0] x_sum_q[LANES];
   iq_t x_history_q[MEM_DEPTH-1];
-  iq_t diag_x[LANES][MEM_DEPTH];
-  logic signed [SAMPLE_WIDTH-1:0] x_re_q[LANES][MEM_DEPTH];
-  logic signed [PREADD_WIDTH-1:0] x_sum_q[LANES][MEM_DEPTH];
-  logic signed [PREADD_WIDTH-1:0] x_diff_q[LANES][MEM_DEPTH];
-  logic signed [SAMPLE_WIDTH-1:0] diag_re_q[LANES][MEM_DEPTH];
-  logic signed [SAMPLE_WIDTH-1:0] diag_im_q[LANES][MEM_DEPTH];
-  logic signed [PREADD_WIDTH-1:0] diag_lsum_q[LANES][MEM_DEPTH];
-  logic signed [CROSS_GAIN_WIDTH-1:0] cross_re_q[LANES];
-  logic signed [CROSS_GAIN_WIDTH-1:0] cross_im_q[LANES];
-  logic signed [CROSS_LSUM_WIDTH-1:0] cross_lsum_q[LANES];
+  logic signed [X_SUM_WIDTH-1:0] x_sum_history_q[MEM_DEPTH-1];
+  logic x_history_clk;
 
-  // products
-  logic signed [DIAG_PRODUCT_WIDTH-1:0] diag_k1_q[LANES][MEM_DEPTH];
-  logic signed [DIAG_PRODUCT_WIDTH-1:0] diag_k2_q[LANES][MEM_DEPTH];
-  logic signed [DIAG_PRODUCT_WIDTH-1:0] diag_k3_q[LANES][MEM_DEPTH];
-  logic signed [CROSS_PRODUCT_WIDTH-1:0] cross_k1_q[LANES];
-  logic signed [CROSS_PRODUCT_WIDTH-1:0] cross_k2_q[LANES];
-  logic signed [CROSS_PRODUCT_WIDTH-1:0] cross_k3_q[LANES];
-
-  // branch sum in carry-save form
+  // products and branch sum
   logic [SUM_WIDTH-1:0] re_terms[LANES][SUM_TERMS];
   logic [SUM_WIDTH-1:0] im_terms[LANES][SUM_TERMS];
-  logic [SUM_WIDTH-1:0] re_sum[LANES];
-  logic [SUM_WIDTH-1:0] re_carry[LANES];
-  logic [SUM_WIDTH-1:0] im_sum[LANES];
-  logic [SUM_WIDTH-1:0] im_carry[LANES];
-  logic [ROUNDED_WIDTH-1:0] re_sum_q[LANES];
-  logic [ROUNDED_WIDTH-1:0] re_carry_q[LANES];
-  logic [LANES-1:0] re_low_carry_q;
-  logic [ROUNDED_WIDTH-1:0] im_sum_q[LANES];
-  logic [ROUNDED_WIDTH-1:0] im_carry_q[LANES];
-  logic [LANES-1:0] im_low_carry_q;
-
-  // rounding and output gain
   logic signed [ROUNDED_WIDTH-1:0] rounded_re[LANES];
   logic signed [ROUNDED_WIDTH-1:0] rounded_im[LANES];
-  logic [LANES-1:0] rounded_sat;
   pair_t branch_sum_q;
   logic [LANES-1:0] branch_sum_sat_q;
+
+  // output gain
   logic signed [SAMPLE_WIDTH-1:0] gain_q;
-  logic signed [GAIN_KEPT_WIDTH-1:0] gain_re_q[LANES];
-  logic signed [GAIN_KEPT_WIDTH-1:0] gain_im_q[LANES];
-  logic [LANES-1:0] gain_sat_q;
-  pair_t gain_ref_q;
+  logic gain_clk;
   logic signed [GAIN_ROUNDED_WIDTH-1:0] scaled_re[LANES];
   logic signed [GAIN_ROUNDED_WIDTH-1:0] scaled_im[LANES];
-  logic [LANES-1:0] scaled_sat;
   pair_t out_data_q;
   pair_t ref_data_q;
   logic [LANES-1:0] out_sat_q;
@@ -236,10 +217,15 @@ module hmp_dpd_act #(
   // shadow writes of the build port, which never meet a window write
   assign build_write = rst_n && lut_build.write;
   assign shadow_index = build_write ? lut_build.entry[INDEX_WIDTH-1:0] : win_entry[INDEX_WIDTH-1:0];
-  assign shadow_data = build_write ? lut_build.wdata : lut_win.wdata;
+  assign shadow_data = build_write ? lut_build.wdata :
+      {lut_win.wdata[WIN_Q_OFFSET+:LUT_WIDTH], lut_win.wdata[LUT_WIDTH-1:0]};
 
+  // bits [15:14] and [31:30] of a window word are ignored
   logic unused_build_entry;
+  logic unused_win_bits;
   assign unused_build_entry = ^lut_build.entry;
+  assign unused_win_bits = ^{lut_win.wdata[WIN_Q_OFFSET-1:LUT_WIDTH],
+      lut_win.wdata[31:WIN_Q_OFFSET+LUT_WIDTH]};
 
   // swap, never in a cycle with a window request or a build write
   always_ff @(posedge clk) begin
@@ -262,54 +248,26 @@ module hmp_dpd_act #(
   assign cfg.active_valid = active_valid_q;
   assign cfg.stale = stale_q;
 
-  // magnitude per lane, the pair and its mark ride along in lane 0
-  hmp_magnitude #(
-      .WIDTH(SAMPLE_WIDTH),
-      .TAG_WIDTH(LANES * IQ_WIDTH + 1)
-  ) u_magnitude_0 (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(in.valid),
-      .in_i(in.data[0].i),
-      .in_q(in.data[0].q),
-      .in_tag({in.mark, in.data}),
-      .out_valid(mag_ctrl.valid),
-      .magnitude(magnitude[0]),
-      .out_tag({mag_ctrl.mark, mag_pair})
-  );
+  // index, weight and the sample pair beside them
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_index
+    hmp_dpd_index #(
+        .LUT_ENTRIES(LUT_ENTRIES)
+    ) u_index (
+        .clk(clk),
+        .sample(in.data[lane]),
+        .even_index(even_index[1-lane]),
+        .odd_index(odd_index[1-lane]),
+        .odd_weight(odd_weight[1-lane])
+    );
+  end
 
-  assign mag_ctrl.first  = 1'b0;
-  assign mag_ctrl.enable = 1'b0;
-
-  logic lane_1_valid;
-  logic lane_1_tag;
-
-  hmp_magnitude #(
-      .WIDTH(SAMPLE_WIDTH),
-      .TAG_WIDTH(1)
-  ) u_magnitude_1 (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(1'b0),
-      .in_i(in.data[1].i),
-      .in_q(in.data[1].q),
-      .in_tag(1'b0),
-      .out_valid(lane_1_valid),
-      .magnitude(magnitude[1]),
-      .out_tag(lane_1_tag)
-  );
-
-  logic unused_lane_1;
-  assign unused_lane_1 = lane_1_valid ^ lane_1_tag;
-
-  // delay lines
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int stage = 1; stage <= STAGE_OUT; stage++) begin
         ctrl_q[stage] <= '0;
       end
     end else begin
-      ctrl_q[1] <= mag_ctrl;
+      ctrl_q[1] <= '{valid: in.valid, mark: in.mark, first: 1'b0, enable: 1'b0};
       for (int stage = 2; stage <= STAGE_OUT; stage++) begin
         ctrl_q[stage] <= ctrl_q[stage-1];
       end
@@ -319,102 +277,53 @@ module hmp_dpd_act #(
   end
 
   always_ff @(posedge clk) begin
-    pair_q[1] <= mag_pair;
-    for (int stage = 2; stage <= STAGE_SUM; stage++) begin
-      pair_q[stage] <= pair_q[stage-1];
+    x_q[1] <= in.data;
+    for (int stage = 2; stage <= STAGE_LINT; stage++) begin
+      x_q[stage] <= x_q[stage-1];
     end
   end
 
-  // magnitude window
-  assign mag_window[0] = magnitude[1];
-  assign mag_window[1] = magnitude[0];
-  for (genvar position = 2; position < WINDOW; position++) begin : g_mag_window
-    assign mag_window[position] = mag_history_q[position-2];
+  // Index history of the earlier samples. It holds between pairs, and on a gated clock
+  // rather than an enable per flop.
+  for (genvar position = 2; position < WINDOW; position++) begin : g_index_window
+    assign even_index[position] = even_history_q[position-2];
+    assign odd_index[position]  = odd_history_q[position-2];
+    assign odd_weight[position] = weight_history_q[position-2];
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int position = 0; position < MEM_DEPTH; position++) begin
-        mag_history_q[position] <= '0;
+  hmp_clock_gate u_index_history_gate (
+      .clk(clk),
+      .enable(ctrl_q[STAGE_INDEX].valid || !rst_n),
+      .gated_clk(index_history_clk)
+  );
+
+  always_ff @(posedge index_history_clk) begin
+    for (int position = 0; position < MEM_DEPTH; position++) begin
+      if (!rst_n) begin
+        even_history_q[position] <= '0;
+        odd_history_q[position] <= '0;
+        weight_history_q[position] <= '0;
+      end else begin
+        even_history_q[position] <= even_index[position];
+        odd_history_q[position] <= odd_index[position];
+        weight_history_q[position] <= odd_weight[position];
       end
-    end else if (mag_ctrl.valid) begin
-      for (int position = 0; position < MEM_DEPTH; position++) begin
-        mag_history_q[position] <= mag_window[position];
-      end
     end
   end
 
-  // Index and fraction. A magnitude past the last grid point reads the last entry with a
-  // zero fraction, which equals the last interval taken at its end, so the fraction needs
-  // no extra bit.
-  for (genvar position = 0; position < WINDOW; position++) begin : g_index
-    logic [MAG_TOP_WIDTH-1:0] top;
-    logic clamp;
-    logic [INDEX_WIDTH-1:0] index;
-    logic [FRAC_WIDTH-1:0] frac;
-    logic [INDEX_WIDTH-1:0] even_entry;
-
-    assign top = mag_window[position][MAG_WIDTH-1:GRID_SHIFT];
-    assign clamp = top >= MAG_TOP_WIDTH'(LUT_ENTRIES - 1);
-    assign index = clamp ? INDEX_WIDTH'(LUT_ENTRIES - 1) : top[INDEX_WIDTH-1:0];
-    assign frac = clamp ? '0 : mag_window[position][GRID_SHIFT-1:0];
-    assign even_entry = index + INDEX_WIDTH'(1);
-
-    assign even_index[position] = even_entry[INDEX_WIDTH-1:1];
-    assign odd_index[position] = index[INDEX_WIDTH-1:1];
-    assign low_is_odd[position] = index[0];
-
-    always_ff @(posedge clk) begin
-      frac_q[position] <= frac;
-    end
-
-    logic unused_even_entry;
-    assign unused_even_entry = even_entry[0];
-  end
-
-  // lut banks
+  // lut banks, two read ports each
   for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_lut
-    logic [LANES-1:0][HALF_INDEX_WIDTH-1:0] even_index_q;
-    logic [LANES-1:0][HALF_INDEX_WIDTH-1:0] odd_index_q;
+    logic [LANES-1:0][HALF_INDEX_WIDTH-1:0] even_port_index;
+    logic [LANES-1:0][HALF_INDEX_WIDTH-1:0] odd_port_index;
 
-    // Every read port has its own index and entry-order register, so a select net drives
-    // one port only. Each bit is a one-bit register of its own with the keep attribute,
-    // because synthesis splits a wider register into bits that lose the attribute and
-    // merges the copies of ports that read the same position.
     for (genvar lane = 0; lane < LANES; lane++) begin : g_port
-      localparam int unsigned POSITION = read_position(lane, branch);
-
-      logic low_is_odd_q;
-
-      for (genvar bit_index = 0; bit_index < HALF_INDEX_WIDTH; bit_index++) begin : g_bit
-        logic even_bit;
-        logic odd_bit;
-
-        (* keep *)
-        always_ff @(posedge clk) begin
-          even_bit <= even_index[POSITION][bit_index];
-        end
-
-        (* keep *)
-        always_ff @(posedge clk) begin
-          odd_bit <= odd_index[POSITION][bit_index];
-        end
-
-        assign even_index_q[lane][bit_index] = even_bit;
-        assign odd_index_q[lane][bit_index]  = odd_bit;
-      end
-
-      (* keep *)
-      always_ff @(posedge clk) begin
-        low_is_odd_q <= low_is_odd[POSITION];
-      end
-
-      assign low_is_odd_port[branch][lane] = low_is_odd_q;
+      assign even_port_index[lane] = even_index[read_position(lane, branch)];
+      assign odd_port_index[lane]  = odd_index[read_position(lane, branch)];
     end
 
     hmp_lut_array #(
         .ENTRIES(LUT_ENTRIES),
-        .WIDTH(IQ_WIDTH),
+        .WIDTH(ENTRY_WIDTH),
         .READ_PORTS(LANES)
     ) u_lut (
         .clk(clk),
@@ -424,204 +333,250 @@ module hmp_dpd_act #(
         .write_index(shadow_index),
         .write_data(shadow_data),
         .copy(swap_do_q),
-        .even_index(even_index_q),
-        .odd_index(odd_index_q),
+        .even_index(even_port_index),
+        .odd_index(odd_port_index),
         .even_data(even_data[branch]),
         .odd_data(odd_data[branch])
     );
   end
 
-  // every lookup of both lanes in this one stage, put in entry order as it is taken
+  // Every lookup of both lanes is taken in this one stage. The difference to the odd
+  // entry is split at the fraction: its low bits times the weight are rounded here, so
+  // the next stage adds rows that need no rounding.
+  function automatic lookup_t lookup(logic signed [LUT_WIDTH-1:0] even_value,
+                                     logic signed [LUT_WIDTH-1:0] odd_value,
+                                     logic [WEIGHT_WIDTH-1:0] weight);
+    logic signed [DELTA_WIDTH-1:0] delta;
+    logic [FRACTION_BITS+WEIGHT_WIDTH-1:0] low_product;
+    lookup_t result;
+    delta = DELTA_WIDTH'(odd_value) - DELTA_WIDTH'(even_value);
+    low_product = (FRACTION_BITS + WEIGHT_WIDTH)'(delta[FRACTION_BITS-1:0]) *
+        (FRACTION_BITS + WEIGHT_WIDTH)'(weight);
+    low_product = low_product + (FRACTION_BITS + WEIGHT_WIDTH)'(1 << (FRACTION_BITS - 1));
+    result.base = even_value;
+    result.delta_high = delta[DELTA_WIDTH-1:FRACTION_BITS];
+    result.delta_low = low_product[FRACTION_BITS+:FRACTION_BITS];
+    return result;
+  endfunction
+
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int branch = 0; branch < BRANCHES; branch++) begin
-        if (low_is_odd_port[branch][lane]) begin
-          low_q[lane][branch]  <= odd_data[branch][lane];
-          high_q[lane][branch] <= even_data[branch][lane];
-        end else begin
-          low_q[lane][branch]  <= even_data[branch][lane];
-          high_q[lane][branch] <= odd_data[branch][lane];
+        entry_t even_entry;
+        entry_t odd_entry;
+        even_entry = even_data[branch][lane];
+        odd_entry  = odd_data[branch][lane];
+        lookup_i_q[lane][branch] <= lookup(
+            even_entry.i, odd_entry.i, odd_weight[read_position(lane, branch)]
+        );
+        lookup_q_q[lane][branch] <= lookup(
+            even_entry.q, odd_entry.q, odd_weight[read_position(lane, branch)]
+        );
+      end
+    end
+    for (int position = 0; position < WINDOW; position++) begin
+      weight_q[position] <= odd_weight[position];
+    end
+  end
+
+  // Rows of one interpolation: Lint = base + low + delta_high * weight. The weight is 16
+  // only when its low bits are zero, so its top row shares the multiplexer of the row below.
+  function automatic void lint_rows(lookup_t value, logic [WEIGHT_WIDTH-1:0] weight,
+                                    output logic signed [GAIN0_WIDTH-1:0] rows[LINT_TERMS]);
+    logic signed [GAIN0_WIDTH-1:0] delta;
+    delta   = GAIN0_WIDTH'(value.delta_high);
+    rows[0] = GAIN0_WIDTH'(value.base);
+    rows[1] = GAIN0_WIDTH'({1'b0, value.delta_low});
+    for (int row = 0; row < FRACTION_BITS - 1; row++) begin
+      rows[row+2] = weight[row] ? (delta <<< row) : '0;
+    end
+    rows[FRACTION_BITS+1] = weight[FRACTION_BITS] ? (delta <<< FRACTION_BITS) :
+        (weight[FRACTION_BITS-1] ? (delta <<< (FRACTION_BITS - 1)) : '0);
+  endfunction
+
+  // interpolation, and the gain of x(n): Lint_0 plus the cross-term gains
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lint
+    for (genvar component = 0; component < 2; component++) begin : g_component
+      logic [GAIN0_WIDTH-1:0] gain0_terms[GAIN0_TERMS];
+      logic [GAIN0_WIDTH-1:0] gain0_sum;
+      logic [GAIN0_WIDTH-1:0] gain0_carry;
+      logic signed [GAIN0_WIDTH-1:0] gain0;
+      logic signed [LUT_WIDTH-1:0] lint[1:MEM_DEPTH-1];
+
+      for (genvar term = 0; term <= MEM_DEPTH; term++) begin : g_gain0_term
+        localparam int unsigned BRANCH = (term == 0) ? 0 : MEM_DEPTH + term - 1;
+
+        always_comb begin
+          logic signed [GAIN0_WIDTH-1:0] rows[LINT_TERMS];
+          lint_rows(component == 0 ? lookup_i_q[lane][BRANCH] : lookup_q_q[lane][BRANCH],
+                    weight_q[read_position(lane, BRANCH)], rows);
+          for (int row = 0; row < LINT_TERMS; row++) begin
+            gain0_terms[term*LINT_TERMS+row] = rows[row];
+          end
         end
-        look_frac_q[lane][branch] <= frac_q[read_position(lane, branch)];
+      end
+
+      hmp_dpd_csa #(
+          .WIDTH(GAIN0_WIDTH),
+          .TERMS(GAIN0_TERMS)
+      ) u_gain0_csa (
+          .terms(gain0_terms),
+          .sum  (gain0_sum),
+          .carry(gain0_carry)
+      );
+
+      assign gain0 = gain0_sum + gain0_carry;
+
+      // the sum of the rows fits the entry format, so it is taken modulo 2^LUT_WIDTH
+      for (genvar m = 1; m < MEM_DEPTH; m++) begin : g_diagonal
+        logic [LUT_WIDTH-1:0] terms [LINT_TERMS];
+        logic [LUT_WIDTH-1:0] sum;
+        logic [LUT_WIDTH-1:0] carry;
+
+        always_comb begin
+          logic signed [GAIN0_WIDTH-1:0] rows[LINT_TERMS];
+          lint_rows(component == 0 ? lookup_i_q[lane][m] : lookup_q_q[lane][m],
+                    weight_q[read_position(lane, m)], rows);
+          for (int row = 0; row < LINT_TERMS; row++) begin
+            terms[row] = rows[row][LUT_WIDTH-1:0];
+          end
+        end
+
+        hmp_dpd_csa #(
+            .WIDTH(LUT_WIDTH),
+            .TERMS(LINT_TERMS)
+        ) u_csa (
+            .terms(terms),
+            .sum  (sum),
+            .carry(carry)
+        );
+
+        assign lint[m] = sum + carry;
+      end
+
+      // bypass is x(n) times unity through the same products
+      always_ff @(posedge clk) begin
+        if (component == 0) begin
+          gain0_i_q[lane] <= ctrl_q[STAGE_LOOKUP].enable ? gain0 : BYPASS_GAIN;
+        end else begin
+          gain0_q_q[lane] <= ctrl_q[STAGE_LOOKUP].enable ? gain0 : '0;
+        end
+        for (int m = 1; m < MEM_DEPTH; m++) begin
+          if (component == 0) begin
+            lint_q[lane][m].i <= ctrl_q[STAGE_LOOKUP].enable ? lint[m] : '0;
+          end else begin
+            lint_q[lane][m].q <= ctrl_q[STAGE_LOOKUP].enable ? lint[m] : '0;
+          end
+        end
       end
     end
   end
 
-  // fraction per lookup, kept apart to split its fan-out
-  (* keep *)
+  // sample window for the products, with a + b formed once per sample
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      for (int branch = 0; branch < BRANCHES; branch++) begin
-        diff_frac_q[lane][branch] <= {1'b0, look_frac_q[lane][branch]};
-      end
+      x_sum_q[lane] <= X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].i) +
+          X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].q);
     end
   end
 
-  // linear interpolation
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int branch = 0; branch < BRANCHES; branch++) begin
-        diff_i_q[lane][branch] <= DIFF_WIDTH'(high_q[lane][branch].i) - DIFF_WIDTH'(low_q[lane][branch].i);
-        diff_q_q[lane][branch] <= DIFF_WIDTH'(high_q[lane][branch].q) - DIFF_WIDTH'(low_q[lane][branch].q);
-        diff_low_q[lane][branch] <= low_q[lane][branch];
-
-        slope_i_q[lane][branch] <= slope_top(diff_i_q[lane][branch], diff_frac_q[lane][branch]);
-        slope_q_q[lane][branch] <= slope_top(diff_q_q[lane][branch], diff_frac_q[lane][branch]);
-        slope_low_q[lane][branch] <= diff_low_q[lane][branch];
-
-        lint_q[lane][branch].i <= interpolate(slope_low_q[lane][branch].i, slope_i_q[lane][branch]);
-        lint_q[lane][branch].q <= interpolate(slope_low_q[lane][branch].q, slope_q_q[lane][branch]);
-      end
-    end
-  end
-
-  // Rounding at bit s needs only the product bits from s - 1 up: round(p, s) is
-  // (p[top:s-1] + 1) >> 1.
-  function automatic logic signed [SLOPE_KEPT_WIDTH-1:0] slope_top(
-      logic signed [DIFF_WIDTH-1:0] diff, logic signed [FRAC_WIDTH:0] frac);
-    logic signed [SLOPE_WIDTH-1:0] product;
-    product = diff * frac;
-    return SLOPE_KEPT_WIDTH'(product >>> (GRID_SHIFT - 1));
-  endfunction
-
-  function automatic sample_t interpolate(sample_t low, logic signed [SLOPE_KEPT_WIDTH-1:0] slope);
-    logic signed [SLOPE_KEPT_WIDTH-1:0] based;
-    based = (SLOPE_KEPT_WIDTH'(low) <<< 1) | SLOPE_KEPT_WIDTH'(1);
-    return SAMPLE_WIDTH'((based + slope) >>> 1);
-  endfunction
-
-  // sample window for the diagonal products
-  assign x_window[0] = pair_q[STAGE_LINT][1];
-  assign x_window[1] = pair_q[STAGE_LINT][0];
+  assign x_window[0] = x_q[STAGE_LINT][1];
+  assign x_window[1] = x_q[STAGE_LINT][0];
+  assign x_sum_window[0] = x_sum_q[1];
+  assign x_sum_window[1] = x_sum_q[0];
   for (genvar position = 2; position < X_WINDOW; position++) begin : g_x_window
     assign x_window[position] = x_history_q[position-2];
+    assign x_sum_window[position] = x_sum_history_q[position-2];
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int position = 0; position < MEM_DEPTH - 1; position++) begin
+  hmp_clock_gate u_x_history_gate (
+      .clk(clk),
+      .enable(ctrl_q[STAGE_LINT].valid || !rst_n),
+      .gated_clk(x_history_clk)
+  );
+
+  always_ff @(posedge x_history_clk) begin
+    for (int position = 0; position < MEM_DEPTH - 1; position++) begin
+      if (!rst_n) begin
         x_history_q[position] <= '0;
-      end
-    end else if (ctrl_q[STAGE_LINT].valid) begin
-      for (int position = 0; position < MEM_DEPTH - 1; position++) begin
+        x_sum_history_q[position] <= '0;
+      end else begin
         x_history_q[position] <= x_window[position];
+        x_sum_history_q[position] <= x_sum_window[position];
       end
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_diag_x
+  // Three-multiplier complex products x L = (a + jb)(c + jd) with k1 = c (a + b),
+  // k2 = a (d - c) and k3 = b (c + d), so re = k1 - k3 and im = k1 + k2. The branch sum
+  // takes k3 inverted and adds one borrow per product in its constant.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_product
     for (genvar m = 0; m < MEM_DEPTH; m++) begin : g_term
-      assign diag_x[lane][m] = x_window[read_position(lane, m)];
-    end
-  end
+      localparam int unsigned POSITION = 1 - lane + m;
 
-  // Three-multiplier complex products x L = (a + jb)(c + jd) with k1 = a (c + d),
-  // k2 = d (a + b) and k3 = c (b - a), so re = k1 - k2 and im = k1 + k3. Only c + d
-  // waits for the interpolation, and the cross-term branches share x(n) with branch 0.
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int m = 0; m < MEM_DEPTH; m++) begin
-        x_re_q[lane][m] <= diag_x[lane][m].i;
-        x_sum_q[lane][m] <= PREADD_WIDTH'(diag_x[lane][m].i) + PREADD_WIDTH'(diag_x[lane][m].q);
-        x_diff_q[lane][m] <= PREADD_WIDTH'(diag_x[lane][m].q) - PREADD_WIDTH'(diag_x[lane][m].i);
-        diag_re_q[lane][m] <= lint_q[lane][m].i;
-        diag_im_q[lane][m] <= lint_q[lane][m].q;
-        diag_lsum_q[lane][m] <= PREADD_WIDTH'(lint_q[lane][m].i) + PREADD_WIDTH'(lint_q[lane][m].q);
+      if (m == 0) begin : g_gain0
+        logic signed [PRODUCT0_WIDTH-1:0] k1_q;
+        logic signed [PRODUCT0_WIDTH-1:0] k2_q;
+        logic signed [PRODUCT0_WIDTH-1:0] k3_q;
+        logic signed [ PREADD0_WIDTH-1:0] difference;
+        logic signed [ PREADD0_WIDTH-1:0] total;
+
+        assign difference = PREADD0_WIDTH'(gain0_q_q[lane]) - PREADD0_WIDTH'(gain0_i_q[lane]);
+        assign total = PREADD0_WIDTH'(gain0_i_q[lane]) + PREADD0_WIDTH'(gain0_q_q[lane]);
+
+        always_ff @(posedge clk) begin
+          k1_q <= gain0_i_q[lane] * x_sum_window[POSITION];
+          k2_q <= x_window[POSITION].i * difference;
+          k3_q <= x_window[POSITION].q * total;
+        end
+
+        assign re_terms[lane][2*m]   = SUM_WIDTH'(k1_q);
+        assign re_terms[lane][2*m+1] = ~SUM_WIDTH'(k3_q);
+        assign im_terms[lane][2*m]   = SUM_WIDTH'(k1_q);
+        assign im_terms[lane][2*m+1] = SUM_WIDTH'(k2_q);
+      end else begin : g_diagonal
+        logic signed [PRODUCT_WIDTH-1:0] k1_q;
+        logic signed [PRODUCT_WIDTH-1:0] k2_q;
+        logic signed [PRODUCT_WIDTH-1:0] k3_q;
+        logic signed [ PREADD_WIDTH-1:0] difference;
+        logic signed [ PREADD_WIDTH-1:0] total;
+
+        assign difference = PREADD_WIDTH'(lint_q[lane][m].q) - PREADD_WIDTH'(lint_q[lane][m].i);
+        assign total = PREADD_WIDTH'(lint_q[lane][m].i) + PREADD_WIDTH'(lint_q[lane][m].q);
+
+        always_ff @(posedge clk) begin
+          k1_q <= lint_q[lane][m].i * x_sum_window[POSITION];
+          k2_q <= x_window[POSITION].i * difference;
+          k3_q <= x_window[POSITION].q * total;
+        end
+
+        assign re_terms[lane][2*m]   = SUM_WIDTH'(k1_q);
+        assign re_terms[lane][2*m+1] = ~SUM_WIDTH'(k3_q);
+        assign im_terms[lane][2*m]   = SUM_WIDTH'(k1_q);
+        assign im_terms[lane][2*m+1] = SUM_WIDTH'(k2_q);
       end
     end
+
+    assign re_terms[lane][SUM_TERMS-1] = RE_CONSTANT;
+    assign im_terms[lane][SUM_TERMS-1] = IM_CONSTANT;
   end
 
-  // cross-term gains summed before their one product with x(n)
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_cross_gain
-    logic [CROSS_GAIN_WIDTH-1:0] re_terms_lane[MEM_DEPTH];
-    logic [CROSS_GAIN_WIDTH-1:0] im_terms_lane[MEM_DEPTH];
-    logic [CROSS_LSUM_WIDTH-1:0] lsum_terms_lane[BRANCHES];
-    logic [CROSS_GAIN_WIDTH-1:0] re_sum_lane;
-    logic [CROSS_GAIN_WIDTH-1:0] re_carry_lane;
-    logic [CROSS_GAIN_WIDTH-1:0] im_sum_lane;
-    logic [CROSS_GAIN_WIDTH-1:0] im_carry_lane;
-    logic [CROSS_LSUM_WIDTH-1:0] lsum_sum_lane;
-    logic [CROSS_LSUM_WIDTH-1:0] lsum_carry_lane;
-
-    for (genvar j = 0; j < MEM_DEPTH; j++) begin : g_term
-      assign re_terms_lane[j] = CROSS_GAIN_WIDTH'(lint_q[lane][MEM_DEPTH+j].i);
-      assign im_terms_lane[j] = CROSS_GAIN_WIDTH'(lint_q[lane][MEM_DEPTH+j].q);
-      assign lsum_terms_lane[2*j] = CROSS_LSUM_WIDTH'(lint_q[lane][MEM_DEPTH+j].i);
-      assign lsum_terms_lane[2*j+1] = CROSS_LSUM_WIDTH'(lint_q[lane][MEM_DEPTH+j].q);
-    end
-
-    hmp_dpd_csa #(
-        .WIDTH(CROSS_GAIN_WIDTH),
-        .TERMS(MEM_DEPTH)
-    ) u_re_csa (
-        .terms(re_terms_lane),
-        .sum  (re_sum_lane),
-        .carry(re_carry_lane)
-    );
-
-    hmp_dpd_csa #(
-        .WIDTH(CROSS_GAIN_WIDTH),
-        .TERMS(MEM_DEPTH)
-    ) u_im_csa (
-        .terms(im_terms_lane),
-        .sum  (im_sum_lane),
-        .carry(im_carry_lane)
-    );
-
-    hmp_dpd_csa #(
-        .WIDTH(CROSS_LSUM_WIDTH),
-        .TERMS(BRANCHES)
-    ) u_lsum_csa (
-        .terms(lsum_terms_lane),
-        .sum  (lsum_sum_lane),
-        .carry(lsum_carry_lane)
-    );
-
-    always_ff @(posedge clk) begin
-      cross_re_q[lane]   <= re_sum_lane + re_carry_lane;
-      cross_im_q[lane]   <= im_sum_lane + im_carry_lane;
-      cross_lsum_q[lane] <= lsum_sum_lane + lsum_carry_lane;
-    end
-  end
-
-  // products
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int m = 0; m < MEM_DEPTH; m++) begin
-        diag_k1_q[lane][m] <= x_re_q[lane][m] * diag_lsum_q[lane][m];
-        diag_k2_q[lane][m] <= diag_im_q[lane][m] * x_sum_q[lane][m];
-        diag_k3_q[lane][m] <= diag_re_q[lane][m] * x_diff_q[lane][m];
-      end
-
-      cross_k1_q[lane] <= x_re_q[lane][0] * cross_lsum_q[lane];
-      cross_k2_q[lane] <= cross_im_q[lane] * x_sum_q[lane][0];
-      cross_k3_q[lane] <= cross_re_q[lane] * x_diff_q[lane][0];
-    end
-  end
-
-  // exact branch sum, one carry-save tree per component with the rounding half folded in
+  // exact branch sum, rounded and saturated to v, or x in bypass
   for (genvar lane = 0; lane < LANES; lane++) begin : g_sum
-    for (genvar m = 0; m < MEM_DEPTH; m++) begin : g_term
-      assign re_terms[lane][2*m]   = SUM_WIDTH'(diag_k1_q[lane][m]);
-      assign re_terms[lane][2*m+1] = ~SUM_WIDTH'(diag_k2_q[lane][m]);
-      assign im_terms[lane][2*m]   = SUM_WIDTH'(diag_k1_q[lane][m]);
-      assign im_terms[lane][2*m+1] = SUM_WIDTH'(diag_k3_q[lane][m]);
-    end
-
-    assign re_terms[lane][BRANCHES]   = SUM_WIDTH'(cross_k1_q[lane]);
-    assign re_terms[lane][BRANCHES+1] = ~SUM_WIDTH'(cross_k2_q[lane]);
-    assign re_terms[lane][BRANCHES+2] = RE_CONSTANT;
-    assign im_terms[lane][BRANCHES]   = SUM_WIDTH'(cross_k1_q[lane]);
-    assign im_terms[lane][BRANCHES+1] = SUM_WIDTH'(cross_k3_q[lane]);
-    assign im_terms[lane][BRANCHES+2] = IM_CONSTANT;
+    logic [SUM_WIDTH-1:0] re_sum;
+    logic [SUM_WIDTH-1:0] re_carry;
+    logic [SUM_WIDTH-1:0] im_sum;
+    logic [SUM_WIDTH-1:0] im_carry;
+    logic [SUM_WIDTH-1:0] re_total;
+    logic [SUM_WIDTH-1:0] im_total;
 
     hmp_dpd_csa #(
         .WIDTH(SUM_WIDTH),
         .TERMS(SUM_TERMS)
     ) u_re_csa (
         .terms(re_terms[lane]),
-        .sum  (re_sum[lane]),
-        .carry(re_carry[lane])
+        .sum  (re_sum),
+        .carry(re_carry)
     );
 
     hmp_dpd_csa #(
@@ -629,89 +584,61 @@ module hmp_dpd_act #(
         .TERMS(SUM_TERMS)
     ) u_im_csa (
         .terms(im_terms[lane]),
-        .sum  (im_sum[lane]),
-        .carry(im_carry[lane])
+        .sum  (im_sum),
+        .carry(im_carry)
     );
-  end
 
-  // the bits below the rounding point are resolved here and leave only their carry
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      re_sum_q[lane] <= re_sum[lane][SUM_WIDTH-1:LUT_FRAC];
-      re_carry_q[lane] <= re_carry[lane][SUM_WIDTH-1:LUT_FRAC];
-      re_low_carry_q[lane] <= low_carry(re_sum[lane][LUT_FRAC-1:0], re_carry[lane][LUT_FRAC-1:0]);
-      im_sum_q[lane] <= im_sum[lane][SUM_WIDTH-1:LUT_FRAC];
-      im_carry_q[lane] <= im_carry[lane][SUM_WIDTH-1:LUT_FRAC];
-      im_low_carry_q[lane] <= low_carry(im_sum[lane][LUT_FRAC-1:0], im_carry[lane][LUT_FRAC-1:0]);
-    end
-  end
-
-  function automatic logic low_carry(logic [LUT_FRAC-1:0] sum, logic [LUT_FRAC-1:0] carry);
-    logic [LUT_FRAC:0] low;
-    low = (LUT_FRAC + 1)'(sum) + (LUT_FRAC + 1)'(carry);
-    return low[LUT_FRAC];
-  endfunction
-
-  // v, or x in bypass
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_round
-    logic signed [GAIN_KEPT_WIDTH-1:0] gain_re_biased;
-    logic signed [GAIN_KEPT_WIDTH-1:0] gain_im_biased;
-
-    assign rounded_re[lane] = re_sum_q[lane] + re_carry_q[lane] + ROUNDED_WIDTH'(re_low_carry_q[lane]);
-    assign rounded_im[lane] = im_sum_q[lane] + im_carry_q[lane] + ROUNDED_WIDTH'(im_low_carry_q[lane]);
-
-    assign gain_re_biased = gain_re_q[lane] + GAIN_KEPT_WIDTH'(1);
-    assign gain_im_biased = gain_im_q[lane] + GAIN_KEPT_WIDTH'(1);
-    assign scaled_re[lane] = gain_re_biased[GAIN_KEPT_WIDTH-1:1];
-    assign scaled_im[lane] = gain_im_biased[GAIN_KEPT_WIDTH-1:1];
-
-    assign rounded_sat[lane] = saturates(64'(rounded_re[lane])) || saturates(64'(rounded_im[lane]));
-    assign scaled_sat[lane] = saturates(64'(scaled_re[lane])) || saturates(64'(scaled_im[lane]));
+    assign re_total = re_sum + re_carry;
+    assign im_total = im_sum + im_carry;
+    assign rounded_re[lane] = re_total[SUM_WIDTH-1:LUT_FRAC];
+    assign rounded_im[lane] = im_total[SUM_WIDTH-1:LUT_FRAC];
 
     logic unused_low_bits;
-    assign unused_low_bits = gain_re_biased[0] ^ gain_im_biased[0];
+    assign unused_low_bits = ^{re_total[LUT_FRAC-1:0], im_total[LUT_FRAC-1:0]};
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (ctrl_q[STAGE_SUM].enable) begin
-        branch_sum_q[lane].i   <= saturate(64'(rounded_re[lane]));
-        branch_sum_q[lane].q   <= saturate(64'(rounded_im[lane]));
-        branch_sum_sat_q[lane] <= rounded_sat[lane];
-      end else begin
-        branch_sum_q[lane] <= pair_q[STAGE_SUM][lane];
-        branch_sum_sat_q[lane] <= 1'b0;
-      end
+      branch_sum_q[lane].i <= saturate(64'(rounded_re[lane]));
+      branch_sum_q[lane].q <= saturate(64'(rounded_im[lane]));
+      branch_sum_sat_q[lane] <= saturates(
+          64'(rounded_re[lane])
+      ) || saturates(
+          64'(rounded_im[lane])
+      );
     end
   end
 
-  // output gain, switched when the marked pair enters the gain stage
-  always_ff @(posedge clk) begin
+  // Output gain, switched when the marked pair enters the branch-sum register. It holds
+  // between commits on a gated clock.
+  hmp_clock_gate u_gain_gate (
+      .clk(clk),
+      .enable((ctrl_q[STAGE_PRODUCT].valid && ctrl_q[STAGE_PRODUCT].mark) || !rst_n),
+      .gated_clk(gain_clk)
+  );
+
+  always_ff @(posedge gain_clk) begin
     if (!rst_n) begin
       gain_q <= SAMPLE_WIDTH'(UNITY_GAIN);
-    end else if (ctrl_q[STAGE_SUM].valid && ctrl_q[STAGE_SUM].mark) begin
+    end else begin
       gain_q <= cfg.gain_out;
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      gain_re_q[lane] <= gain_top(gain_q, branch_sum_q[lane].i);
-      gain_im_q[lane] <= gain_top(gain_q, branch_sum_q[lane].q);
-    end
-    gain_sat_q <= branch_sum_sat_q;
-    gain_ref_q <= branch_sum_q;
-  end
-
-  function automatic logic signed [GAIN_KEPT_WIDTH-1:0] gain_top(sample_t gain, sample_t value);
+  function automatic logic signed [GAIN_ROUNDED_WIDTH-1:0] scale(sample_t gain, sample_t value);
     logic signed [GAIN_PRODUCT_WIDTH-1:0] product;
-    product = gain * value;
-    return GAIN_KEPT_WIDTH'(product >>> (GAIN_FRAC - 1));
+    product = gain * value + GAIN_HALF;
+    return GAIN_ROUNDED_WIDTH'(product >>> GAIN_FRAC);
   endfunction
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_scale
+    assign scaled_re[lane] = scale(gain_q, branch_sum_q[lane].i);
+    assign scaled_im[lane] = scale(gain_q, branch_sum_q[lane].q);
+  end
 
   // registered outputs, zero between pairs
   always_ff @(posedge clk) begin
-    if (!rst_n || !ctrl_q[STAGE_OUT-1].valid) begin
+    if (!rst_n || !ctrl_q[STAGE_SUM].valid) begin
       out_data_q <= '0;
       ref_data_q <= '0;
       out_sat_q  <= '0;
@@ -719,9 +646,13 @@ module hmp_dpd_act #(
       for (int lane = 0; lane < LANES; lane++) begin
         out_data_q[lane].i <= saturate(64'(scaled_re[lane]));
         out_data_q[lane].q <= saturate(64'(scaled_im[lane]));
-        out_sat_q[lane] <= gain_sat_q[lane] || scaled_sat[lane];
+        out_sat_q[lane] <= branch_sum_sat_q[lane] || saturates(
+            64'(scaled_re[lane])
+        ) || saturates(
+            64'(scaled_im[lane])
+        );
       end
-      ref_data_q <= gain_ref_q;
+      ref_data_q <= branch_sum_q;
     end
   end
 

@@ -1,6 +1,6 @@
 module hmp_lut_array #(
     parameter int unsigned ENTRIES = 32,
-    parameter int unsigned WIDTH = hmp_pkg::IQ_WIDTH,
+    parameter int unsigned WIDTH = 2 * hmp_pkg::LUT_WIDTH,
     parameter int unsigned READ_PORTS = hmp_pkg::LANES,
     localparam int unsigned INDEX_WIDTH = $clog2(ENTRIES),
     localparam int unsigned HALF_ENTRIES = ENTRIES / 2,
@@ -42,6 +42,10 @@ module hmp_lut_array #(
     write_data_q <= write_data;
   end
 
+  // Every latch clears while rst_n is low. Its gate is closed then, and the latch with a
+  // reset pin is smaller than the plain latch, where a tied-off pin would cost a tie cell
+  // per latch after placement.
+
   // shadow bank
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_shadow
     logic write_clk;
@@ -53,11 +57,24 @@ module hmp_lut_array #(
         .gated_clk(write_clk)
     );
 
+`ifdef HMP_IHP_CELLS
+    for (genvar bit_index = 0; bit_index < WIDTH; bit_index++) begin : g_bit
+      sg13g2_dlhrq_1 u_cell (
+          .D(write_data_q[bit_index]),
+          .GATE(write_clk),
+          .RESET_B(rst_n),
+          .Q(value[bit_index])
+      );
+    end
+`else
     always_latch begin
-      if (write_clk) begin
+      if (!rst_n) begin
+        value = '0;
+      end else if (write_clk) begin
         value = write_data_q;
       end
     end
+`endif
 
     assign shadow[entry] = value;
   end
@@ -76,25 +93,46 @@ module hmp_lut_array #(
   );
 
   // active bank, split by entry parity
-  for (genvar pair = 0; pair < HALF_ENTRIES; pair++) begin : g_active
-    logic [WIDTH-1:0] even_value;
-    logic [WIDTH-1:0] odd_value;
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_active
+    logic [WIDTH-1:0] value;
 
+`ifdef HMP_IHP_CELLS
+    for (genvar bit_index = 0; bit_index < WIDTH; bit_index++) begin : g_bit
+      sg13g2_dlhrq_1 u_cell (
+          .D(shadow[entry][bit_index]),
+          .GATE(copy_clk),
+          .RESET_B(rst_n),
+          .Q(value[bit_index])
+      );
+    end
+`else
     always_latch begin
-      if (copy_clk) begin
-        even_value = shadow[2*pair];
-        odd_value  = shadow[2*pair+1];
+      if (!rst_n) begin
+        value = '0;
+      end else if (copy_clk) begin
+        value = shadow[entry];
       end
     end
+`endif
 
-    assign active_even[pair] = even_value;
-    assign active_odd[pair]  = odd_value;
+    if ((entry % 2) == 0) begin : g_even
+      assign active_even[entry/2] = value;
+    end else begin : g_odd
+      assign active_odd[entry/2] = value;
+    end
   end
 
-  // read multiplexers
+  // Read multiplexers as a decoded and-or, which maps to smaller cells than a tree of
+  // four-input multiplexers.
   for (genvar port = 0; port < READ_PORTS; port++) begin : g_read
-    assign even_data[port] = active_even[even_index[port]];
-    assign odd_data[port]  = active_odd[odd_index[port]];
+    always_comb begin
+      even_data[port] = '0;
+      odd_data[port]  = '0;
+      for (int pair = 0; pair < HALF_ENTRIES; pair++) begin
+        even_data[port] |= active_even[pair] & {WIDTH{even_index[port] == HALF_INDEX_WIDTH'(pair)}};
+        odd_data[port] |= active_odd[pair] & {WIDTH{odd_index[port] == HALF_INDEX_WIDTH'(pair)}};
+      end
+    end
   end
 
 endmodule

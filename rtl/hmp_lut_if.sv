@@ -7,7 +7,7 @@ interface hmp_lut_if (
   logic write;
   logic [2:0] branch;
   logic [5:0] entry;
-  logic [hmp_pkg::IQ_WIDTH-1:0] wdata;
+  logic [2*hmp_pkg::LUT_WIDTH-1:0] wdata;
 
   // build outcome and swap
   logic mark_stale;

@@ -11,7 +11,7 @@ namespace {
 
 constexpr int kOrders = 4;
 constexpr double kMagnitudeScale = 32768.0;
-constexpr double kLutScale = 16384.0;
+constexpr double kGainScale = static_cast<double>(kUnityGain);
 
 int lut_shift(const Params& params) {
   int log2_entries = 0;
@@ -75,12 +75,16 @@ DpdCoefficients identity_coefficients(const Params& params) {
 }
 
 std::vector<std::complex<double>> dpd_actuate(const Params& params, const DpdCoefficients& coefficients,
-                                              const std::vector<std::complex<double>>& x) {
+                                              const std::vector<std::complex<double>>& x, double peak) {
   const int branches = 2 * params.mem_depth;
   if (coefficients.size() != static_cast<size_t>(branches * kOrders)) {
     throw std::invalid_argument("dpd_actuate: coefficient count does not match MEM_DEPTH");
   }
-  const std::vector<double> r = normalized_magnitudes(x);
+  std::vector<double> r = normalized_magnitudes(x);
+  const double limit = peak / kMagnitudeScale;
+  for (double& value : r) {
+    value = std::min(value, limit);
+  }
   std::vector<std::complex<double>> v(x.size());
   for (size_t n = 0; n < x.size(); ++n) {
     std::complex<double> sum;
@@ -95,8 +99,8 @@ std::vector<std::complex<double>> dpd_actuate(const Params& params, const DpdCoe
 }
 
 std::vector<std::complex<double>> dpd_actuate(const Params& params, const DpdCoefficients& coefficients,
-                                              const std::vector<Iq>& x) {
-  return dpd_actuate(params, coefficients, to_complex(x));
+                                              const std::vector<Iq>& x, double peak) {
+  return dpd_actuate(params, coefficients, to_complex(x), peak);
 }
 
 DpdCoefficients dpd_fit(const Params& params, const std::vector<std::complex<double>>& input,
@@ -141,7 +145,10 @@ DpdCoefficients dpd_fit(const Params& params, const std::vector<std::complex<dou
   return coefficients;
 }
 
-LutBank dpd_lut(const Params& params, const DpdCoefficients& coefficients) {
+LutBank dpd_lut(const Params& params, const DpdCoefficients& coefficients, int entry_bits) {
+  const double scale = std::ldexp(1.0, entry_bits - 2);
+  const double low = -std::ldexp(1.0, entry_bits - 1);
+  const double high = -low - 1.0;
   const int branches = 2 * params.mem_depth;
   const double step = static_cast<double>(1 << lut_shift(params)) / kMagnitudeScale;
   LutBank bank(static_cast<size_t>(branches), std::vector<Iq>(static_cast<size_t>(params.lut_entries)));
@@ -153,10 +160,10 @@ LutBank dpd_lut(const Params& params, const DpdCoefficients& coefficients) {
       for (int order = 0; order < kOrders; ++order) {
         value += coefficients[static_cast<size_t>(kOrders * branch + order)] * std::pow(r, order + first_power);
       }
-      value *= kLutScale;
+      value *= scale;
       Iq& out = bank[static_cast<size_t>(branch)][static_cast<size_t>(entry)];
-      out.i = static_cast<int32_t>(std::clamp(std::nearbyint(value.real()), -32767.0, 32767.0));
-      out.q = static_cast<int32_t>(std::clamp(std::nearbyint(value.imag()), -32767.0, 32767.0));
+      out.i = static_cast<int32_t>(std::clamp(std::nearbyint(value.real()), low, high));
+      out.q = static_cast<int32_t>(std::clamp(std::nearbyint(value.imag()), low, high));
     }
   }
   return bank;
@@ -164,7 +171,7 @@ LutBank dpd_lut(const Params& params, const DpdCoefficients& coefficients) {
 
 std::vector<Iq> dpd_dac(const std::vector<std::complex<double>>& v, int32_t gain_out) {
   std::vector<Iq> out(v.size());
-  const double gain = gain_out / kLutScale;
+  const double gain = gain_out / kGainScale;
   for (size_t n = 0; n < v.size(); ++n) {
     const std::complex<double> z = v[n] * gain;
     out[n].i = static_cast<int32_t>(std::clamp(std::nearbyint(z.real()), -32767.0, 32767.0));

@@ -1,6 +1,7 @@
 #ifndef HMP_DPD_REF_H
 #define HMP_DPD_REF_H
 
+#include <cmath>
 #include <complex>
 #include <cstdint>
 #include <string>
@@ -17,19 +18,21 @@ using DpdCoefficients = std::vector<std::complex<double>>;
 
 DpdCoefficients identity_coefficients(const Params& params);
 
-// branch sum v in double, LSB in and out, exact magnitudes, no rounding
+// branch sum v in double, LSB in and out, exact magnitudes, no rounding; each branch polynomial is
+// evaluated at min(r, peak), as a LUT built with its grid held at the capture peak
 std::vector<std::complex<double>> dpd_actuate(const Params& params, const DpdCoefficients& coefficients,
-                                              const std::vector<std::complex<double>>& x);
+                                              const std::vector<std::complex<double>>& x, double peak = INFINITY);
 std::vector<std::complex<double>> dpd_actuate(const Params& params, const DpdCoefficients& coefficients,
-                                              const std::vector<Iq>& x);
+                                              const std::vector<Iq>& x, double peak = INFINITY);
 
 // least-squares postinverse from the basis of `input` to `target`, rows from
 // the first sample with full memory
 DpdCoefficients dpd_fit(const Params& params, const std::vector<std::complex<double>>& input,
                         const std::vector<std::complex<double>>& target);
 
-// LUT bank of the coefficients on the grid i S, Q2.14, rounded and saturated
-LutBank dpd_lut(const Params& params, const DpdCoefficients& coefficients);
+// LUT bank of the coefficients on the grid i S, entries with two integer bits (14 bits and 12 fractional bits
+// in the specified format), rounded and saturated; other widths are for the width sweep
+LutBank dpd_lut(const Params& params, const DpdCoefficients& coefficients, int entry_bits = kLutWidth);
 
 // DAC stream of a branch sum: round(G v / 2^14), symmetric saturation
 std::vector<Iq> dpd_dac(const std::vector<std::complex<double>>& v, int32_t gain_out);

@@ -26,6 +26,17 @@ constexpr int kPulseTaps = 255;
 constexpr int kPulseCenter = 127;
 constexpr int kUnityGain = 16384;
 
+// LUT entry format: signed 14-bit I and Q with 12 fractional bits, interpolated with a 4-bit fraction
+constexpr int kLutWidth = 14;
+constexpr int kLutFrac = 12;
+constexpr int kLutFractionBits = 4;
+constexpr int kLutUnity = 1 << kLutFrac;
+constexpr int32_t kLutMin = -(1 << (kLutWidth - 1));
+constexpr int32_t kLutMax = (1 << (kLutWidth - 1)) - 1;
+
+// component of a LUT window word or build-port entry: bits [13:0], the bits above are ignored
+int32_t lut_component(uint32_t field);
+
 using PulseTable = std::array<Iq, kPulseTaps>;
 
 // one branch-major LUT bank, entry [branch][index]

@@ -40,19 +40,26 @@ uint32_t magnitude(const Iq& x) {
   return static_cast<uint32_t>(root);
 }
 
+int32_t lut_component(uint32_t field) {
+  const uint32_t mask = (1u << kLutWidth) - 1u;
+  const uint32_t sign = 1u << (kLutWidth - 1);
+  return static_cast<int32_t>(((field & mask) ^ sign) - sign);
+}
+
 Iq lut_interpolate(const Params& params, const std::vector<Iq>& lut, uint32_t r) {
   const int entries = params.lut_entries;
   const int shift = 15 - log2_exact(entries);
   const uint32_t step = 1u << shift;
   const uint32_t clamped = std::min<uint32_t>(r, static_cast<uint32_t>(entries - 1) * step);
   const uint32_t index = std::min<uint32_t>(clamped >> shift, static_cast<uint32_t>(entries - 2));
-  const int64_t fraction = static_cast<int64_t>(clamped) - static_cast<int64_t>(index) * step;
+  const int64_t fraction = (static_cast<int64_t>(clamped) - static_cast<int64_t>(index) * step) >>
+                           (shift - kLutFractionBits);
 
   const Iq& low = lut[index];
   const Iq& high = lut[index + 1];
   Iq out;
-  out.i = static_cast<int32_t>(low.i + round_shift((static_cast<int64_t>(high.i) - low.i) * fraction, shift));
-  out.q = static_cast<int32_t>(low.q + round_shift((static_cast<int64_t>(high.q) - low.q) * fraction, shift));
+  out.i = static_cast<int32_t>(low.i + round_shift((static_cast<int64_t>(high.i) - low.i) * fraction, kLutFractionBits));
+  out.q = static_cast<int32_t>(low.q + round_shift((static_cast<int64_t>(high.q) - low.q) * fraction, kLutFractionBits));
   return out;
 }
 
@@ -129,8 +136,8 @@ ActResult run_actuator(const Params& params, const std::vector<Iq>& in, const Lu
       sum_i += x.i * cross_i - x.q * cross_q;
       sum_q += x.i * cross_q + x.q * cross_i;
 
-      const int64_t a_i = round_shift(sum_i, 14);
-      const int64_t a_q = round_shift(sum_q, 14);
+      const int64_t a_i = round_shift(sum_i, kLutFrac);
+      const int64_t a_q = round_shift(sum_q, kLutFrac);
       saturated = saturates(a_i) || saturates(a_q);
       v.i = saturate(a_i);
       v.q = saturate(a_q);
@@ -155,7 +162,7 @@ LutBank identity_bank(const Params& params) {
   LutBank bank(static_cast<size_t>(2 * params.mem_depth),
                std::vector<Iq>(static_cast<size_t>(params.lut_entries), Iq{}));
   for (auto& entry : bank[0]) {
-    entry.i = kUnityGain;
+    entry.i = kLutUnity;
   }
   return bank;
 }

@@ -633,7 +633,7 @@ void check_magnitude_and_lut() {
   errors += magnitude({-32768, -32768}) != 46340 || magnitude({32767, 32767}) != 46339 || magnitude({3, 4}) != 5;
   report("magnitude", errors == 0, "floor(sqrt(p)) on 100003 samples, " + std::to_string(errors) + " misses");
 
-  // a ramp lut interpolates exactly to 100 r / S, and clamps past the last entry
+  // a ramp lut interpolates to 100 (i + f / 16) with the 16ths of a step truncated, and clamps past the last entry
   int lut_errors = 0;
   for (const int entries : {16, 32, 64}) {
     Params params;
@@ -645,12 +645,37 @@ void check_magnitude_and_lut() {
     }
     for (uint32_t r = 0; r <= 46341; r += 7) {
       const long double rc = std::min<long double>(r, static_cast<long double>(entries - 1) * step);
-      const Iq expected{static_cast<int32_t>(-3000 + std::floor(100.0L * rc / step + 0.5L)),
-                        static_cast<int32_t>(std::floor(-37.0L * rc / step + 0.5L))};
+      const long double sixteenths = std::floor(rc * 16.0L / step);
+      const Iq expected{static_cast<int32_t>(-3000 + std::floor(100.0L * sixteenths / 16.0L + 0.5L)),
+                        static_cast<int32_t>(std::floor(-37.0L * sixteenths / 16.0L + 0.5L))};
       lut_errors += lut_interpolate(params, lut, r) != expected;
     }
+
+    // full-scale steps between the extremes of the entry format
+    std::vector<Iq> extreme(entries);
+    for (int i = 0; i < entries; ++i) {
+      extreme[i] = i % 2 ? Iq{kLutMax, kLutMin} : Iq{kLutMin, kLutMax};
+    }
+    for (uint32_t r = 0; r < static_cast<uint32_t>(entries) * step; r += 13) {
+      const long double rc = std::min<long double>(r, static_cast<long double>(entries - 1) * step);
+      const long double i = std::min<long double>(std::floor(rc / step), entries - 2);
+      const long double f = std::floor((rc - i * step) * 16.0L / step);
+      const Iq& low = extreme[static_cast<size_t>(i)];
+      const Iq& high = extreme[static_cast<size_t>(i) + 1];
+      const Iq expected{static_cast<int32_t>(low.i + std::floor((high.i - low.i) * f / 16.0L + 0.5L)),
+                        static_cast<int32_t>(low.q + std::floor((high.q - low.q) * f / 16.0L + 0.5L))};
+      const Iq seen = lut_interpolate(params, extreme, r);
+      lut_errors += seen != expected || seen.i < kLutMin || seen.i > kLutMax || seen.q < kLutMin || seen.q > kLutMax;
+    }
   }
-  report("lut interpolation", lut_errors == 0, "ramp lut at 16, 32, 64 entries, " + std::to_string(lut_errors) + " misses");
+  report("lut interpolation", lut_errors == 0,
+         "ramp and full-scale luts at 16, 32, 64 entries, 4-bit fraction, " + std::to_string(lut_errors) + " misses");
+
+  // the window and build-port fields keep bits [13:0] and ignore the two above
+  const bool fields_ok = lut_component(0x1FFFu) == 8191 && lut_component(0x2000u) == -8192 &&
+                         lut_component(0xC000u) == 0 && lut_component(0x7FFFu) == -1 && lut_component(0x1000u) == 4096 &&
+                         lut_component(0xFFFF0000u) == 0;
+  report("lut entry fields", fields_ok, "14-bit components with bits [15:14] ignored");
 }
 
 void check_branches() {
@@ -663,7 +688,7 @@ void check_branches() {
   for (int m = 0; m < depth; ++m) {
     LutBank bank(2 * depth, std::vector<Iq>(params.lut_entries));
     for (auto& entry : bank[m]) {
-      entry = {kUnityGain, 0};
+      entry = {kLutUnity, 0};
     }
     const ActResult result = run_actuator(params, in, bank, true, kUnityGain, {});
     for (size_t n = 0; n < in.size(); ++n) {
@@ -677,7 +702,7 @@ void check_branches() {
   for (int j = 0; j < depth; ++j) {
     LutBank bank(2 * depth, std::vector<Iq>(params.lut_entries));
     for (int i = 0; i < params.lut_entries; ++i) {
-      bank[depth + j][i] = {8000 + 200 * i, -50 * i};
+      bank[depth + j][i] = {2000 + 50 * i, -13 * i};
     }
     const ActResult result = run_actuator(params, in, bank, true, kUnityGain, {});
     for (size_t n = 0; n < in.size(); ++n) {
@@ -687,15 +712,16 @@ void check_branches() {
         r = std::floor(std::sqrt(static_cast<long double>(int64_t{past.i} * past.i + int64_t{past.q} * past.q)));
       }
       r = std::min<long double>(r, static_cast<long double>(params.lut_entries - 1) * step);
-      const long double g_i = 8000 + std::floor(200.0L * r / step + 0.5L);
-      const long double g_q = std::floor(-50.0L * r / step + 0.5L);
-      const Iq expected{static_cast<int32_t>(sat_ref(round_ref(in[n].i * g_i - in[n].q * g_q, 14))),
-                        static_cast<int32_t>(sat_ref(round_ref(in[n].i * g_q + in[n].q * g_i, 14)))};
+      const long double sixteenths = std::floor(r * 16.0L / step);
+      const long double g_i = 2000 + std::floor(50.0L * sixteenths / 16.0L + 0.5L);
+      const long double g_q = std::floor(-13.0L * sixteenths / 16.0L + 0.5L);
+      const Iq expected{static_cast<int32_t>(sat_ref(round_ref(in[n].i * g_i - in[n].q * g_q, 12))),
+                        static_cast<int32_t>(sat_ref(round_ref(in[n].i * g_q + in[n].q * g_i, 12)))};
       cross_errors += result.v[n] != expected;
     }
   }
   report("cross-term branches", cross_errors == 0,
-         "branch M + j alone gives round(x(n) L(r(n - j - 1)), 14), " + std::to_string(cross_errors) + " misses");
+         "branch M + j alone gives round(x(n) L(r(n - j - 1)), 12), " + std::to_string(cross_errors) + " misses");
 }
 
 void check_act_events() {
@@ -706,11 +732,11 @@ void check_act_events() {
   // new bank from sample 100 on applies to the delayed samples too
   LutBank memory(2 * depth, std::vector<Iq>(params.lut_entries));
   for (auto& entry : memory[1]) {
-    entry = {kUnityGain, 0};
+    entry = {kLutUnity, 0};
   }
   LutBank loud = identity_bank(params);
   for (auto& entry : loud[0]) {
-    entry = {32767, 0};
+    entry = {kLutMax, 0};
   }
   std::vector<ActEvent> events(4);
   events[0].sample_index = 100;
@@ -733,8 +759,8 @@ void check_act_events() {
     Iq v = in[n];
     bool sat = false;
     if (n >= 50 && n < 100) {
-      const int64_t a_i = round_ref(in[n].i * 32767.0L, 14);
-      const int64_t a_q = round_ref(in[n].q * 32767.0L, 14);
+      const int64_t a_i = round_ref(in[n].i * static_cast<long double>(kLutMax), 12);
+      const int64_t a_q = round_ref(in[n].q * static_cast<long double>(kLutMax), 12);
       sat = sat_ref(a_i) != a_i || sat_ref(a_q) != a_q;
       v = {static_cast<int32_t>(sat_ref(a_i)), static_cast<int32_t>(sat_ref(a_q))};
     } else if (n >= 100 && n < 300) {

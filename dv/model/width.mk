@@ -9,6 +9,8 @@ WIDTH_TAPS ?= 16,14,13,12,11,10,9,8
 WIDTH_AMPLITUDES ?= 16,14,13,12,11,10,9,8
 WIDTH_ENTRIES ?= 16,15,14,13,12,11,10
 WIDTH_FRACTIONS ?= 10,9,8,7,6,5,4
+# predistorter builds as LUT_ENTRIES,MEM_DEPTH pairs: the default and the smallest build
+WIDTH_ACT_BUILDS ?= 32,4,16,2
 
 .PHONY: width-sweep width-sweep-cfr width-sweep-act
 
@@ -20,7 +22,8 @@ width-sweep-cfr: $(WIDTH_BUILD)/width_check
 
 width-sweep-act: $(WIDTH_BUILD)/width_check
 	@mkdir -p $(WIDTH_BUILD)/dump
-	$(WIDTH_BUILD)/width_check dv/scripts/analyze.py $(WIDTH_BUILD)/dump act$(if $(WIDTH_GRID),-grid) $(WIDTH_ENTRIES) $(WIDTH_FRACTIONS)
+	$(WIDTH_BUILD)/width_check dv/scripts/analyze.py $(WIDTH_BUILD)/dump act$(if $(WIDTH_GRID),-grid) $(WIDTH_ENTRIES) $(WIDTH_FRACTIONS) \
+	  $(WIDTH_ACT_BUILDS)
 
 $(WIDTH_BUILD)/width_check: $(WIDTH_SOURCES) $(wildcard dv/model/*.h) dv/model/width.mk
 	@mkdir -p $(WIDTH_BUILD)

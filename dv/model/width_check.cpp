@@ -302,7 +302,7 @@ int cfr_sweep(const std::vector<int>& taps, const std::vector<int>& amplitudes, 
 }
 
 // predistorter sweep, on a copy of the actuator arithmetic with the LUT entry and fraction widths as
-// parameters; at 16-bit entries and the full fraction it must match the model bit for bit
+// parameters; at the specified widths it must match the model bit for bit
 
 int log2_exact(int value) {
   int bits = 0;
@@ -363,19 +363,7 @@ std::vector<Iq> actuate(const hmp::Params& params, const hmp::LutBank& bank, con
 
 // LUT of the coefficients at entry_bits, from the double-precision coefficients
 hmp::LutBank entry_bank(const hmp::Params& params, const hmp::DpdCoefficients& coefficients, int entry_bits) {
-  hmp::DpdCoefficients scaled(coefficients);
-  for (auto& value : scaled) {
-    value *= std::ldexp(1.0, entry_bits - 16);
-  }
-  hmp::LutBank bank = hmp::dpd_lut(params, scaled);
-  const int32_t limit = (1 << (entry_bits - 1)) - 1;
-  for (auto& branch : bank) {
-    for (auto& entry : branch) {
-      entry.i = std::clamp(entry.i, -limit, limit);
-      entry.q = std::clamp(entry.q, -limit, limit);
-    }
-  }
-  return bank;
+  return hmp::dpd_lut(params, coefficients, entry_bits);
 }
 
 std::vector<Iq> pa_output(const hmp::PaModel& pa, const std::vector<Iq>& drive, double backoff_db) {
@@ -418,9 +406,8 @@ std::vector<Iq> cfr_chain(const std::vector<Iq>& interp, uint32_t thresh) {
   return stream;
 }
 
-int act_sweep(const std::vector<int>& entries, const std::vector<int>& fractions, bool grid) {
-  hmp::Params params;
-  const int full_fraction = 15 - log2_exact(params.lut_entries);
+int act_sweep(const std::vector<int>& entries, const std::vector<int>& fractions, bool grid,
+              const std::vector<std::pair<int, int>>& builds) {
   Scenario scenario = kOneCarrier;
   scenario.seed = 11;
 
@@ -438,54 +425,73 @@ int act_sweep(const std::vector<int>& entries, const std::vector<int>& fractions
               kImprovementTarget, kDoubleMargin);
 
   bool ok = true;
-  for (const char* pa_name : {"default", "strong"}) {
-    hmp::PaModel pa(pa_name);
-    pa.set_reference_rms(drive_rms);
-    const hmp::DpdFit fit = hmp::fit_dpd(params, pa, fit_stream, 6.0, hmp::kUnityGain);
-    if (!fit.converged) {
-      std::printf("FAIL: the fixed LUT fit on PA %s did not converge: %s\n", pa_name, fit.failure.c_str());
-      return 1;
-    }
+  for (const auto& [lut_entries, mem_depth] : builds) {
+    hmp::Params params;
+    params.lut_entries = lut_entries;
+    params.mem_depth = mem_depth;
+    const int full_fraction = 15 - log2_exact(params.lut_entries);
+    std::printf("LUT_ENTRIES %d, MEM_DEPTH %d\n", params.lut_entries, params.mem_depth);
+    for (const char* pa_name : {"default", "strong"}) {
+      hmp::PaModel pa(pa_name);
+      pa.set_reference_rms(drive_rms);
+      const hmp::DpdFit fit = hmp::fit_dpd(params, pa, fit_stream, 6.0, hmp::kUnityGain);
+      if (!fit.converged) {
+        std::printf("FAIL: the fixed LUT fit on PA %s did not converge: %s\n", pa_name, fit.failure.c_str());
+        return 1;
+      }
 
-    // the copied arithmetic against the model at today's widths
-    const hmp::LutBank bank16 = entry_bank(params, fit.coefficients, 16);
-    const hmp::ActResult model = hmp::run_actuator(params, stage2, bank16, true, hmp::kUnityGain, {});
-    if (actuate(params, bank16, stage2, 16, full_fraction) != model.v || bank16 != fit.bank) {
-      std::printf("FAIL: the sweep's actuator at 16-bit entries differs from the model\n");
-      return 1;
-    }
+      // the copied arithmetic against the model at the specified widths
+      const hmp::LutBank specified = entry_bank(params, fit.coefficients, hmp::kLutWidth);
+      const hmp::ActResult model = hmp::run_actuator(params, stage2, specified, true, hmp::kUnityGain, {});
+      const std::vector<Iq> copied = actuate(params, specified, stage2, hmp::kLutWidth, hmp::kLutFractionBits);
+      if (copied != model.v || specified != fit.bank) {
+        std::printf("FAIL: the sweep's actuator at %d-bit entries and a %d-bit fraction differs from the model\n",
+                    hmp::kLutWidth, hmp::kLutFractionBits);
+        return 1;
+      }
 
-    const double without = pa_aclr(pa, stage2, std::string("pa_") + pa_name + "_bypass");
-    const double ideal = pa_aclr(
-        pa, hmp::dpd_dac(hmp::dpd_actuate(params, fit.coefficients, stage2), hmp::kUnityGain),
-        std::string("pa_") + pa_name + "_double");
-    std::printf("  PA %s: %.2f dBc without predistortion, %.2f dBc with the double-precision actuator\n", pa_name,
-                without, ideal);
-    std::printf("%6s %9s %9s %12s %10s  holds\n", "entry", "fraction", "ACLR", "improvement", "to double");
+      const double without = pa_aclr(pa, stage2, std::string("pa_") + pa_name + "_bypass");
+      const double ideal = pa_aclr(
+          pa, hmp::dpd_dac(hmp::dpd_actuate(params, fit.coefficients, stage2), hmp::kUnityGain),
+          std::string("pa_") + pa_name + "_double");
+      std::printf("  PA %s: %.2f dBc without predistortion, %.2f dBc with the double-precision actuator\n", pa_name,
+                  without, ideal);
+      std::printf("%6s %9s %9s %12s %10s  holds\n", "entry", "fraction", "ACLR", "improvement", "to double");
 
-    std::vector<std::pair<int, int>> points;
-    for (int entry : entries) {
-      if (grid) {
-        for (int fraction : fractions) {
-          points.emplace_back(entry, fraction);
+      std::vector<std::pair<int, int>> points;
+      for (int entry : entries) {
+        if (grid) {
+          for (int fraction : fractions) {
+            points.emplace_back(entry, fraction);
+          }
+        } else {
+          points.emplace_back(entry, full_fraction);
         }
-      } else {
-        points.emplace_back(entry, full_fraction);
       }
-    }
-    for (int fraction : fractions) {
-      if (!grid && fraction != full_fraction) {
-        points.emplace_back(16, fraction);
+      for (int fraction : fractions) {
+        if (!grid && fraction != full_fraction) {
+          points.emplace_back(16, fraction);
+        }
       }
-    }
-    for (const auto& [entry, fraction] : points) {
-      const hmp::LutBank bank = entry_bank(params, fit.coefficients, entry);
-      const double aclr = pa_aclr(pa, actuate(params, bank, stage2, entry, std::min(fraction, full_fraction)),
-                                  std::string("pa_") + pa_name);
-      const bool holds = without - aclr >= kImprovementTarget && aclr - ideal <= kDoubleMargin;
-      std::printf("%6d %9d %9.2f %12.2f %10.2f  %s\n", entry, fraction, aclr, without - aclr, aclr - ideal,
-                  holds ? "yes" : "no");
-      std::fflush(stdout);
+      if (!grid) {
+        points.emplace_back(hmp::kLutWidth, hmp::kLutFractionBits);
+      }
+      for (const auto& [entry, fraction] : points) {
+        const hmp::LutBank bank = entry_bank(params, fit.coefficients, entry);
+        const double aclr = pa_aclr(pa, actuate(params, bank, stage2, entry, std::min(fraction, full_fraction)),
+                                    std::string("pa_") + pa_name);
+        const bool holds = without - aclr >= kImprovementTarget && aclr - ideal <= kDoubleMargin;
+        const bool specified = entry == hmp::kLutWidth && fraction == hmp::kLutFractionBits;
+        std::printf("%6d %9d %9.2f %12.2f %10.2f  %s%s\n", entry, fraction, aclr, without - aclr, aclr - ideal,
+                    holds ? "yes" : "no", specified ? "  (specified)" : "");
+        std::fflush(stdout);
+        if (specified && !holds) {
+          std::printf("FAIL: the specified widths (%d-bit entries, %d-bit fraction) miss the target with its margin on "
+                      "PA %s\n",
+                      hmp::kLutWidth, hmp::kLutFractionBits, pa_name);
+          ok = false;
+        }
+      }
     }
   }
   if (analysis_failed) {
@@ -502,7 +508,7 @@ int main(int argc, char** argv) {
   if (argc < 4) {
     std::fprintf(stderr,
                  "usage: width_check ANALYZE_SCRIPT DUMP_DIR cfr|cfr-grid|act|act-grid [tap or entry widths] "
-                 "[amplitude or fraction widths]\n");
+                 "[amplitude or fraction widths] [LUT_ENTRIES,MEM_DEPTH pairs of the act builds]\n");
     return 2;
   }
   analyze_script = argv[1];
@@ -516,7 +522,12 @@ int main(int argc, char** argv) {
   if (mode == "act" || mode == "act-grid") {
     const std::vector<int> entries = parse_list(argc > 4 ? argv[4] : "16,15,14,13,12,11,10");
     const std::vector<int> fractions = parse_list(argc > 5 ? argv[5] : "10,9,8,7,6,5,4");
-    return act_sweep(entries, fractions, mode == "act-grid");
+    const std::vector<int> sizes = parse_list(argc > 6 ? argv[6] : "32,4");
+    std::vector<std::pair<int, int>> builds;
+    for (size_t index = 0; index + 1 < sizes.size(); index += 2) {
+      builds.emplace_back(sizes[index], sizes[index + 1]);
+    }
+    return act_sweep(entries, fractions, mode == "act-grid", builds);
   }
   std::fprintf(stderr, "unknown mode %s\n", mode.c_str());
   return 2;

@@ -238,10 +238,16 @@ bool Firmware::wait_commit(int64_t timeout_cycles) {
 void Firmware::clear_irq(uint32_t bits) { write(HMP_IRQ_STATUS, bits); }
 
 void Firmware::load_lut(const hmp::LutBank& bank) {
+  const uint32_t field = (1u << hmp::kLutWidth) - 1u;
   for (size_t branch = 0; branch < bank.size(); branch++) {
     for (size_t entry = 0; entry < bank[branch].size(); entry++) {
-      write(HMP_LUT_ENTRY(branch, entry), HMP_IQ(bank[branch][entry].i, bank[branch][entry].q));
-      lut_shadow[branch][entry] = bank[branch][entry];
+      // bits [15:14] and [31:30] are ignored, so they carry a pattern that changes from entry to entry
+      const hmp::Iq& value = bank[branch][entry];
+      const uint32_t spare = static_cast<uint32_t>(branch * 5 + entry * 3);
+      const uint32_t word = (static_cast<uint32_t>(value.i) & field) | ((spare & 3u) << 14) |
+                            ((static_cast<uint32_t>(value.q) & field) << 16) | (((spare >> 2) & 3u) << 30);
+      write(HMP_LUT_ENTRY(branch, entry), word);
+      lut_shadow[branch][entry] = hmp::Iq{hmp::lut_component(word), hmp::lut_component(word >> 16)};
       lut_written[branch][entry] = true;
     }
   }

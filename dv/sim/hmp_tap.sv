@@ -19,7 +19,7 @@ module hmp_tap (
     input logic lut_write,
     input logic [2:0] lut_branch,
     input logic [5:0] lut_entry,
-    input logic [31:0] lut_wdata,
+    input logic [2*hmp_pkg::LUT_WIDTH-1:0] lut_wdata,
     input logic lut_mark_stale,
     input logic lut_build_pass,
     input logic lut_swap_req,
@@ -57,12 +57,22 @@ module hmp_tap (
     input bit swap_ack
   );
 
+  // build-port entry in the LUT window layout, I [13:0] and Q [29:16]
+  localparam int unsigned LutWidth = hmp_pkg::LUT_WIDTH;
+  logic [31:0] lut_word;
+  assign lut_word = {
+    {(16 - LutWidth) {1'b0}},
+    lut_wdata[2*LutWidth-1:LutWidth],
+    {(16 - LutWidth) {1'b0}},
+    lut_wdata[LutWidth-1:0]
+  };
+
   // values seen at the edge that ends each cycle
   always @(posedge clk) begin
     hmp_tap_cycle(rst_n, composite_valid, composite_mark, composite_data, interp_valid, interp_mark,
                   interp_data, cfr1_valid, cfr1_mark, cfr1_data, cfr2_valid, cfr2_mark, cfr2_data,
                   act_valid, act_mark, act_data);
-    hmp_tap_lut(rst_n, lut_write, {29'd0, lut_branch}, {26'd0, lut_entry}, lut_wdata, lut_mark_stale,
+    hmp_tap_lut(rst_n, lut_write, {29'd0, lut_branch}, {26'd0, lut_entry}, lut_word, lut_mark_stale,
                 lut_build_pass, lut_swap_req, lut_swap_ack);
   end
 

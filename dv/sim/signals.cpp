@@ -51,7 +51,7 @@ hmp::LutBank random_bank(const hmp::Params& params, uint64_t seed, int spread) {
   hmp::LutBank bank(2 * params.mem_depth, std::vector<hmp::Iq>(params.lut_entries));
   for (size_t branch = 0; branch < bank.size(); branch++) {
     for (auto& entry : bank[branch]) {
-      int base = branch == 0 ? 16384 : 0;
+      int base = branch == 0 ? hmp::kLutUnity : 0;
       int scale = branch == 0 ? 4 : 1;
       entry.i = base + scale * offset(random);
       entry.q = scale * offset(random);

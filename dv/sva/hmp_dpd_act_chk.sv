@@ -1,7 +1,7 @@
 module hmp_dpd_act_chk #(
     parameter int unsigned MEM_DEPTH   = 4,
     parameter int unsigned LUT_ENTRIES = 32,
-    parameter int unsigned READ_TO_OUT = 13
+    parameter int unsigned READ_TO_OUT = 5
 ) (
     input logic clk,
     input logic rst_n,

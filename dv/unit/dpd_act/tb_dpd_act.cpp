@@ -73,14 +73,14 @@ LutBank smooth_bank(double expansion, double rotation, double memory) {
       } else {
         gain = memory * r * r / (b - kDepth + 1);
       }
-      bank[b][e] = polar(16384.0 * gain, rotation * r * (b + 1));
+      bank[b][e] = polar(hmp::kLutUnity * gain, rotation * r * (b + 1));
     }
   }
   return bank;
 }
 
 LutBank random_bank(std::mt19937_64& rng, int32_t limit) {
-  std::uniform_int_distribution<int32_t> entry(-limit, limit);
+  std::uniform_int_distribution<int32_t> entry(-limit - 1, limit);
   LutBank bank = empty_bank();
   for (auto& branch : bank) {
     for (auto& value : branch) {
@@ -213,6 +213,12 @@ class Bench {
       throw Abort("enable set without a valid active bank");
     }
     drive_enable = enable;
+    // a change undone in the same cycle never reaches the unit
+    if (!pending.empty() && pending.back().event.kind == hmp::ActEvent::kEnable &&
+        pending.back().change_cycle == epoch_cycle) {
+      pending.pop_back();
+      return;
+    }
     PendingSwitch change;
     change.event.kind = hmp::ActEvent::kEnable;
     change.event.enable = enable;
@@ -398,8 +404,12 @@ class Bench {
   }
 
   // lut window
+  // bits [15:14] and [31:30] of a window word are ignored, so they carry random bits
   void queue_entry(int branch, int entry, const Iq& value, int gap = 1) {
-    window_queue.push_back(WindowOp{static_cast<uint32_t>(branch * kBranchStride + entry), pack_iq(value), gap});
+    const uint32_t field = (1u << hmp::kLutWidth) - 1u;
+    const uint32_t spare = static_cast<uint32_t>(rng()) & 0xC000C000u;
+    const uint32_t word = (static_cast<uint32_t>(value.i) & field) | ((static_cast<uint32_t>(value.q) & field) << 16);
+    window_queue.push_back(WindowOp{static_cast<uint32_t>(branch * kBranchStride + entry), word | spare, gap});
   }
 
   void queue_bank(const LutBank& bank, bool shuffle, int max_gap = 1) {
@@ -465,7 +475,7 @@ class Bench {
     }
     const int branch = static_cast<int>(current_op.addr) / kBranchStride;
     const int entry = static_cast<int>(current_op.addr) % kBranchStride;
-    shadow[branch][entry] = unpack_iq(current_op.data);
+    shadow[branch][entry] = Iq{hmp::lut_component(current_op.data), hmp::lut_component(current_op.data >> 16)};
     if (!written[branch][entry]) {
       written[branch][entry] = true;
       if (--unwritten == 0 && expect_stale) {
@@ -902,7 +912,7 @@ void test_enable_after_swap(Bench& bench) {
   bench.set_enable(true);
   bench.run(200);
   // a second swap followed by a disable and an enable
-  bench.queue_bank(random_bank(bench.rng, 16000), true);
+  bench.queue_bank(random_bank(bench.rng, 4000), true);
   bench.swap();
   bench.set_enable(false);
   bench.run(2);
@@ -914,13 +924,13 @@ void test_enable_after_swap(Bench& bench) {
 
 void test_random_lut(Bench& bench) {
   bench.reset(2);
-  bench.load(random_bank(bench.rng, 6000));
+  bench.load(random_bank(bench.rng, 1500));
   bench.run(600);
   // full-scale words, and a bank with gain above one, saturate
   bench.full_scale = true;
   bench.run(300);
   bench.full_scale = false;
-  bench.queue_bank(random_bank(bench.rng, 32767), true);
+  bench.queue_bank(random_bank(bench.rng, hmp::kLutMax), true);
   bench.swap();
   bench.run(300);
   bench.full_scale = true;
@@ -984,7 +994,7 @@ void test_swap_mid_stream(Bench& bench) {
   bench.run(100);
   for (int k = 0; k < 6; ++k) {
     // alternate banks that differ everywhere
-    bench.queue_bank(k % 2 == 0 ? smooth_bank(-0.3, -0.6, 0.2) : random_bank(bench.rng, 12000), k % 3 == 0,
+    bench.queue_bank(k % 2 == 0 ? smooth_bank(-0.3, -0.6, 0.2) : random_bank(bench.rng, 3000), k % 3 == 0,
                      1 + k % 2);
     bench.swap();
     bench.run(30 + 17 * k);
@@ -1059,13 +1069,13 @@ void test_reset_mid_traffic(Bench& bench) {
   bench.settle_commit();
   bench.load(smooth_bank(0.4, 0.2, 0.1));
   bench.run(200);
-  bench.queue_bank(random_bank(bench.rng, 9000), false);
+  bench.queue_bank(random_bank(bench.rng, hmp::kLutMax), false);
   bench.run(40);
   bench.check(false);
   bench.reset(3);
 
   // stale again with nothing active, and the first write in cycle 0
-  bench.queue_bank(random_bank(bench.rng, 9000), true);
+  bench.queue_bank(random_bank(bench.rng, hmp::kLutMax), true);
   bench.run(300);
   bench.swap();
   bench.run(kLatencyLimit);
@@ -1079,13 +1089,13 @@ void test_random(Bench& bench) {
   bench.reset(1 + static_cast<int>(bench.rng() % 4));
   std::mt19937_64& rng = bench.rng;
   std::uniform_real_distribution<double> unit(0.0, 1.0);
-  bench.load(random_bank(rng, 20000));
+  bench.load(random_bank(rng, 5000));
   for (int round = 0; round < 40; ++round) {
     bench.amplitude = 1000.0 + 45000.0 * unit(rng);
     bench.full_scale = unit(rng) < 0.15;
     const int action = static_cast<int>(rng() % 4);
     if (action == 0) {
-      bench.queue_bank(random_bank(rng, static_cast<int32_t>(1000 + rng() % 31000)), true,
+      bench.queue_bank(random_bank(rng, static_cast<int32_t>(250 + rng() % 7942)), true,
                        1 + static_cast<int>(rng() % 3));
       bench.swap();
     } else if (action == 1) {
