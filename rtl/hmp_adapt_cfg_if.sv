@@ -50,6 +50,7 @@ interface hmp_adapt_cfg_if (
 
   // accumulation results and coefficient vector reset
   logic [hmp_pkg::POWERS-1:0][hmp_pkg::PRESCALE_WIDTH-1:0] prescale;
+  logic [hmp_pkg::SAMPLE_WIDTH-1:0] peak;
   logic vec_init;
 
   modport regs(
@@ -135,6 +136,7 @@ interface hmp_adapt_cfg_if (
       input n_first,
       input n_last,
       output prescale,
+      output peak,
       output vec_init
   );
 
@@ -148,7 +150,9 @@ interface hmp_adapt_cfg_if (
 
   modport lutgen(
       input phase,
-      input gain_bound
+      input adapt_busy,
+      input gain_bound,
+      input peak
   );
 
   modport monitor(

@@ -27,12 +27,8 @@ module hmp_adapt_mac
   operand_t operand_x_im_q[MAC_LANES];
   operand_t operand_x_re_q[MAC_LANES];
 
-  // product stage
-  logic product_enable_q;
-  logic [MAC_LANES-1:0] product_clear_q;
-  logic product_negate_im_q;
-  logic product_negate_re_q;
-  product_t product_q[MAC_LANES][4];
+  // products and sums, one stage
+  product_t product[MAC_LANES][4];
 
   // sum stage
   logic sum_enable_q;
@@ -41,6 +37,7 @@ module hmp_adapt_mac
   sum_t sum_im_q[MAC_LANES];
 
   // accumulators
+  logic acc_clk;
   logic acc_valid_q;
   acc_t acc_re_q[MAC_LANES];
   acc_t acc_im_q[MAC_LANES];
@@ -49,13 +46,11 @@ module hmp_adapt_mac
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       operand_enable_q <= 1'b0;
-      product_enable_q <= 1'b0;
       sum_enable_q <= 1'b0;
       acc_valid_q <= 1'b0;
     end else begin
       operand_enable_q <= mac.enable;
-      product_enable_q <= operand_enable_q;
-      sum_enable_q <= product_enable_q;
+      sum_enable_q <= operand_enable_q;
       acc_valid_q <= sum_enable_q;
     end
   end
@@ -64,11 +59,16 @@ module hmp_adapt_mac
     operand_clear_q <= mac.clear;
     operand_negate_re_q <= (mac.op == MAC_MUL);
     operand_negate_im_q <= (mac.op == MAC_MUL_CONJ);
-    product_clear_q <= operand_clear_q;
-    product_negate_re_q <= operand_negate_re_q;
-    product_negate_im_q <= operand_negate_im_q;
-    sum_clear_q <= product_clear_q;
+    sum_clear_q <= operand_clear_q;
   end
+
+  // The accumulators hold between issues, so they run on a gated clock instead of an enable
+  // multiplexer per flop.
+  hmp_clock_gate u_acc_gate (
+      .clk(clk),
+      .enable(sum_enable_q),
+      .gated_clk(acc_clk)
+  );
 
   for (genvar lane = 0; lane < MAC_LANES; lane++) begin : g_lane
     // second operand of the imaginary products, c for a correlation
@@ -86,38 +86,33 @@ module hmp_adapt_mac
       end
     end
 
-    // four real products
-    always_ff @(posedge clk) begin
-      product_q[lane][0] <= operand_a_re_q[lane] * operand_b_re_q[lane];
-      product_q[lane][1] <= operand_a_im_q[lane] * operand_b_im_q[lane];
-      product_q[lane][2] <= operand_a_re_q[lane] * operand_x_re_q[lane];
-      product_q[lane][3] <= operand_a_im_q[lane] * operand_x_im_q[lane];
-    end
+    // four real products and their real and imaginary sums
+    assign product[lane][0] = operand_a_re_q[lane] * operand_b_re_q[lane];
+    assign product[lane][1] = operand_a_im_q[lane] * operand_b_im_q[lane];
+    assign product[lane][2] = operand_a_re_q[lane] * operand_x_re_q[lane];
+    assign product[lane][3] = operand_a_im_q[lane] * operand_x_im_q[lane];
 
-    // real and imaginary sums
     always_ff @(posedge clk) begin
-      if (product_negate_re_q) begin
-        sum_re_q[lane] <= SUM_WIDTH'(product_q[lane][0]) - SUM_WIDTH'(product_q[lane][1]);
+      if (operand_negate_re_q) begin
+        sum_re_q[lane] <= SUM_WIDTH'(product[lane][0]) - SUM_WIDTH'(product[lane][1]);
       end else begin
-        sum_re_q[lane] <= SUM_WIDTH'(product_q[lane][0]) + SUM_WIDTH'(product_q[lane][1]);
+        sum_re_q[lane] <= SUM_WIDTH'(product[lane][0]) + SUM_WIDTH'(product[lane][1]);
       end
-      if (product_negate_im_q) begin
-        sum_im_q[lane] <= SUM_WIDTH'(product_q[lane][3]) - SUM_WIDTH'(product_q[lane][2]);
+      if (operand_negate_im_q) begin
+        sum_im_q[lane] <= SUM_WIDTH'(product[lane][3]) - SUM_WIDTH'(product[lane][2]);
       end else begin
-        sum_im_q[lane] <= SUM_WIDTH'(product_q[lane][3]) + SUM_WIDTH'(product_q[lane][2]);
+        sum_im_q[lane] <= SUM_WIDTH'(product[lane][3]) + SUM_WIDTH'(product[lane][2]);
       end
     end
 
     // accumulate
-    always_ff @(posedge clk) begin
-      if (sum_enable_q) begin
-        if (sum_clear_q[lane]) begin
-          acc_re_q[lane] <= ACC_WIDTH'(sum_re_q[lane]);
-          acc_im_q[lane] <= ACC_WIDTH'(sum_im_q[lane]);
-        end else begin
-          acc_re_q[lane] <= acc_re_q[lane] + ACC_WIDTH'(sum_re_q[lane]);
-          acc_im_q[lane] <= acc_im_q[lane] + ACC_WIDTH'(sum_im_q[lane]);
-        end
+    always_ff @(posedge acc_clk) begin
+      if (sum_clear_q[lane]) begin
+        acc_re_q[lane] <= ACC_WIDTH'(sum_re_q[lane]);
+        acc_im_q[lane] <= ACC_WIDTH'(sum_im_q[lane]);
+      end else begin
+        acc_re_q[lane] <= acc_re_q[lane] + ACC_WIDTH'(sum_re_q[lane]);
+        acc_im_q[lane] <= acc_im_q[lane] + ACC_WIDTH'(sum_im_q[lane]);
       end
     end
 

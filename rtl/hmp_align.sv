@@ -646,15 +646,14 @@ module hmp_align
           mac.c_re[lane] <= '0;
           mac.c_im[lane] <= '0;
         end
-        STATE_APPLY: begin
+        // operands matter only with the enable, so the other states take these instead of holding
+        default: begin
           mac.a_re[lane] <= operand(obs_ram.rdata[IQ_WIDTH*(lane%2)+:SAMPLE_WIDTH]);
           mac.a_im[lane] <= operand(obs_ram.rdata[IQ_WIDTH*(lane%2)+SAMPLE_WIDTH+:SAMPLE_WIDTH]);
           mac.b_re[lane] <= operand(cfg.align_gain[0+:SAMPLE_WIDTH]);
           mac.b_im[lane] <= operand(cfg.align_gain[SAMPLE_WIDTH+:SAMPLE_WIDTH]);
           mac.c_re[lane] <= '0;
           mac.c_im[lane] <= '0;
-        end
-        default: begin
         end
       endcase
     end

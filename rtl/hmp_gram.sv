@@ -354,6 +354,7 @@ module hmp_gram
   endfunction
 
   assign cfg.prescale = prescale_q;
+  assign cfg.peak = peak_q;
   assign cfg.vec_init = init_q;
 
   // accumulators are written out over four cycles after the last row of a pass

@@ -63,10 +63,6 @@ module hmp_gram_basis
   iq_t y_window[MEM_DEPTH];
   rho_t rho_tap[CHAIN_POWERS][MEM_DEPTH+1];
 
-  basis_t slot_y_re_q[SLOTS];
-  basis_t slot_y_im_q[SLOTS];
-  basis_t slot_rho_q[SLOTS];
-  logic [POWER_SELECT_WIDTH-1:0] slot_power_q[SLOTS];
   product_t product_re_q[SLOTS];
   product_t product_im_q[SLOTS];
   logic [SHIFT_WIDTH-1:0] product_shift_q[SLOTS];
@@ -148,10 +144,13 @@ module hmp_gram_basis
     end
   end
 
-  // slot operands, products and rounding
+  // slot operands and products in one stage, then the rounding
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     iq_t y_select;
     rho_t rho_select;
+    basis_t y_re;
+    basis_t y_im;
+    basis_t rho;
     logic signed [ROUND_WIDTH-1:0] shifted_re;
     logic signed [ROUND_WIDTH-1:0] shifted_im;
     logic signed [ROUND_WIDTH-1:0] rounded_re;
@@ -174,22 +173,14 @@ module hmp_gram_basis
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (inject) begin
-        slot_y_re_q[slot] <= BASIS_WIDTH'(inject_peak) + BASIS_WIDTH'(1);
-        slot_y_im_q[slot] <= '0;
-      end else begin
-        slot_y_re_q[slot] <= BASIS_WIDTH'(y_select.i);
-        slot_y_im_q[slot] <= BASIS_WIDTH'(y_select.q);
-      end
-      slot_rho_q[slot]   <= BASIS_WIDTH'(rho_select);
-      slot_power_q[slot] <= slot_power[slot];
-    end
+    assign y_re = inject ? BASIS_WIDTH'(inject_peak) + BASIS_WIDTH'(1) : BASIS_WIDTH'(y_select.i);
+    assign y_im = inject ? '0 : BASIS_WIDTH'(y_select.q);
+    assign rho  = BASIS_WIDTH'(rho_select);
 
     always_ff @(posedge clk) begin
-      product_re_q[slot] <= slot_y_re_q[slot] * slot_rho_q[slot];
-      product_im_q[slot] <= slot_y_im_q[slot] * slot_rho_q[slot];
-      product_shift_q[slot] <= power_shift[slot_power_q[slot]];
+      product_re_q[slot] <= y_re * rho;
+      product_im_q[slot] <= y_im * rho;
+      product_shift_q[slot] <= power_shift[slot_power[slot]];
     end
 
     // round half up by t: shift the doubled product by t, add one, halve

@@ -28,12 +28,17 @@ module hmp_lutgen #(
   localparam int unsigned VALUE_WIDTH = VEC_WIDTH + 2;
   localparam int unsigned PRODUCT_WIDTH = VALUE_WIDTH + SAMPLE_WIDTH + 1;
   localparam int unsigned ENTRY_WIDTH = VALUE_WIDTH - ENTRY_SHIFT;
-  localparam int unsigned GAIN_SUM_WIDTH = SAMPLE_WIDTH + BRANCH_WIDTH;
-  localparam int unsigned SQUARE_IN_WIDTH =
-      (GAIN_SUM_WIDTH > GAIN_BOUND_WIDTH) ? GAIN_SUM_WIDTH : GAIN_BOUND_WIDTH + 1;
+  localparam int unsigned GAIN_SUM_WIDTH = LUT_WIDTH + BRANCH_WIDTH;
+  localparam int unsigned BOUND_ALIGN = GAIN_FRAC - LUT_FRAC;
+  localparam int unsigned SQUARE_IN_WIDTH = (GAIN_SUM_WIDTH + BOUND_ALIGN > GAIN_BOUND_WIDTH) ?
+      GAIN_SUM_WIDTH + BOUND_ALIGN : GAIN_BOUND_WIDTH + 1;
   localparam int unsigned SQUARE_WIDTH = 2 * SQUARE_IN_WIDTH;
   localparam int unsigned PIECE_WIDTH = 16;
-  localparam int unsigned TAG_STAGES = 7;
+  // the Horner loop is POINTS clocks: issue, array, product, sum and the loop delay
+  localparam int unsigned PRODUCT_STAGE = MAC_LATENCY + 1;
+  localparam int unsigned SUM_STAGE = MAC_LATENCY + 2;
+  localparam int unsigned TAG_STAGES = SUM_STAGE + 1;
+  localparam int unsigned LOOP_DELAY = POINTS - SUM_STAGE - 1;
   localparam int unsigned COPY_STEPS = 4;
   localparam int unsigned DRAIN_CYCLES = 12;
   localparam int unsigned NEW_BASE = GRAM_VEC_BASE + VEC_NEW * 32;
@@ -95,6 +100,11 @@ module hmp_lutgen #(
   logic [2*VEC_WIDTH-1:0] next_operand_q;
   logic [2*VEC_WIDTH-1:0] next_addend_q;
   logic parity_q;
+  logic zero_addend;
+  logic round_load;
+  logic operand_clk;
+  logic addend_clk;
+  logic round_clk;
 
   // prefetch reads
   // the read request is registered, so the data follows the fetch by one more cycle
@@ -111,6 +121,7 @@ module hmp_lutgen #(
   value_t select_re;
   value_t select_im;
   logic [SAMPLE_WIDTH-1:0] grid;
+  logic [SAMPLE_WIDTH-1:0] point_x;
   value_t issue_re_q;
   value_t issue_im_q;
   logic [SAMPLE_WIDTH-1:0] issue_grid_q;
@@ -119,15 +130,18 @@ module hmp_lutgen #(
   logic signed [PRODUCT_WIDTH-1:0] product_im_q;
   value_t next_re_q;
   value_t next_im_q;
-  value_t loop_re_q;
-  value_t loop_im_q;
+  value_t loop_re_q[LOOP_DELAY];
+  value_t loop_im_q[LOOP_DELAY];
 
   // entries and checks
   logic signed [ENTRY_WIDTH-1:0] entry_re;
   logic signed [ENTRY_WIDTH-1:0] entry_im;
   logic entry_overflow;
-  logic signed [GAIN_SUM_WIDTH-1:0] gain_re_q[POINTS];
-  logic signed [GAIN_SUM_WIDTH-1:0] gain_im_q[POINTS];
+  logic signed [GAIN_SUM_WIDTH-1:0] gain_re[POINTS];
+  logic signed [GAIN_SUM_WIDTH-1:0] gain_im[POINTS];
+  logic signed [GAIN_SUM_WIDTH-1:0] gain_next_re;
+  logic signed [GAIN_SUM_WIDTH-1:0] gain_next_im;
+  logic gain_write;
   logic signed [GAIN_SUM_WIDTH-1:0] total_re;
   logic signed [GAIN_SUM_WIDTH-1:0] total_im;
   logic square_valid_q;
@@ -155,7 +169,7 @@ module hmp_lutgen #(
   logic lut_write_q;
   logic [BRANCH_WIDTH-1:0] lut_branch_q;
   logic [INDEX_WIDTH-1:0] lut_entry_q;
-  logic [IQ_WIDTH-1:0] lut_wdata_q;
+  logic [2*LUT_WIDTH-1:0] lut_wdata_q;
 
   // an abort after the grant lets the swap and the copy finish
   assign abort_taken = phase.abort && !abort_acked_q && (state_q != SWAP) && (state_q != COPY)
@@ -221,22 +235,45 @@ module hmp_lutgen #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_operand_q <= '0;
-      next_addend_q  <= '0;
-    end else begin
-      if (fetch_q[FETCH_STAGES-1] == 2'd1) begin
-        next_operand_q <= gram_ram.rdata[2*VEC_WIDTH-1:0];
-      end
-      if (fetch_q[FETCH_STAGES-1] == 2'd2) begin
-        next_addend_q <= gram_ram.rdata[2*VEC_WIDTH-1:0];
-      end
-      if (((state_q == PREFETCH) || (state_q == RUN)) && (point_q == '0) &&
-          ((state_q == PREFETCH ? round_q : next_round) == 2'd3)) begin
-        next_addend_q <= '0;
-      end
-    end
+  // The coefficient registers load once or twice per round of eight clocks, so they run on
+  // gated clocks instead of an enable multiplexer per flop. The last round of a cross-term
+  // branch adds zero.
+  assign zero_addend = ((state_q == PREFETCH) || (state_q == RUN)) && (point_q == '0) &&
+      ((state_q == PREFETCH ? round_q : next_round) == 2'd3);
+  assign round_load = (point_q == POINT_WIDTH'(POINTS - 1)) &&
+      ((state_q == PREFETCH) || ((state_q == RUN) && next_exists));
+
+  hmp_clock_gate u_operand_gate (
+      .clk(clk),
+      .enable(fetch_q[FETCH_STAGES-1] == 2'd1),
+      .gated_clk(operand_clk)
+  );
+
+  hmp_clock_gate u_addend_gate (
+      .clk(clk),
+      .enable((fetch_q[FETCH_STAGES-1] == 2'd2) || zero_addend),
+      .gated_clk(addend_clk)
+  );
+
+  hmp_clock_gate u_round_gate (
+      .clk(clk),
+      .enable(round_load),
+      .gated_clk(round_clk)
+  );
+
+  always_ff @(posedge operand_clk) begin
+    next_operand_q <= gram_ram.rdata[2*VEC_WIDTH-1:0];
+  end
+
+  always_ff @(posedge addend_clk) begin
+    next_addend_q <= zero_addend ? '0 : gram_ram.rdata[2*VEC_WIDTH-1:0];
+  end
+
+  // the previous addend matters only once a round is in flight, so PREFETCH may load it too
+  always_ff @(posedge round_clk) begin
+    operand_q <= next_operand_q;
+    addend_q <= next_addend_q;
+    addend_prev_q <= addend_q;
   end
 
   // operand select, c3 in round 0 and the loop value after it
@@ -245,12 +282,14 @@ module hmp_lutgen #(
       select_re = VALUE_WIDTH'(signed'(operand_q[VEC_WIDTH-1:0]));
       select_im = VALUE_WIDTH'(signed'(operand_q[2*VEC_WIDTH-1:VEC_WIDTH]));
     end else begin
-      select_re = loop_re_q;
-      select_im = loop_im_q;
+      select_re = loop_re_q[LOOP_DELAY-1];
+      select_im = loop_im_q[LOOP_DELAY-1];
     end
   end
 
+  // a run holds every point above the capture's peak at the peak
   assign grid = SAMPLE_WIDTH'({batch_q, point_q}) << GRID_SHIFT;
+  assign point_x = (cfg.adapt_busy && (grid > cfg.peak)) ? cfg.peak : grid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -274,7 +313,7 @@ module hmp_lutgen #(
   always_ff @(posedge clk) begin
     issue_re_q   <= select_re;
     issue_im_q   <= select_im;
-    issue_grid_q <= grid;
+    issue_grid_q <= point_x;
   end
 
   // a x from the high piece on lane 0 and the unsigned low piece on lane 1
@@ -305,43 +344,68 @@ module hmp_lutgen #(
   // next Horner value, c + ((a x) >> 15), with the addend of the step's own round
   always_ff @(posedge clk) begin
     logic [2*VEC_WIDTH-1:0] addend;
-    addend = (tag_q[5].parity == parity_q) ? addend_q : addend_prev_q;
+    addend = (tag_q[PRODUCT_STAGE].parity == parity_q) ? addend_q : addend_prev_q;
     next_re_q <= VALUE_WIDTH'(product_re_q >>> HORNER_FRAC) +
         VALUE_WIDTH'(signed'(addend[VEC_WIDTH-1:0]));
     next_im_q <= VALUE_WIDTH'(product_im_q >>> HORNER_FRAC) +
         VALUE_WIDTH'(signed'(addend[2*VEC_WIDTH-1:VEC_WIDTH]));
-    loop_re_q <= next_re_q;
-    loop_im_q <= next_im_q;
+    loop_re_q[0] <= next_re_q;
+    loop_im_q[0] <= next_im_q;
+    for (int stage = 1; stage < LOOP_DELAY; stage++) begin
+      loop_re_q[stage] <= loop_re_q[stage-1];
+      loop_im_q[stage] <= loop_im_q[stage-1];
+    end
   end
 
-  // entry, round(a, 10), and its range
+  // entry, round(a, 12), and its range
   assign entry_re = ENTRY_WIDTH'((next_re_q + VALUE_WIDTH'(1 << (ENTRY_SHIFT - 1))) >>> ENTRY_SHIFT);
   assign entry_im = ENTRY_WIDTH'((next_im_q + VALUE_WIDTH'(1 << (ENTRY_SHIFT - 1))) >>> ENTRY_SHIFT);
-  assign entry_overflow = (entry_re != ENTRY_WIDTH'(signed'(entry_re[SAMPLE_WIDTH-1:0]))) ||
-      (entry_im != ENTRY_WIDTH'(signed'(entry_im[SAMPLE_WIDTH-1:0])));
+  assign entry_overflow = (entry_re != ENTRY_WIDTH'(signed'(entry_re[LUT_WIDTH-1:0]))) ||
+      (entry_im != ENTRY_WIDTH'(signed'(entry_im[LUT_WIDTH-1:0])));
 
   // static gain per grid point, summed over the branches of a batch
-  assign total_re = gain_re_q[tag_q[6].entry[POINT_WIDTH-1:0]] +
-      GAIN_SUM_WIDTH'(signed'(entry_re[SAMPLE_WIDTH-1:0]));
-  assign total_im = gain_im_q[tag_q[6].entry[POINT_WIDTH-1:0]] +
-      GAIN_SUM_WIDTH'(signed'(entry_im[SAMPLE_WIDTH-1:0]));
+  assign total_re = gain_re[tag_q[SUM_STAGE].entry[POINT_WIDTH-1:0]] +
+      GAIN_SUM_WIDTH'(signed'(entry_re[LUT_WIDTH-1:0]));
+  assign total_im = gain_im[tag_q[SUM_STAGE].entry[POINT_WIDTH-1:0]] +
+      GAIN_SUM_WIDTH'(signed'(entry_im[LUT_WIDTH-1:0]));
+  assign gain_write = tag_q[SUM_STAGE].valid && tag_q[SUM_STAGE].output_round;
+  assign gain_next_re = tag_q[SUM_STAGE].first_branch ?
+      GAIN_SUM_WIDTH'(signed'(entry_re[LUT_WIDTH-1:0])) : total_re;
+  assign gain_next_im = tag_q[SUM_STAGE].first_branch ?
+      GAIN_SUM_WIDTH'(signed'(entry_im[LUT_WIDTH-1:0])) : total_im;
+
+  // A point's sum changes once per branch of its batch, so each runs on its own gated clock
+  // instead of an enable multiplexer per flop.
+  for (genvar point = 0; point < POINTS; point++) begin : g_gain
+    logic gain_clk;
+    logic signed [GAIN_SUM_WIDTH-1:0] sum_re_q;
+    logic signed [GAIN_SUM_WIDTH-1:0] sum_im_q;
+
+    hmp_clock_gate u_gain_gate (
+        .clk(clk),
+        .enable(gain_write && (tag_q[SUM_STAGE].entry[POINT_WIDTH-1:0] == POINT_WIDTH'(point))),
+        .gated_clk(gain_clk)
+    );
+
+    always_ff @(posedge gain_clk) begin
+      sum_re_q <= gain_next_re;
+      sum_im_q <= gain_next_im;
+    end
+
+    assign gain_re[point] = sum_re_q;
+    assign gain_im[point] = sum_im_q;
+  end
 
   always_ff @(posedge clk) begin
-    logic [POINT_WIDTH-1:0] point;
-    point = tag_q[6].entry[POINT_WIDTH-1:0];
-    if (tag_q[6].valid && tag_q[6].output_round) begin
-      if (tag_q[6].first_branch) begin
-        gain_re_q[point] <= GAIN_SUM_WIDTH'(signed'(entry_re[SAMPLE_WIDTH-1:0]));
-        gain_im_q[point] <= GAIN_SUM_WIDTH'(signed'(entry_im[SAMPLE_WIDTH-1:0]));
-      end else begin
-        gain_re_q[point] <= total_re;
-        gain_im_q[point] <= total_im;
-      end
-    end
-    square_re_in_q <= (state_q == SETUP) ? SQUARE_IN_WIDTH'(cfg.gain_bound) : SQUARE_IN_WIDTH'(total_re);
-    square_im_in_q <= (state_q == SETUP) ? '0 : SQUARE_IN_WIDTH'(total_im);
+    // the sum has 12 fractional bits and the bound 14, so the sum is scaled by 4 ahead of the square
+    square_re_in_q <= (state_q == SETUP) ? SQUARE_IN_WIDTH'(cfg.gain_bound) :
+        SQUARE_IN_WIDTH'(total_re) <<< BOUND_ALIGN;
+    square_im_in_q <= (state_q == SETUP) ? '0 : SQUARE_IN_WIDTH'(total_im) <<< BOUND_ALIGN;
     square_re_q <= SQUARE_WIDTH'(square_re_in_q * square_re_in_q);
     square_im_q <= SQUARE_WIDTH'(square_im_in_q * square_im_in_q);
+    if (state_q == PREFETCH && point_q == POINT_WIDTH'(1)) begin
+      bound_square_q <= (SQUARE_WIDTH + 1)'(square_re_q);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -350,18 +414,14 @@ module hmp_lutgen #(
       compare_valid_q <= 1'b0;
       overflow_q <= 1'b0;
       gain_fail_q <= 1'b0;
-      bound_square_q <= '0;
     end else begin
-      square_valid_q  <= tag_q[6].valid && tag_q[6].output_round && tag_q[6].last_branch;
+      square_valid_q  <= tag_q[SUM_STAGE].valid && tag_q[SUM_STAGE].output_round && tag_q[SUM_STAGE].last_branch;
       compare_valid_q <= square_valid_q;
       if (state_q == SETUP) begin
         overflow_q  <= 1'b0;
         gain_fail_q <= 1'b0;
       end
-      if (state_q == PREFETCH && point_q == POINT_WIDTH'(1)) begin
-        bound_square_q <= (SQUARE_WIDTH + 1)'(square_re_q);
-      end
-      if (tag_q[6].valid && tag_q[6].output_round && entry_overflow) begin
+      if (tag_q[SUM_STAGE].valid && tag_q[SUM_STAGE].output_round && entry_overflow) begin
         overflow_q <= 1'b1;
       end
       if (compare_valid_q &&
@@ -376,11 +436,11 @@ module hmp_lutgen #(
     if (!rst_n || flush) begin
       lut_write_q <= 1'b0;
     end else begin
-      lut_write_q <= tag_q[6].valid && tag_q[6].output_round;
+      lut_write_q <= tag_q[SUM_STAGE].valid && tag_q[SUM_STAGE].output_round;
     end
-    lut_branch_q <= tag_q[6].branch;
-    lut_entry_q  <= tag_q[6].entry;
-    lut_wdata_q  <= {entry_im[SAMPLE_WIDTH-1:0], entry_re[SAMPLE_WIDTH-1:0]};
+    lut_branch_q <= tag_q[SUM_STAGE].branch;
+    lut_entry_q  <= tag_q[SUM_STAGE].entry;
+    lut_wdata_q  <= {entry_im[LUT_WIDTH-1:0], entry_re[LUT_WIDTH-1:0]};
   end
 
   // sequence
@@ -391,17 +451,12 @@ module hmp_lutgen #(
       branch_q <= '0;
       round_q <= '0;
       point_q <= '0;
-      operand_q <= '0;
-      addend_q <= '0;
-      addend_prev_q <= '0;
       parity_q <= 1'b0;
       drain_q <= '0;
       copy_index_q <= '0;
       copy_step_q <= '0;
       ram_enable_q <= 1'b0;
       ram_write_q <= 1'b0;
-      ram_addr_q <= '0;
-      ram_wdata_q <= '0;
       done_q <= 1'b0;
       reject_q <= 1'b0;
       reason_q <= REJECT_NONE;
@@ -452,22 +507,17 @@ module hmp_lutgen #(
           PREFETCH: begin
             point_q <= point_q + 1'b1;
             if (point_q == POINT_WIDTH'(POINTS - 1)) begin
-              operand_q <= next_operand_q;
-              addend_q  <= next_addend_q;
-              parity_q  <= !parity_q;
-              state_q   <= RUN;
+              parity_q <= !parity_q;
+              state_q  <= RUN;
             end
           end
           RUN: begin
             point_q <= point_q + 1'b1;
             if (point_q == POINT_WIDTH'(POINTS - 1)) begin
               if (next_exists) begin
-                batch_q <= next_batch;
+                batch_q  <= next_batch;
                 branch_q <= next_branch;
-                round_q <= next_round;
-                operand_q <= next_operand_q;
-                addend_prev_q <= addend_q;
-                addend_q <= next_addend_q;
+                round_q  <= next_round;
                 parity_q <= !parity_q;
               end else begin
                 drain_q <= '0;

@@ -8,11 +8,13 @@ package hmp_pkg;
   localparam int unsigned LANES = 2;
   localparam int unsigned INTERP_FACTOR = 5;
   localparam int unsigned CADENCE = 5;
-  localparam int unsigned ACT_LATENCY = 21;
+  localparam int unsigned ACT_LATENCY = 10;
 
   // fixed-point scales
   localparam int unsigned GAIN_FRAC = 14;
-  localparam int unsigned LUT_FRAC = 14;
+  localparam int unsigned LUT_WIDTH = 14;
+  localparam int unsigned LUT_FRAC = 12;
+  localparam int unsigned LUT_FRACTION_BITS = 4;
   localparam int unsigned TRIG_FRAC = 15;
   localparam int unsigned COEF_WIDTH = 18;
   localparam int unsigned COEF_FRAC = 17;
@@ -63,7 +65,7 @@ package hmp_pkg;
   localparam int unsigned PRESCALE_WIDTH = 4;
   localparam int unsigned POWERS = 5;
   localparam int unsigned MU_FRAC = 15;
-  localparam int unsigned MAC_LATENCY = 4;
+  localparam int unsigned MAC_LATENCY = 3;
   localparam int unsigned GRAM_VEC_BASE = 560;
   localparam int unsigned VEC_CUR = 0;
   localparam int unsigned VEC_NEW = 1;
@@ -216,7 +218,8 @@ package hmp_pkg;
     REJECT_GAIN_BOUND = 4'd6,
     REJECT_GUARD = 4'd7,
     REJECT_ABORTED = 4'd8,
-    REJECT_LUT_OVERFLOW = 4'd9
+    REJECT_LUT_OVERFLOW = 4'd9,
+    REJECT_COEF_RANGE = 4'd10
   } reject_e;
 
   localparam logic [31:0] ID_VALUE = 32'h484D_5031;

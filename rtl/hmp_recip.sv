@@ -18,9 +18,9 @@ module hmp_recip #(
   localparam int unsigned HALF = 17;
   localparam int unsigned OPERAND = 2 * HALF;
   localparam int unsigned PRODUCT = 2 * OPERAND;
-  localparam int unsigned SEED_INDEX_WIDTH = 6;
+  localparam int unsigned SEED_INDEX_WIDTH = 4;
   localparam int unsigned SEED_ENTRIES = 1 << SEED_INDEX_WIDTH;
-  localparam int unsigned SEED_WIDTH = 10;
+  localparam int unsigned SEED_WIDTH = 5;
   localparam int unsigned PIECES = 4;
 
   typedef enum logic [2:0] {
@@ -33,7 +33,8 @@ module hmp_recip #(
     FINISH
   } state_e;
 
-  // seed of 2^10 / m at the centre of each of the 64 intervals of m in [1, 2)
+  // Seed of 2^5 / m at the centre of each of the 16 intervals of m in [1, 2). Its error is
+  // below 2^-4.6, so three Newton steps reach 2^-37, past the truncation of the 32-bit steps.
   function automatic logic [SEED_WIDTH-1:0] seed_value(int unsigned index);
     int unsigned denominator;
     denominator = 2 * (SEED_ENTRIES + index) + 1;
@@ -83,20 +84,16 @@ module hmp_recip #(
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       piece_valid_q <= 1'b0;
-      piece_step_q <= '0;
-      piece_product_q <= '0;
     end else begin
       piece_valid_q <= ((state_q == TIMES_VALUE) || (state_q == TIMES_ESTIMATE)) &&
           (piece_q < 3'(PIECES));
-      piece_step_q <= piece_q[1:0];
-      piece_product_q <= left_piece * right_piece;
     end
+    piece_step_q <= piece_q[1:0];
+    piece_product_q <= left_piece * right_piece;
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      accumulator_q <= '0;
-    end else if (piece_valid_q) begin
+    if (piece_valid_q) begin
       case (piece_step_q)
         2'd0: accumulator_q <= PRODUCT'(piece_product_q);
         2'd1: accumulator_q <= (accumulator_q << HALF) + PRODUCT'(piece_product_q);
@@ -111,35 +108,25 @@ module hmp_recip #(
   assign correction = (OPERAND + 1)'(1) << (MANT + 1);
   assign scaled_estimate = accumulator_q >> MANT;
 
+  // sequence
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       state_q <= IDLE;
       iteration_q <= '0;
       piece_q <= '0;
-      mantissa_q <= '0;
-      halve_q <= 1'b0;
-      estimate_q <= '0;
-      left_q <= '0;
-      right_q <= '0;
       done <= 1'b0;
-      result <= '0;
     end else begin
       done <= 1'b0;
       case (state_q)
         IDLE: begin
           if (start) begin
-            halve_q <= value[MANT-1];
-            mantissa_q <= value[MANT-1] ? value[MANT-1:0] : {value[MANT-2:0], 1'b0};
             iteration_q <= '0;
             state_q <= SEED;
           end
         end
         SEED: begin
-          estimate_q <= {seed, (MANT - SEED_WIDTH)'(0)};
           state_q <= TIMES_VALUE;
           piece_q <= '0;
-          left_q <= OPERAND'(mantissa_q);
-          right_q <= OPERAND'({seed, (MANT - SEED_WIDTH)'(0)});
         end
         TIMES_VALUE: begin
           piece_q <= piece_q + 3'd1;
@@ -150,8 +137,6 @@ module hmp_recip #(
         CORRECT: begin
           state_q <= TIMES_ESTIMATE;
           piece_q <= '0;
-          left_q  <= OPERAND'(estimate_q);
-          right_q <= OPERAND'(correction - scaled_value);
         end
         TIMES_ESTIMATE: begin
           piece_q <= piece_q + 3'd1;
@@ -160,24 +145,50 @@ module hmp_recip #(
           end
         end
         UPDATE: begin
-          estimate_q  <= (|scaled_estimate[PRODUCT-1:MANT]) ? '1 : scaled_estimate[MANT-1:0];
           iteration_q <= iteration_q + 1'b1;
           if (32'(iteration_q) == ITERATIONS - 1) begin
             state_q <= FINISH;
           end else begin
             state_q <= TIMES_VALUE;
             piece_q <= '0;
-            left_q <= OPERAND'(mantissa_q);
-            right_q <= OPERAND'((|scaled_estimate[PRODUCT-1:MANT]) ? '1 : scaled_estimate[MANT-1:0]);
           end
         end
         default: begin
           done <= 1'b1;
-          result <= halve_q ? WIDTH'(estimate_q >> 3) : WIDTH'(estimate_q >> 2);
           state_q <= IDLE;
         end
       endcase
     end
+  end
+
+  // operands and estimate
+  always_ff @(posedge clk) begin
+    case (state_q)
+      IDLE: begin
+        if (start) begin
+          halve_q <= value[MANT-1];
+          mantissa_q <= value[MANT-1] ? value[MANT-1:0] : {value[MANT-2:0], 1'b0};
+        end
+      end
+      SEED: begin
+        estimate_q <= {seed, (MANT - SEED_WIDTH)'(0)};
+        left_q <= OPERAND'(mantissa_q);
+        right_q <= OPERAND'({seed, (MANT - SEED_WIDTH)'(0)});
+      end
+      CORRECT: begin
+        left_q  <= OPERAND'(estimate_q);
+        right_q <= OPERAND'(correction - scaled_value);
+      end
+      UPDATE: begin
+        estimate_q <= (|scaled_estimate[PRODUCT-1:MANT]) ? '1 : scaled_estimate[MANT-1:0];
+        left_q <= OPERAND'(mantissa_q);
+        right_q <= OPERAND'((|scaled_estimate[PRODUCT-1:MANT]) ? '1 : scaled_estimate[MANT-1:0]);
+      end
+      FINISH: begin
+        result <= halve_q ? WIDTH'(estimate_q >> 3) : WIDTH'(estimate_q >> 2);
+      end
+      default: ;
+    endcase
   end
 
 endmodule

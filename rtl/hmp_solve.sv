@@ -23,6 +23,8 @@ module hmp_solve #(
   localparam int unsigned NEW_BASE = GRAM_VEC_BASE + VEC_NEW * 32;
   localparam int unsigned LS_BASE = GRAM_VEC_BASE + VEC_LS * 32;
   localparam int signed PIVOT_POINT = 2 * MANT_FRAC;
+  // the read request is registered, so the data follows the request by one more cycle
+  localparam int unsigned SCAN_STAGES = RAM_READ_LATENCY + 1;
 
   typedef enum logic [4:0] {
     IDLE,
@@ -38,6 +40,7 @@ module hmp_solve #(
     RECIPROCAL,
     DIAG_WRITE,
     ROW,
+    EXPONENT,
     FORWARD,
     PSI,
     BACK,
@@ -100,7 +103,8 @@ module hmp_solve #(
 
   // exponents
   logic [EXP_WIDTH-1:0] basis_exp_q[N];
-  logic [EXP_WIDTH-1:0] row_exp_q[N];
+  logic exp_ready_q;
+  logic [$clog2(SCAN_STAGES+1)-1:0] exp_wait_q;
   logic signed [SHIFT_WIDTH-1:0] cross_exp_q;
   logic [LENGTH_WIDTH-1:0] cross_length_q;
   logic [LENGTH_WIDTH-1:0] zeta_length_q;
@@ -108,8 +112,6 @@ module hmp_solve #(
   logic [LENGTH_WIDTH-1:0] solution_length_q;
 
   // scans
-  // the read request is registered, so the data follows the scan state by one more cycle
-  localparam int unsigned SCAN_STAGES = RAM_READ_LATENCY + 1;
   logic [SCAN_STAGES-1:0] scan_valid_q;
   logic [SCAN_STAGES-1:0] scan_cross_q;
   index_t scan_index_q[SCAN_STAGES];
@@ -156,7 +158,16 @@ module hmp_solve #(
   post_t result_post;
   logic [GRAM_DATA_WIDTH-1:0] result_wdata;
   logic [LENGTH_WIDTH-1:0] result_length;
+  logic result_unfit;
   logic norm_valid;
+
+  // Coefficients are formed twice, first into staging words to check their range and then
+  // into c_ls and c_new, so that a COEF_RANGE reject leaves every vector as it was.
+  logic commit_q;
+  logic range_fail_q;
+  addr_t ls_base;
+  addr_t new_base;
+  state_e resume;
 
   // handshake outputs
   logic done_q;
@@ -164,6 +175,8 @@ module hmp_solve #(
   logic abort_ack_q;
 
   assign abort_taken = phase.abort && !abort_acked_q;
+  assign ls_base = commit_q ? addr_t'(LS_BASE) : addr_t'(STAGE_LS_BASE);
+  assign new_base = commit_q ? addr_t'(NEW_BASE) : addr_t'(STAGE_NEW_BASE);
   assign flush = abort_taken || (state_q == REJECT);
 
   // product of the current slot
@@ -251,7 +264,7 @@ module hmp_solve #(
           product.b_source = B_COMPLEX;
           product.negate = 1'b1;
         end
-        product.post.shift = SHIFT_WIDTH'(MANT_FRAC) - SHIFT_WIDTH'(row_exp_q[SLOT_WIDTH'(row_q)]);
+        product.post.shift = SHIFT_WIDTH'(MANT_FRAC) - SHIFT_WIDTH'(current_exp_q);
         product.post.width = WIDTH_VECTOR;
         product.post.addr  = addr_t'(CROSS_BASE) + addr_t'(row_q);
         product.post.track = TRACK_ZETA;
@@ -287,7 +300,7 @@ module hmp_solve #(
         b_addr = word_addr(row_q, row_q);
         product.auto_window = 1'b1;
         product.b_source = B_REAL_Q;
-        product.post.shift = SHIFT_WIDTH'(MANT_FRAC) - SHIFT_WIDTH'(row_exp_q[SLOT_WIDTH'(row_q)]);
+        product.post.shift = SHIFT_WIDTH'(MANT_FRAC) - SHIFT_WIDTH'(current_exp_q);
         product.post.width = WIDTH_VECTOR;
         product.post.addr = addr_t'(SOLUTION_BASE) + addr_t'(row_q);
         product.post.track = TRACK_SOLUTION;
@@ -297,7 +310,7 @@ module hmp_solve #(
         product.auto_window = 1'b1;
         product.post.shift = output_shift;
         product.post.width = WIDTH_COEF;
-        product.post.addr = addr_t'(LS_BASE) + addr_t'(group_q);
+        product.post.addr = ls_base + addr_t'(group_q);
       end
       UPDATE: begin
         inner_count = index_t'(2);
@@ -306,7 +319,7 @@ module hmp_solve #(
           a_addr = addr_t'(COEF_BASE) + addr_t'(group_q);
           product.b_source = B_UNIT15;
         end else begin
-          a_addr = (inner_q == '0) ? addr_t'(LS_BASE) + addr_t'(group_q) :
+          a_addr = (inner_q == '0) ? ls_base + addr_t'(group_q) :
                                      addr_t'(COEF_BASE) + addr_t'(group_q);
           product.b_source = B_MU;
           product.negate = inner_q != '0;
@@ -314,7 +327,7 @@ module hmp_solve #(
         product.post.shift = SHIFT_WIDTH'(MU_FRAC);
         product.post.width = WIDTH_COEF;
         product.post.floor = 1'b1;
-        product.post.addr  = addr_t'(NEW_BASE) + addr_t'(group_q);
+        product.post.addr  = new_base + addr_t'(group_q);
       end
       default: ;
     endcase
@@ -347,8 +360,6 @@ module hmp_solve #(
     if (!rst_n || flush) begin
       ram_enable_q <= 1'b0;
       ram_write_q <= 1'b0;
-      ram_addr_q <= '0;
-      ram_wdata_q <= '0;
       a_slot_q <= 1'b0;
       a_capture_q <= 1'b0;
       b_slot_q <= '0;
@@ -363,6 +374,14 @@ module hmp_solve #(
         ram_write_q  <= 1'b1;
         ram_addr_q   <= result_post.addr;
         ram_wdata_q  <= result_wdata;
+      end else if ((state_q == CHECK) && !pivot_bad) begin
+        ram_enable_q <= 1'b1;
+        ram_write_q  <= 1'b1;
+        ram_addr_q   <= addr_t'(ROW_EXP_BASE) + addr_t'(row_q);
+        ram_wdata_q  <= GRAM_DATA_WIDTH'(pivot_exp);
+      end else if ((state_q == EXPONENT) && (exp_wait_q == '0)) begin
+        ram_enable_q <= 1'b1;
+        ram_addr_q   <= addr_t'(ROW_EXP_BASE) + addr_t'(row_q);
       end else if (state_q == DIAG_WRITE) begin
         ram_enable_q <= 1'b1;
         ram_write_q <= 1'b1;
@@ -425,26 +444,19 @@ module hmp_solve #(
     logic [LENGTH_WIDTH-1:0] im_length;
     logic signed [SHIFT_WIDTH-1:0] candidate;
     logic [SLOT_WIDTH-1:0] index;
-    if (!rst_n) begin
-      for (int basis = 0; basis < N; basis++) begin
-        basis_exp_q[basis] <= '0;
-      end
-      cross_exp_q <= '0;
-    end else begin
-      re_length = length_of(gram_ram.rdata[0+:FIELD_WIDTH]);
-      im_length = length_of(gram_ram.rdata[FIELD_WIDTH+:FIELD_WIDTH]);
-      index = SLOT_WIDTH'(scan_index_q[SCAN_STAGES-1]);
-      candidate = SHIFT_WIDTH'((re_length > im_length) ? re_length : im_length) - 8'sd1 -
-          SHIFT_WIDTH'(basis_exp_q[index]);
-      if ((state_q == IDLE) && phase.start) begin
-        cross_exp_q <= -SHIFT_WIDTH'(FIELD_WIDTH);
-      end
-      if (scan_valid_q[SCAN_STAGES-1]) begin
-        if (!scan_cross_q[SCAN_STAGES-1]) begin
-          basis_exp_q[index] <= EXP_WIDTH'(re_length >> 1);
-        end else if (candidate > cross_exp_q) begin
-          cross_exp_q <= candidate;
-        end
+    re_length = length_of(gram_ram.rdata[0+:FIELD_WIDTH]);
+    im_length = length_of(gram_ram.rdata[FIELD_WIDTH+:FIELD_WIDTH]);
+    index = SLOT_WIDTH'(scan_index_q[SCAN_STAGES-1]);
+    candidate = SHIFT_WIDTH'((re_length > im_length) ? re_length : im_length) - 8'sd1 -
+        SHIFT_WIDTH'(basis_exp_q[index]);
+    if ((state_q == IDLE) && phase.start) begin
+      cross_exp_q <= -SHIFT_WIDTH'(FIELD_WIDTH);
+    end
+    if (scan_valid_q[SCAN_STAGES-1]) begin
+      if (!scan_cross_q[SCAN_STAGES-1]) begin
+        basis_exp_q[index] <= EXP_WIDTH'(re_length >> 1);
+      end else if (candidate > cross_exp_q) begin
+        cross_exp_q <= candidate;
       end
     end
   end
@@ -484,6 +496,49 @@ module hmp_solve #(
 
   assign norm_valid = state_q == NORMALIZE;
 
+  // after the staged update, reject or form the vectors again in place
+  always_comb begin
+    resume = next_q;
+    if ((next_q == DONE) && !commit_q) begin
+      resume = range_fail_q ? REJECT : OUTPUT;
+    end
+  end
+
+  // The row exponents wait in spare Gram words from the pivot test to the substitutions, and
+  // each forward and solution pass reads its own back into current_exp_q first.
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort_taken || (state_q == IDLE)) begin
+      exp_ready_q <= 1'b0;
+      exp_wait_q  <= '0;
+    end else if (state_q == EXPONENT) begin
+      exp_wait_q  <= exp_wait_q + 1'b1;
+      exp_ready_q <= 32'(exp_wait_q) == SCAN_STAGES;
+    end else begin
+      exp_wait_q <= '0;
+      if ((state_q == DRAIN) && drained) begin
+        exp_ready_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_q <= 1'b0;
+      range_fail_q <= 1'b0;
+    end else begin
+      if ((state_q == IDLE) && phase.start) begin
+        commit_q <= 1'b0;
+        range_fail_q <= 1'b0;
+      end
+      if ((state_q == DRAIN) && drained && (resume == OUTPUT) && (next_q == DONE)) begin
+        commit_q <= 1'b1;
+      end
+      if (write_now && result_unfit) begin
+        range_fail_q <= 1'b1;
+      end
+    end
+  end
+
   // sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -495,21 +550,11 @@ module hmp_solve #(
       final_q <= 1'b0;
       slot_b_q <= 1'b0;
       first_q <= 1'b0;
-      lambda_q <= '0;
-      pivot_log2_q <= '0;
-      mu_q <= '0;
-      prescale_q <= '0;
-      pivot_q <= '0;
-      current_exp_q <= '0;
-      scaled_pivot_q <= '0;
       recip_start_q <= 1'b0;
       done_q <= 1'b0;
       reject_q <= 1'b0;
       abort_ack_q <= 1'b0;
       abort_acked_q <= 1'b0;
-      for (int index = 0; index < N; index++) begin
-        row_exp_q[SLOT_WIDTH'(index)] <= '0;
-      end
     end else begin
       done_q <= 1'b0;
       reject_q <= 1'b0;
@@ -549,13 +594,15 @@ module hmp_solve #(
             end
           end
           DRAIN: begin
-            if (drained) begin
-              state_q  <= next_q;
+            if (drained && ((resume == FORWARD) || (resume == SOLUTION)) && !exp_ready_q) begin
+              state_q <= EXPONENT;
+            end else if (drained) begin
+              state_q  <= resume;
               inner_q  <= '0;
               first_q  <= 1'b1;
               slot_b_q <= 1'b0;
               final_q  <= 1'b1;
-              case (next_q)
+              case (resume)
                 SCAN_CROSS, SCALE_CROSS, COLUMN, OUTPUT, UPDATE: group_q <= '0;
                 SCALE: begin
                   row_q   <= '0;
@@ -564,7 +611,7 @@ module hmp_solve #(
                 ROW: group_q <= row_q + 1'b1;
                 default: ;
               endcase
-              case (next_q)
+              case (resume)
                 PIVOT, ROW, FORWARD: final_q <= row_q == '0;
                 BACK: final_q <= row_q == index_t'(N - 1);
                 UPDATE: final_q <= 1'b0;
@@ -577,8 +624,13 @@ module hmp_solve #(
               state_q <= REJECT;
             end else begin
               current_exp_q <= pivot_exp;
-              row_exp_q[SLOT_WIDTH'(row_q)] <= pivot_exp;
               state_q <= NORMALIZE;
+            end
+          end
+          EXPONENT: begin
+            if (32'(exp_wait_q) == SCAN_STAGES) begin
+              current_exp_q <= EXP_WIDTH'(gram_ram.rdata);
+              state_q <= DRAIN;
             end
           end
           NORMALIZE: state_q <= NORMALIZE_WAIT;
@@ -698,7 +750,8 @@ module hmp_solve #(
       .result_valid(result_valid),
       .result_post(result_post),
       .result_wdata(result_wdata),
-      .result_length(result_length)
+      .result_length(result_length),
+      .result_unfit(result_unfit)
   );
 
   hmp_recip u_recip (
@@ -713,7 +766,7 @@ module hmp_solve #(
 
   assign phase.done = done_q;
   assign phase.reject = reject_q;
-  assign phase.reason = reject_q ? REJECT_PIVOT : REJECT_NONE;
+  assign phase.reason = !reject_q ? REJECT_NONE : range_fail_q ? REJECT_COEF_RANGE : REJECT_PIVOT;
   assign phase.abort_ack = abort_ack_q;
   assign phase.swapped = 1'b0;
 

@@ -28,7 +28,8 @@ module hmp_solve_path
     output logic result_valid,
     output post_t result_post,
     output logic [GRAM_DATA_WIDTH-1:0] result_wdata,
-    output logic [LENGTH_WIDTH-1:0] result_length
+    output logic [LENGTH_WIDTH-1:0] result_length,
+    output logic result_unfit
 );
 
   localparam int unsigned SUM_WIDTH = ACC_WIDTH + 1;
@@ -71,12 +72,6 @@ module hmp_solve_path
   wide_t outer_q[2];
   logic combine2_valid_q;
   post_t combine2_post_q;
-  logic [LOW_WIDTH:0] low_q[2];
-  logic signed [LOW_WIDTH-1:0] high_q[2];
-  logic signed [LOW_WIDTH-1:0] high_middle_q[2];
-  logic [PIECE_WIDTH-1:0] bottom_q[2];
-  logic combine3_valid_q;
-  post_t combine3_post_q;
   wide_t value_q[2];
 
   // result shift
@@ -89,6 +84,7 @@ module hmp_solve_path
   logic [1:0] overflow_q;
   field_t result_field[2];
   logic [LENGTH_WIDTH-1:0] result_lengths[2];
+  logic [1:0] result_fits;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -238,16 +234,14 @@ module hmp_solve_path
     end
   end
 
-  // combine the lanes, acc0 2^32 + (acc1 + acc2) 2^16 + acc3, in three stages
+  // combine the lanes, acc0 2^32 + (acc1 + acc2) 2^16 + acc3, in two stages
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       combine1_valid_q <= 1'b0;
       combine2_valid_q <= 1'b0;
-      combine3_valid_q <= 1'b0;
     end else begin
       combine1_valid_q <= mac_tag_q[MAC_LATENCY-1].valid && mac_tag_q[MAC_LATENCY-1].last;
       combine2_valid_q <= combine1_valid_q;
-      combine3_valid_q <= combine2_valid_q;
     end
   end
 
@@ -267,20 +261,7 @@ module hmp_solve_path
 
     combine2_post_q <= combine1_post_q;
     for (int part = 0; part < 2; part++) begin
-      low_q[part] <= (LOW_WIDTH + 1)'(outer_q[part][PIECE_WIDTH+:LOW_WIDTH]) +
-          (LOW_WIDTH + 1)'(middle_q[part][LOW_WIDTH-1:0]);
-      high_q[part] <= outer_q[part][WIDE_WIDTH-1:PIECE_WIDTH+LOW_WIDTH];
-      high_middle_q[part] <= LOW_WIDTH'(signed'(middle_q[part][SUM_WIDTH-1:LOW_WIDTH]));
-      bottom_q[part] <= outer_q[part][PIECE_WIDTH-1:0];
-    end
-
-    combine3_post_q <= combine2_post_q;
-    for (int part = 0; part < 2; part++) begin
-      value_q[part] <= {
-        high_q[part] + high_middle_q[part] + LOW_WIDTH'(low_q[part][LOW_WIDTH]),
-        low_q[part][LOW_WIDTH-1:0],
-        bottom_q[part]
-      };
+      value_q[part] <= outer_q[part] + (WIDE_WIDTH'(middle_q[part]) <<< PIECE_WIDTH);
     end
   end
 
@@ -288,12 +269,12 @@ module hmp_solve_path
   assign unused_acc_valid = mac.acc_valid;
 
   // pivots leave here, every other result goes through the shifter
-  assign pivot_valid = combine3_valid_q && (combine3_post_q.dest == DEST_PIVOT);
+  assign pivot_valid = combine2_valid_q && (combine2_post_q.dest == DEST_PIVOT);
   assign pivot_value = value_q[0];
 
   always_comb begin
-    shift_valid = combine3_valid_q && (combine3_post_q.dest != DEST_PIVOT);
-    shift_post  = combine3_post_q;
+    shift_valid = combine2_valid_q && (combine2_post_q.dest != DEST_PIVOT);
+    shift_post  = combine2_post_q;
     shift_in[0] = value_q[0];
     shift_in[1] = value_q[1];
     if (norm_valid) begin
@@ -358,7 +339,10 @@ module hmp_solve_path
     end
 
     assign result_lengths[part] = length_of(result_field[part]);
+    assign result_fits[part] = fits;
   end
+
+  assign result_unfit = (shift_post_q.width == WIDTH_COEF) && !(&result_fits);
 
   assign result_valid = shift_valid_q;
   assign result_post = shift_post_q;

@@ -18,6 +18,9 @@ package hmp_solve_pkg;
   localparam int unsigned PSI_BASE = 688;
   localparam int unsigned SOLUTION_BASE = 720;
   localparam int unsigned TEMP_WORD = 752;
+  localparam int unsigned STAGE_LS_BASE = 768;
+  localparam int unsigned STAGE_NEW_BASE = 800;
+  localparam int unsigned ROW_EXP_BASE = 832;
 
   typedef enum logic [1:0] {
     A_COMPLEX = 2'd0,

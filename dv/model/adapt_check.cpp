@@ -98,7 +98,7 @@ void lut_builds() {
     bool exact = !build.overflow && !build.over_bound;
     for (int branch = 0; branch < 2 * depth; ++branch) {
       for (const auto& entry : build.bank[static_cast<size_t>(branch)]) {
-        exact &= entry.i == (branch == 0 ? 16384 : 0) && entry.q == 0;
+        exact &= entry.i == (branch == 0 ? hmp::kLutUnity : 0) && entry.q == 0;
       }
     }
     expect(exact, "identity coefficients do not build the identity LUT for " + std::to_string(entries) + " entries");
@@ -114,12 +114,88 @@ void lut_builds() {
     for (int branch = 0; branch < 2 * depth; ++branch) {
       for (int entry = 0; entry < entries; ++entry) {
         const hmp::Iq& value = build.bank[static_cast<size_t>(branch)][static_cast<size_t>(entry)];
-        const double wanted_i = polynomial(c, branch, depth, entry * step, false) * 16384.0;
-        const double wanted_q = polynomial(c, branch, depth, entry * step, true) * 16384.0;
+        const double wanted_i = polynomial(c, branch, depth, entry * step, false) * hmp::kLutUnity;
+        const double wanted_q = polynomial(c, branch, depth, entry * step, true) * hmp::kLutUnity;
         far += std::fabs(value.i - wanted_i) > 1.0 || std::fabs(value.q - wanted_q) > 1.0;
       }
     }
     expect(far == 0, std::to_string(far) + " entries more than one LSB from the polynomial");
+
+    // an adaptation build holds every grid point above R at the value of R and keeps the ones at or below
+    const int64_t grid_step = int64_t{1} << (15 - static_cast<int>(std::log2(entries)));
+    for (const int64_t peak : {int64_t{0}, grid_step * 3 + 17, grid_step * (entries / 2), int64_t{46340}}) {
+      const hmp::LutBuildResult held = hmp::lut_build(params, c, 0x3FFFF, peak);
+      int wrong = 0;
+      for (int branch = 0; branch < 2 * depth; ++branch) {
+        const hmp::Iq at_peak = [&] {
+          int64_t a_i = c[static_cast<size_t>(4 * branch + 3)].i;
+          int64_t a_q = c[static_cast<size_t>(4 * branch + 3)].q;
+          for (int order = 2; order >= 0; --order) {
+            a_i = c[static_cast<size_t>(4 * branch + order)].i + ((a_i * peak) >> 15);
+            a_q = c[static_cast<size_t>(4 * branch + order)].q + ((a_q * peak) >> 15);
+          }
+          if (branch >= depth) {
+            a_i = (a_i * peak) >> 15;
+            a_q = (a_q * peak) >> 15;
+          }
+          return hmp::Iq{static_cast<int32_t>(std::floor(a_i / 4096.0 + 0.5)),
+                         static_cast<int32_t>(std::floor(a_q / 4096.0 + 0.5))};
+        }();
+        for (int entry = 0; entry < entries; ++entry) {
+          const hmp::Iq& seen = held.bank[static_cast<size_t>(branch)][static_cast<size_t>(entry)];
+          const hmp::Iq& free = build.bank[static_cast<size_t>(branch)][static_cast<size_t>(entry)];
+          wrong += entry * grid_step <= peak ? seen != free : seen != at_peak;
+        }
+      }
+      expect(wrong == 0, std::to_string(wrong) + " entries of a build held at R " + std::to_string(peak) +
+                             " differ from the free build below R or from the value at R above it");
+    }
+  }
+
+  // the double-precision predistorter held at R: branch polynomials at min(r, R), basis samples unchanged
+  {
+    hmp::Params params;
+    params.mem_depth = 2;
+    hmp::DpdCoefficients c(16);
+    c[0] = {1.0, 0.1};
+    c[1] = {0.4, -0.2};
+    c[6] = {-0.3, 0.05};
+    c[9] = {0.2, 0.3};
+    c[15] = {-0.1, 0.0};
+    const std::vector<hmp::Iq> x = drive(3000, 9000.0, 5);
+    const double peak = 12000.0;
+    const std::vector<std::complex<double>> held = hmp::dpd_actuate(params, c, x, peak);
+    double worst = 0.0;
+    for (size_t n = 2; n < x.size(); ++n) {
+      std::complex<double> sum;
+      for (int branch = 0; branch < 4; ++branch) {
+        const size_t lag = branch < 2 ? static_cast<size_t>(branch) : static_cast<size_t>(branch - 2) + 1;
+        const std::complex<double> sample(x[branch < 2 ? n - lag : n].i, x[branch < 2 ? n - lag : n].q);
+        const std::complex<double> past(x[n - lag].i, x[n - lag].q);
+        const double r = std::min(std::abs(past), peak) / 32768.0;
+        for (int order = 0; order < 4; ++order) {
+          sum += c[static_cast<size_t>(4 * branch + order)] * sample * std::pow(r, order + (branch < 2 ? 0 : 1));
+        }
+      }
+      worst = std::max(worst, std::abs(sum - held[n]));
+    }
+    expect(worst < 1e-6, "dpd_actuate held at R differs from the polynomials at min(r, R) by " + std::to_string(worst));
+  }
+
+  // a polynomial that overflows only above R builds in a run and overflows in a BUILD
+  {
+    hmp::Params params;
+    std::vector<hmp::FixedCoef> rising(32);
+    rising[0].i = 1 << 24;
+    rising[1].i = 3 << 24;
+    expect(hmp::lut_build(params, rising, 0x3FFFF).overflow, "a gain of 3.9 at the top of the grid does not overflow");
+    const hmp::LutBuildResult held = hmp::lut_build(params, rising, 0x3FFFF, 8000);
+    expect(!held.overflow && held.bank[0][31].i == held.bank[0][8].i && held.bank[0][7].i < held.bank[0][8].i,
+           "a build held at R 8000 overflows or does not hold the entries above R");
+    const hmp::LutBuildResult wrapped = hmp::lut_build(params, rising, 0x3FFFF);
+    const int64_t top = (((int64_t{3} << 24) * 31744 >> 15) + (int64_t{1} << 24) + 2048) >> 12;
+    expect(wrapped.bank[0][31].i == hmp::lut_component(static_cast<uint32_t>(top)),
+           "an overflowed entry is not written as its low 14 bits");
   }
 
   hmp::Params params;
@@ -132,6 +208,14 @@ void lut_builds() {
   expect(!build.overflow && !build.over_bound, "a static gain of exactly GAIN_BOUND is refused");
   c[4].i += 1 << 18;
   expect(hmp::lut_build(params, c, 0x8000).over_bound, "a static gain above GAIN_BOUND passes");
+  c[4].i = (1 << 24) + (1 << 11) - 1;
+  expect(!hmp::lut_build(params, c, 0x8000).over_bound, "a gain that rounds to GAIN_BOUND is refused");
+  c[4].i += 1;
+  expect(hmp::lut_build(params, c, 0x8000).over_bound, "a gain one entry LSB above GAIN_BOUND passes");
+  c[0].i = 1 << 24;
+  c[4].i = 0;
+  expect(!hmp::lut_build(params, c, 0x4000).over_bound, "the identity is refused at a bound of one");
+  expect(hmp::lut_build(params, c, 0x3FFF).over_bound, "the identity passes a bound just below one");
 }
 
 void updates() {
@@ -143,8 +227,25 @@ void updates() {
   const std::vector<FixedCoef> half = hmp::damped_update(cur, ls, 16384);
   expect(half[0] == FixedCoef{-2, 6} && half[1] == FixedCoef{0, 0} && half[3] == FixedCoef{0, -1},
          "MU 0.5 does not shift arithmetically");
-  const std::vector<FixedCoef> big = hmp::damped_update(cur, ls, 65535);
-  expect(big[2].i == INT32_MAX && big[2].q == INT32_MIN, "the update does not saturate to 32 bits");
+  expect(hmp::damped_update(cur, ls, 65535).empty(), "an update from INT32_MAX to past INT32_MIN fits the format");
+
+  // range edges of the exact update, with the arithmetic shift rounding down
+  struct Edge {
+    int32_t cur, ls;
+    uint32_t mu;
+    bool fits;
+  };
+  const Edge edges[] = {
+      {INT32_MAX - 1, INT32_MAX, 65535, true},   {INT32_MAX - 2, INT32_MAX, 65535, false},
+      {INT32_MIN + 1, INT32_MIN, 32768, true},   {INT32_MIN + 1, INT32_MIN, 32769, false},
+      {INT32_MIN + 1, INT32_MIN, 65535, false},  {-2113994241, 1 << 24, 65535, true},
+      {-2113994242, 1 << 24, 65535, false},      {INT32_MIN, INT32_MAX, 32768, true},
+  };
+  for (const Edge& edge : edges) {
+    const std::vector<FixedCoef> out = hmp::damped_update({{0, edge.cur}}, {{0, edge.ls}}, edge.mu);
+    expect(out.empty() != edge.fits, "update from " + std::to_string(edge.cur) + " to " + std::to_string(edge.ls) +
+                                         " at MU " + std::to_string(edge.mu) + (edge.fits ? " refused" : " fits"));
+  }
 }
 
 // the regularized fit finds the coefficients of a noise-free reference, and its loading is relative
@@ -261,10 +362,39 @@ void alignment() {
 
 }  // namespace
 
+// the double-precision model keeps c_cur when a solution leaves the coefficient format
+void reference_range() {
+  hmp::Params params;
+  params.mem_depth = 2;
+  params.lut_entries = 16;
+  params.capture_len = 1024;
+  hmp::AdaptRefConfig config;
+  config.params = params;
+  config.mu = 0.5;
+  config.noise_rms = 0.5;
+  const hmp::DpdCoefficients identity = hmp::identity_coefficients(params);
+  for (double rms : {6000.0, 100.0}) {
+    const std::vector<hmp::Iq> x = drive(6000, rms, 5);
+    hmp::PaModel pa("default");
+    pa.set_reference_rms(rms);
+    const hmp::AdaptRefResult result = hmp::adapt_reference(config, pa, x, {1500, 4000}, identity);
+    const bool low = rms < 1000.0;
+    bool kept = true;
+    for (size_t iteration = 0; iteration < result.coefficients.size(); ++iteration) {
+      kept &= result.coefficients[iteration] == identity;
+      expect(result.coef_range[iteration] == low, "iteration " + std::to_string(iteration) + " at " +
+                                                      std::to_string(rms) + " LSB rms " +
+                                                      (low ? "not rejected" : "rejected") + " for COEF_RANGE");
+    }
+    expect(kept == low, std::string("c_cur ") + (low ? "changed after a COEF_RANGE reject" : "never updated"));
+  }
+}
+
 int main() {
   streams();
   lut_builds();
   updates();
+  reference_range();
   fits();
   alignment();
   std::printf(failures ? "adapt_check: %d failures\n" : "adapt_check: passed\n", failures);

@@ -28,13 +28,17 @@ Iq round_lsb(std::complex<double> value) {
   return sample;
 }
 
-int32_t saturate32(int64_t value) {
-  return static_cast<int32_t>(std::max<int64_t>(INT32_MIN, std::min<int64_t>(INT32_MAX, value)));
-}
+// coefficient format, 32 bits with 24 fractional bits
+constexpr double kCoefScale = 16777216.0;
+constexpr double kCoefLow = static_cast<double>(INT32_MIN);
+constexpr double kCoefHigh = static_cast<double>(INT32_MAX);
+
+bool fits32(int64_t value) { return value >= INT32_MIN && value <= INT32_MAX; }
 
 }  // namespace
 
-LutBuildResult lut_build(const Params& params, const std::vector<FixedCoef>& coefficients, uint32_t gain_bound) {
+LutBuildResult lut_build(const Params& params, const std::vector<FixedCoef>& coefficients, uint32_t gain_bound,
+                         int64_t peak) {
   const int depth = params.mem_depth;
   int shift = 15;
   while ((1 << (15 - shift)) < params.lut_entries) --shift;
@@ -42,7 +46,8 @@ LutBuildResult lut_build(const Params& params, const std::vector<FixedCoef>& coe
   LutBuildResult build;
   build.bank.assign(static_cast<size_t>(2 * depth), std::vector<Iq>(static_cast<size_t>(params.lut_entries)));
   for (int entry = 0; entry < params.lut_entries; ++entry) {
-    const int64_t x = static_cast<int64_t>(entry) << shift;
+    const int64_t grid = static_cast<int64_t>(entry) << shift;
+    const int64_t x = peak >= 0 ? std::min(grid, peak) : grid;
     int64_t sum_i = 0;
     int64_t sum_q = 0;
     for (int branch = 0; branch < 2 * depth; ++branch) {
@@ -57,17 +62,17 @@ LutBuildResult lut_build(const Params& params, const std::vector<FixedCoef>& coe
         a_i = (a_i * x) >> 15;
         a_q = (a_q * x) >> 15;
       }
-      const int64_t e_i = (a_i + 512) >> 10;
-      const int64_t e_q = (a_q + 512) >> 10;
-      build.overflow |= e_i < -32768 || e_i > 32767 || e_q < -32768 || e_q > 32767;
+      const int64_t e_i = round_shift(a_i, 24 - kLutFrac);
+      const int64_t e_q = round_shift(a_q, 24 - kLutFrac);
+      build.overflow |= e_i < kLutMin || e_i > kLutMax || e_q < kLutMin || e_q > kLutMax;
       Iq& out = build.bank[static_cast<size_t>(branch)][static_cast<size_t>(entry)];
-      out.i = static_cast<int32_t>(std::clamp<int64_t>(e_i, -32768, 32767));
-      out.q = static_cast<int32_t>(std::clamp<int64_t>(e_q, -32768, 32767));
+      out.i = lut_component(static_cast<uint32_t>(e_i));
+      out.q = lut_component(static_cast<uint32_t>(e_q));
       sum_i += e_i;
       sum_q += e_q;
     }
     const int64_t bound = gain_bound;
-    build.over_bound |= sum_i * sum_i + sum_q * sum_q > bound * bound;
+    build.over_bound |= 16 * (sum_i * sum_i + sum_q * sum_q) > bound * bound;
   }
   return build;
 }
@@ -77,8 +82,11 @@ std::vector<FixedCoef> damped_update(const std::vector<FixedCoef>& cur, const st
   for (size_t index = 0; index < out.size(); ++index) {
     const int64_t step_i = ((static_cast<int64_t>(ls[index].i) - cur[index].i) * static_cast<int64_t>(mu)) >> 15;
     const int64_t step_q = ((static_cast<int64_t>(ls[index].q) - cur[index].q) * static_cast<int64_t>(mu)) >> 15;
-    out[index].i = saturate32(cur[index].i + step_i);
-    out[index].q = saturate32(cur[index].q + step_q);
+    const int64_t value_i = cur[index].i + step_i;
+    const int64_t value_q = cur[index].q + step_q;
+    if (!fits32(value_i) || !fits32(value_q)) return {};
+    out[index].i = static_cast<int32_t>(value_i);
+    out[index].q = static_cast<int32_t>(value_q);
   }
   return out;
 }
@@ -147,12 +155,13 @@ AdaptRefResult adapt_reference(const AdaptRefConfig& config, const PaModel& pa, 
   std::normal_distribution<double> noise(0.0, 1.0);
   AdaptRefResult result;
   DpdCoefficients current = initial;
+  double peak = INFINITY;
 
   for (uint64_t start : capture_starts) {
     if (start + length > x.size()) throw std::invalid_argument("adapt_reference: capture beyond the stream");
     const size_t first = start >= kLead ? static_cast<size_t>(start) - kLead : 0;
     const size_t end = static_cast<size_t>(start) + length;
-    const std::vector<std::complex<double>> v = dpd_actuate(params, current, to_complex(x, first, end));
+    const std::vector<std::complex<double>> v = dpd_actuate(params, current, to_complex(x, first, end), peak);
     std::vector<std::complex<double>> y = pa.run(dpd_dac(v, config.gain_out), config.backoff_db, first);
     for (auto& sample : y) {
       if (config.noise_rms > 0.0) {
@@ -174,10 +183,30 @@ AdaptRefResult adapt_reference(const AdaptRefConfig& config, const PaModel& pa, 
     double residual = 0.0;
     const size_t first_row = std::max(capture, static_cast<size_t>(params.mem_depth));
     const DpdCoefficients solved = regularized_fit(params, y, v, first_row, y.size() - 1, config.lambda, &residual);
+    DpdCoefficients updated = current;
     for (size_t index = 0; index < current.size(); ++index) {
-      current[index] += config.mu * (solved[index] - current[index]);
+      updated[index] += config.mu * (solved[index] - current[index]);
+    }
+
+    // COEF_RANGE keeps c_cur
+    bool outside = false;
+    for (const DpdCoefficients* vector : {&solved, static_cast<const DpdCoefficients*>(&updated)}) {
+      for (const auto& value : *vector) {
+        for (double part : {value.real(), value.imag()}) {
+          outside |= part * kCoefScale < kCoefLow - 0.5 || part * kCoefScale >= kCoefHigh + 0.5;
+        }
+      }
+    }
+    if (!outside) current = updated;
+    result.coef_range.push_back(outside);
+
+    // the built LUT holds each polynomial at the peak magnitude of the aligned capture
+    if (!outside) {
+      peak = 0.0;
+      for (size_t n = first_row; n < y.size(); ++n) peak = std::max(peak, std::abs(y[n]));
     }
     result.coefficients.push_back(current);
+    result.peak.push_back(peak);
     result.fit_error_db.push_back(residual);
   }
   return result;
@@ -185,11 +214,11 @@ AdaptRefResult adapt_reference(const AdaptRefConfig& config, const PaModel& pa, 
 
 std::vector<Iq> reference_pa_output(const Params& params, const PaModel& pa, const DpdCoefficients& coefficients,
                                     const std::vector<Iq>& x, uint64_t first, uint64_t end, int32_t gain_out,
-                                    double backoff_db) {
+                                    double backoff_db, double peak) {
   end = std::min<uint64_t>(end, x.size());
   const size_t lead_first = first >= kLead ? static_cast<size_t>(first) - kLead : 0;
   const std::vector<std::complex<double>> v =
-      dpd_actuate(params, coefficients, to_complex(x, lead_first, static_cast<size_t>(end)));
+      dpd_actuate(params, coefficients, to_complex(x, lead_first, static_cast<size_t>(end)), peak);
   const std::vector<std::complex<double>> y = pa.run(dpd_dac(v, gain_out), backoff_db, lead_first);
   std::vector<Iq> out;
   out.reserve(static_cast<size_t>(end - first));

@@ -27,7 +27,9 @@ struct AdaptRefConfig {
 
 struct AdaptRefResult {
   std::vector<DpdCoefficients> coefficients;  // c_cur after each iteration
+  std::vector<double> peak;                   // capture peak R that holds the LUT of each iteration
   std::vector<double> fit_error_db;           // postinverse residual over v, per iteration
+  std::vector<bool> coef_range;               // iteration rejected with COEF_RANGE, c_cur kept
 };
 
 // coefficient of the coefficient window, 32-bit I and Q with 24 fractional bits
@@ -38,16 +40,19 @@ struct FixedCoef {
   bool operator!=(const FixedCoef& other) const { return !(*this == other); }
 };
 
-// the specification's LUT build of a coefficient vector: entries (clamped to
-// 16 bits where they overflow) and the checks that would reject it
+// the specification's LUT build of a coefficient vector: entries (the low 14 bits of each component, sign
+// extended, where they overflow) and the checks that would reject it; an adaptation build evaluates at
+// min(i S, peak) with the capture peak R, a firmware BUILD (peak negative) at i S
 struct LutBuildResult {
   LutBank bank;
   bool overflow = false;
   bool over_bound = false;
 };
-LutBuildResult lut_build(const Params& params, const std::vector<FixedCoef>& coefficients, uint32_t gain_bound);
+LutBuildResult lut_build(const Params& params, const std::vector<FixedCoef>& coefficients, uint32_t gain_bound,
+                         int64_t peak = -1);
 
-// the specification's damped update c_cur + ((c_ls - c_cur) MU) >> 15, saturated
+// the specification's damped update c_cur + ((c_ls - c_cur) MU) >> 15, exact; empty when a component leaves the
+// 32-bit coefficient format, which rejects the iteration with COEF_RANGE and keeps c_new
 std::vector<FixedCoef> damped_update(const std::vector<FixedCoef>& cur, const std::vector<FixedCoef>& ls, uint32_t mu);
 
 // regularized least squares of the specification on aligned samples y and
@@ -64,7 +69,7 @@ AdaptRefResult adapt_reference(const AdaptRefConfig& config, const PaModel& pa, 
 // the coefficients on x[first, end) with the PA schedule counted from first
 std::vector<Iq> reference_pa_output(const Params& params, const PaModel& pa, const DpdCoefficients& coefficients,
                                     const std::vector<Iq>& x, uint64_t first, uint64_t end, int32_t gain_out,
-                                    double backoff_db);
+                                    double backoff_db, double peak = INFINITY);
 
 }  // namespace hmp
 

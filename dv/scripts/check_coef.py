@@ -11,10 +11,20 @@ r = floor(sqrt(I^2 + Q^2)) on the integer y', over the rows n with
 n - M >= n_first and n <= n_last. The reference solution solves the basis
 matrix stacked with the loading rows sqrt(2^-LAMBDA G_ii) against v stacked
 with zeros. The check fails when |c_ls - c_ref|^2 > 10^-4 |c_ref|^2 (-40 dB)
-or when a PRESCALE field breaks its range rule. The Gram RAM and cross vector
-are compared with the same sums in double precision and printed only, since
-the specification fixes their scaling but not the rounding of the scaled
-basis, so that a failing solve can be told from a failing accumulation.
+or when a PRESCALE field breaks its range rule.
+
+The COEF_RANGE outcome is predicted from c_ref. Every c_ls within the
+-40 dB bound of c_ref is tried against the 32-bit coefficient format, and
+so is the damped update from c_prior (c_cur before the iteration) with MU.
+The prediction is 1 when each of them rejects, 0 when none does, and 2
+otherwise. An accepted iteration fails on 1. With "rejected" set in
+coef.json the iteration ended with COEF_RANGE, c_ls still holds an earlier
+solution and is not compared, and the check fails on 0.
+
+The Gram RAM and cross vector are compared with the same sums in double
+precision and printed only, since the specification fixes their scaling but
+not the rounding of the scaled basis, so that a failing solve can be told
+from a failing accumulation.
 """
 
 import argparse
@@ -28,6 +38,8 @@ LIMIT_DB = -40.0
 ORDERS = 4
 COEF_FRAC = 24
 CROSS_WORD = 528
+COEF_LOW = -(2 ** 31)
+COEF_HIGH = 2 ** 31 - 1
 
 
 def read_iq16(path):
@@ -86,6 +98,33 @@ def error_db(value, reference):
     return 10 * np.log10(max(error, 1e-300) / power)
 
 
+def coef_range(c_ref, c_prior, mu, limit_db):
+    """COEF_RANGE prediction: 0 every allowed c_ls fits, 1 every one rejects, 2 either."""
+    slack = np.sqrt(np.vdot(c_ref, c_ref).real * 10 ** (limit_db / 10)) * 2.0 ** COEF_FRAC + 1.0
+    surely_out = False
+    maybe_out = False
+
+    def classify(low, high):
+        nonlocal surely_out, maybe_out
+        surely_out |= high < COEF_LOW or low > COEF_HIGH
+        maybe_out |= low < COEF_LOW or high > COEF_HIGH
+
+    for index, value in enumerate(c_ref):
+        for part in range(2):
+            centre = (value.real if part == 0 else value.imag) * 2.0 ** COEF_FRAC
+            low = np.floor(centre - slack)
+            high = np.ceil(centre + slack)
+            classify(low, high)
+            if c_prior is None or index >= len(c_prior):
+                continue
+            current = float(c_prior[index][part])
+            gain = mu / 32768.0
+            classify(current + np.floor((low - current) * gain) - 1, current + np.ceil((high - current) * gain) + 1)
+    if surely_out:
+        return 1
+    return 2 if maybe_out else 0
+
+
 def signed(value, bits):
     value &= (1 << bits) - 1
     return value - (1 << bits) if value >> (bits - 1) else value
@@ -135,15 +174,29 @@ def check(directory, limit_db):
     phi = basis(y_i, y_q, depth, rows)
     v = v_i[rows].astype(np.float64) + 1j * v_q[rows].astype(np.float64)
     c_ref = regularized_lstsq(phi, v, loading_log2)
-    c_ls = coefficients(meta["c_ls"])[:columns]
-    coef_db = error_db(c_ls, c_ref)
+    rejected = bool(meta.get("rejected", False))
+    c_prior = meta.get("c_prior")
+    expected_range = coef_range(c_ref, c_prior, int(meta.get("mu", 0)), limit_db)
+    peak = max(np.max(np.abs(c_ref.real)), np.max(np.abs(c_ref.imag)))
     print(f"rows {rows.size}")
-    print(f"coef_error_db {coef_db:.2f}")
+    print(f"c_ref_peak {peak:.4f}")
+    print(f"coef_range_expected {expected_range}")
     c_ref_text = " ".join(f"{value.real:.6f}{value.imag:+.6f}j" for value in c_ref[:4])
     print(f"# c_ref[0..3] {c_ref_text}")
     failures = []
-    if not coef_db <= limit_db:
-        failures.append(f"c_ls differs from the regularized lstsq solution by {coef_db:.2f} dB, limit {limit_db} dB")
+    if rejected:
+        if expected_range == 0:
+            failures.append(f"COEF_RANGE reject, but every c_ls within {limit_db} dB of the regularized lstsq solution "
+                            f"(largest component {peak:.4f}) and its damped update fit the coefficient format")
+    else:
+        c_ls = coefficients(meta["c_ls"])[:columns]
+        coef_db = error_db(c_ls, c_ref)
+        print(f"coef_error_db {coef_db:.2f}")
+        if not coef_db <= limit_db:
+            failures.append(f"c_ls differs from the regularized lstsq solution by {coef_db:.2f} dB, limit {limit_db} dB")
+        if expected_range == 1:
+            failures.append(f"accepted, but the regularized lstsq solution (largest component {peak:.4f}) or its "
+                            f"damped update leaves the coefficient format by more than the bound")
 
     powers = basis_powers(depth)
     if "prescale" in meta:
@@ -261,13 +314,16 @@ def selftest():
     def fixed(values):
         return [[int(round(value.real * 2 ** COEF_FRAC)), int(round(value.imag * 2 ** COEF_FRAC))] for value in values]
 
-    def run(c_ls, prescale_value, expected):
+    def run(c_ls, prescale_value, expected, extra=None, observation=(y_i, y_q)):
         with tempfile.TemporaryDirectory() as name:
             directory = Path(name)
             np.stack((v_i, v_q), axis=1).astype("<i2").tofile(directory / "ref.iq16")
-            np.stack((y_i, y_q), axis=1).astype("<i2").tofile(directory / "obs.iq16")
+            np.stack(observation, axis=1).astype("<i2").tofile(directory / "obs.iq16")
             meta = {"mem_depth": depth, "lambda": loading_log2, "n_first": first, "n_last": last,
-                    "prescale": prescale_value, "c_ls": fixed(c_ls), "gram": words}
+                    "c_ls": fixed(c_ls)}
+            if prescale_value is not None:
+                meta.update({"prescale": prescale_value, "gram": words})
+            meta.update(extra or {})
             (directory / "coef.json").write_text(json.dumps(meta))
             with contextlib.redirect_stdout(io.StringIO()), contextlib.redirect_stderr(io.StringIO()):
                 status = check(directory, LIMIT_DB)
@@ -283,6 +339,24 @@ def selftest():
     ok &= run(c_ref * (1 + 0.02), prescale, 1)
     ok &= run(wrong, prescale, 1)
     ok &= run(c_ref, prescale + 2, 1)
+
+    # COEF_RANGE: an observation 150 times weaker than v needs a linear coefficient of about 150
+    small = (np.round(y_i / 150.0).astype(np.int64), np.round(y_q / 150.0).astype(np.int64))
+    small_ref = regularized_lstsq(basis(*small, depth, rows), v_rows, loading_log2)
+    if np.max(np.abs(small_ref[0])) < 140:
+        print(f"selftest: the weak observation gives a linear coefficient of {abs(small_ref[0]):.1f}")
+        return 1
+    ok &= run(c_ref, None, 0, {"rejected": True}, small)
+    ok &= run(c_ref, None, 1, {}, small)
+    ok &= run(c_ref, None, 1, {"rejected": True})
+
+    # COEF_RANGE of the damped update from c_cur near -128 at MU near two, and no reject at MU one half
+    prior = fixed(np.zeros(8 * depth))
+    prior[0][0] = -127 * 2 ** COEF_FRAC
+    ok &= run(c_ref, None, 0, {"rejected": True, "c_prior": prior, "mu": 0xFFFF})
+    ok &= run(c_ref, None, 1, {"rejected": True, "c_prior": prior, "mu": 0x4000})
+    ok &= run(c_ref, None, 1, {"c_prior": prior, "mu": 0xFFFF})
+    ok &= run(c_ref, None, 0, {"c_prior": prior, "mu": 0x4000})
     print("selftest " + ("passed" if ok else "failed"))
     return 0 if ok else 1
 

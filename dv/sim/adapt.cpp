@@ -45,10 +45,27 @@ hmp::Iq unpack(uint32_t word) {
   return sample;
 }
 
+// LUT entry of the build port, I in [13:0] and Q in [29:16] as in the LUT window
+hmp::Iq unpack_lut(uint32_t word) {
+  hmp::Iq entry;
+  entry.i = hmp::lut_component(word);
+  entry.q = hmp::lut_component(word >> 16);
+  return entry;
+}
+
+// peak magnitude R of y' over ALIGN_RANGE
+int64_t peak_of(const std::vector<hmp::Iq>& aligned, int n_first, int n_last) {
+  uint32_t peak = 0;
+  for (int n = std::max(0, n_first); n <= n_last && n < static_cast<int>(aligned.size()); n++) {
+    peak = std::max(peak, hmp::magnitude(aligned[static_cast<size_t>(n)]));
+  }
+  return peak;
+}
+
 std::string reject_name(uint32_t reason) {
   static const char* names[] = {"NONE", "SATURATED", "SILENT", "RESTART_LIMIT", "ALIGN_RANGE",
-                                "PIVOT", "GAIN_BOUND", "GUARD", "ABORTED", "LUT_OVERFLOW"};
-  return reason < 10 ? names[reason] : format("reason %u", reason);
+                                "PIVOT", "GAIN_BOUND", "GUARD", "ABORTED", "LUT_OVERFLOW", "COEF_RANGE"};
+  return reason < 11 ? names[reason] : format("reason %u", reason);
 }
 
 }  // namespace
@@ -207,7 +224,10 @@ void Adapt::lut_port(int64_t cycle, bool write, int branch, int entry, uint32_t 
                                 static_cast<long long>(cycle), write, mark_stale, build_pass))) {
       return;
     }
-    if (builds_.empty() || builds_.back().swap_ack_cycle >= 0 || builds_.back().stale) builds_.emplace_back();
+    if (builds_.empty() || builds_.back().swap_ack_cycle >= 0 || builds_.back().stale) {
+      builds_.emplace_back();
+      builds_.back().adaptation = !build_mode_;
+    }
   }
   if (write) {
     BuildRecord& build = builds_.back();
@@ -217,7 +237,7 @@ void Adapt::lut_port(int64_t cycle, bool write, int branch, int entry, uint32_t 
     if (checks().expect(inside, "lut_build",
                         format("cycle %lld: build write to branch %d entry %d, beyond the built LUT",
                                static_cast<long long>(cycle), branch, entry))) {
-      shadow_[branch][entry] = unpack(data);
+      shadow_[branch][entry] = unpack_lut(data);
     }
   }
   if (mark_stale) builds_.back().stale = true;
@@ -682,15 +702,20 @@ std::vector<hmp::Iq> Adapt::read_capture(bool observation) {
 
 // the specification's LUT build
 
-LutBuild Adapt::horner(const CoefVector& coefficients, uint32_t gain_bound) const {
-  hmp::LutBuildResult result = hmp::lut_build(context_.params, coefficients, gain_bound);
+LutBuild Adapt::horner(const CoefVector& coefficients, uint32_t gain_bound, int64_t peak) const {
+  hmp::LutBuildResult result = hmp::lut_build(context_.params, coefficients, gain_bound, peak);
   LutBuild build;
   build.bank = result.bank;
   build.reason = result.overflow ? HMP_REJECT_LUT_OVERFLOW : (result.over_bound ? HMP_REJECT_GAIN_BOUND : HMP_REJECT_NONE);
   return build;
 }
 
-bool Adapt::check_lut(const CoefVector& c_cur) {
+int64_t Adapt::capture_peak() {
+  uint32_t range = context_.firmware.read(HMP_ALIGN_RANGE);
+  return peak_of(read_capture(true), static_cast<int>(HMP_ALIGN_N_FIRST(range)), static_cast<int>(HMP_ALIGN_N_LAST(range)));
+}
+
+bool Adapt::check_lut(const CoefVector& c_cur, int64_t peak) {
   const hmp::Params& params = context_.params;
   const BuildRecord* last = nullptr;
   for (const auto& build : builds_) {
@@ -698,7 +723,12 @@ bool Adapt::check_lut(const CoefVector& c_cur) {
   }
   if (!checks().expect(last != nullptr, "lut_build", "no swapped build to compare with c_cur")) return false;
   uint32_t bound = context_.firmware.read(HMP_GAIN_BOUND) & 0x3FFFFu;
-  LutBuild expected = horner(c_cur, bound);
+  if (!last->adaptation) {
+    peak = -1;
+  } else if (peak < 0) {
+    peak = capture_peak();
+  }
+  LutBuild expected = horner(c_cur, bound, peak);
   uint64_t entries = static_cast<uint64_t>(2 * params.mem_depth) * params.lut_entries;
   bool ok = checks().expect(last->writes >= entries, "lut_build",
                             format("the last swapped build wrote %llu entries, the LUT has %llu",
@@ -716,9 +746,10 @@ bool Adapt::check_lut(const CoefVector& c_cur) {
       if (wrong++ < 8) {
         const Coef* c = &c_cur[static_cast<size_t>(4 * branch)];
         checks().miss("lut_build", format("branch %d entry %d: stimulus c_cur[%d..%d] = (%d,%d) (%d,%d) (%d,%d) (%d,%d), "
-                                          "expected %s by Horner, seen %s on the build port",
+                                          "R %lld, expected %s by Horner, seen %s on the build port",
                                           branch, entry, 4 * branch, 4 * branch + 3, c[0].i, c[0].q, c[1].i, c[1].q,
-                                          c[2].i, c[2].q, c[3].i, c[3].q, iq_text(want).c_str(), iq_text(seen).c_str()));
+                                          c[2].i, c[2].q, c[3].i, c[3].q, static_cast<long long>(peak),
+                                          iq_text(want).c_str(), iq_text(seen).c_str()));
       }
     }
   }
@@ -920,7 +951,7 @@ bool Adapt::check_readback(const CoefVector& before, uint32_t mu, int number, bo
                             params.mem_depth, solve & 0x1Fu, report.n_first, report.n_last,
                             report.prescale, mu);
   json += " \"c_cur\": " + vector_text(c_cur) + ",\n \"c_new\": " + vector_text(c_new) + ",\n \"c_ls\": " +
-          vector_text(c_ls) + "}\n";
+          vector_text(c_ls) + (before.empty() ? std::string() : ",\n \"c_prior\": " + vector_text(before)) + "}\n";
   FILE* file = std::fopen((directory + "/coef.json").c_str(), "w");
   if (file != nullptr) {
     written &= std::fwrite(json.data(), 1, json.size(), file) == json.size();
@@ -944,6 +975,10 @@ bool Adapt::check_readback(const CoefVector& before, uint32_t mu, int number, bo
   bool update_ok = true;
   if (!before.empty()) {
     CoefVector wanted = damped(before, c_ls, mu);
+    update_ok = checks().expect(!wanted.empty(), "c_new",
+                                format("iteration %d was accepted, but the exact update of the c_cur and c_ls read "
+                                       "back with MU %u leaves the coefficient format, which rejects with COEF_RANGE",
+                                       number, mu));
     for (size_t index = 0; index < wanted.size(); index++) {
       update_ok &= checks().expect(c_new[index] == wanted[index], "c_new",
                                    format("iteration %d coefficient %zu: stimulus c_cur (%d,%d), c_ls (%d,%d), MU %u, "
@@ -958,7 +993,7 @@ bool Adapt::check_readback(const CoefVector& before, uint32_t mu, int number, bo
   if (accepted_run) {
     for (size_t index = 0; index < c_cur.size(); index++) accepted &= c_cur[index] == c_new[index];
     checks().expect(accepted, "c_cur", format("iteration %d was accepted, but c_cur differs from c_new", number));
-    lut_ok = check_lut(c_cur);
+    lut_ok = check_lut(c_cur, peak_of(observation, report.n_first, report.n_last));
   }
 
   // alignment against the delay the bench put in
@@ -993,10 +1028,11 @@ bool Adapt::check_readback(const CoefVector& before, uint32_t mu, int number, bo
   bool observation_ok = check_observation(report, reference, observation, number);
 
   checks().note(format("iteration %d: coefficient error %.2f dB, ALIGN_DELAY %.3f (bench %.3f), ALIGN_GAIN "
-                       "%.4f%+.4fj, rows %d to %d, PRESCALE 0x%05x, y' against v %.1f dB, CAPTURE_TS %u, capture power "
-                       "%u peak %u sat %u, restarts %u",
+                       "%.4f%+.4fj, rows %d to %d, R %lld, PRESCALE 0x%05x, y' against v %.1f dB, CAPTURE_TS %u, "
+                       "capture power %u peak %u sat %u, restarts %u",
                        number, record.coef_error_db, measured_lag, expected_lag,
-                       report.gain.i / 4096.0, report.gain.q / 4096.0, report.n_first, report.n_last, report.prescale,
+                       report.gain.i / 4096.0, report.gain.q / 4096.0, report.n_first, report.n_last,
+                       static_cast<long long>(peak_of(observation, report.n_first, report.n_last)), report.prescale,
                        10.0 * std::log10(std::max(residual, 1e-9) / std::max(power, 1e-9)), report.capture_ts,
                        report.capture_power, report.capture_peak, report.capture_sat, report.restarts));
   const PhaseCycles& cycles = record.cycles;
@@ -1007,16 +1043,71 @@ bool Adapt::check_readback(const CoefVector& before, uint32_t mu, int number, bo
   return coef_ok && update_ok && accepted && lut_ok && observation_ok;
 }
 
+// COEF_RANGE of the last iteration from the captures, c_cur and MU
+int Adapt::predict_coef_range(int number, bool rejected) {
+  Firmware& firmware = context_.firmware;
+  const hmp::Params& params = context_.params;
+  AlignReport report = align();
+  uint32_t mu = firmware.read(HMP_DPD_CTRL) >> 16;
+  uint32_t lambda = firmware.read(HMP_SOLVE_CTRL) & 0x1Fu;
+  std::vector<hmp::Iq> reference = read_capture(false);
+  std::vector<hmp::Iq> observation = read_capture(true);
+  CoefVector c_cur = read_coef(HMP_VEC_CUR);
+  CoefVector c_ls = read_coef(HMP_VEC_LS);
+
+  std::string directory = iteration_directory(number);
+  bool written = write_iq16(directory + "/ref.iq16", reference) && write_iq16(directory + "/obs.iq16", observation);
+  auto vector_text = [](const CoefVector& values) {
+    std::string text = "[";
+    for (size_t index = 0; index < values.size(); index++) {
+      text += format("%s[%d, %d]", index ? ", " : "", values[index].i, values[index].q);
+    }
+    return text + "]";
+  };
+  std::string json = format("{\"mem_depth\": %d, \"lambda\": %u, \"n_first\": %d, \"n_last\": %d, \"mu\": %u, "
+                            "\"rejected\": %s,\n \"c_prior\": %s,\n \"c_ls\": %s}\n",
+                            params.mem_depth, lambda, report.n_first, report.n_last, mu, rejected ? "true" : "false",
+                            vector_text(c_cur).c_str(), vector_text(c_ls).c_str());
+  FILE* file = std::fopen((directory + "/coef.json").c_str(), "w");
+  if (file != nullptr) {
+    written &= std::fwrite(json.data(), 1, json.size(), file) == json.size();
+    std::fclose(file);
+  } else {
+    written = false;
+  }
+  checks().expect(written, "dump", "could not write the iteration files into " + directory);
+
+  std::map<std::string, double> values;
+  std::string output;
+  int status = run_script("dv/scripts/check_coef.py", directory, values, output);
+  bool complete = values.count("coef_range_expected") != 0;
+  checks().expect(status == 0 && complete, "coef_range",
+                  format("iteration %d: check_coef.py exited with %d: %s", number, status, output.c_str()));
+  if (!complete) return -1;
+  int prediction = static_cast<int>(values["coef_range_expected"]);
+  checks().note(format("iteration %d: largest component of the regularized lstsq solution %.4f, COEF_RANGE %s, "
+                       "MU 0x%04x",
+                       number, values["c_ref_peak"],
+                       prediction == 1 ? "expected" : (prediction == 0 ? "not expected" : "within the bound"), mu));
+  return prediction;
+}
+
 // a build reject must be the one the specification's arithmetic gives for c_new
 void Adapt::explain_reject(const RunEnd& end, int number) {
+  if (end.rejected && end.reason == HMP_REJECT_COEF_RANGE) {
+    predict_coef_range(number, true);
+    return;
+  }
   if (!end.rejected || (end.reason != HMP_REJECT_GAIN_BOUND && end.reason != HMP_REJECT_LUT_OVERFLOW)) return;
   CoefVector c_new = read_coef(HMP_VEC_NEW);
   uint32_t bound = context_.firmware.read(HMP_GAIN_BOUND) & 0x3FFFFu;
-  LutBuild build = horner(c_new, bound);
+  int64_t peak = capture_peak();
+  LutBuild build = horner(c_new, bound, peak);
   checks().expect(build.reason == end.reason, "lut_build",
-                  format("iteration %d rejected with %s, the build of c_new by the specification gives %s (GAIN_BOUND "
-                         "0x%05x)",
-                         number, reject_name(end.reason).c_str(), reject_name(build.reason).c_str(), bound));
+                  format("iteration %d rejected with %s, the build of c_new by the specification at R %lld gives %s "
+                         "(GAIN_BOUND 0x%05x)",
+                         number, reject_name(end.reason).c_str(), static_cast<long long>(peak),
+                         reject_name(build.reason).c_str(), bound));
 }
 
 bool Adapt::checked_iteration(uint32_t mu, int number, const std::function<void()>& during) {

@@ -58,7 +58,7 @@ struct AlignReport {
 
 // outcome of the specification's LUT build for a coefficient vector
 struct LutBuild {
-  hmp::LutBank bank;    // entries clamped to 16 bits where they overflow
+  hmp::LutBank bank;    // entries as written, the low 14 bits where they overflow
   uint32_t reason = 0;  // HMP_REJECT_NONE, HMP_REJECT_LUT_OVERFLOW or HMP_REJECT_GAIN_BOUND
 };
 
@@ -70,6 +70,7 @@ struct BuildRecord {
   bool stale = false;           // mark_stale seen
   int64_t swap_req_cycle = -1;
   int64_t swap_ack_cycle = -1;
+  bool adaptation = false;      // built in an adaptation run, so held at the capture peak
   hmp::LutBank bank;            // mirrored shadow bank at the swap acknowledge
 };
 
@@ -137,9 +138,18 @@ class Adapt {
   // LUT mirror and the specification's arithmetic
   const hmp::LutBank& shadow() const { return shadow_; }     // shadow bank as mirrored from the build port
   const std::vector<BuildRecord>& builds() const { return builds_; }
-  LutBuild horner(const CoefVector& coefficients, uint32_t gain_bound) const;  // entries and expected outcome
-  bool check_lut(const CoefVector& c_cur);          // last swapped bank against the build of c_cur
-  static CoefVector damped(const CoefVector& cur, const CoefVector& ls, uint32_t mu);  // c_new of the update
+  // entries and expected outcome, at min(i S, peak) for a run and at i S for a BUILD (peak negative)
+  LutBuild horner(const CoefVector& coefficients, uint32_t gain_bound, int64_t peak = -1) const;
+  // last swapped bank against the build of c_cur; a run's build needs the peak of its capture, which is
+  // read from the windows when not given
+  bool check_lut(const CoefVector& c_cur, int64_t peak = -1);
+  int64_t capture_peak();                           // R of the aligned capture in the windows
+  // c_new of the update, empty when it leaves the coefficient format (COEF_RANGE)
+  static CoefVector damped(const CoefVector& cur, const CoefVector& ls, uint32_t mu);
+  // COEF_RANGE of the last iteration by check_coef.py from the captures, c_cur and MU: 0 fits, 1 rejects,
+  // 2 either within the coefficient bound, -1 when the script failed; with rejected set the run ended with
+  // COEF_RANGE, and the check fails if the solution fits
+  int predict_coef_range(int number, bool rejected);
 
   // one run of ITER_COUNT 1 checked in full: c_new, c_cur, LUT, coefficients against lstsq, budgets;
   // during runs right after the start write

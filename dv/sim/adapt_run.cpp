@@ -113,11 +113,14 @@ void analyze_adaptation(Context& context, Adapt& adapt, const Expected& expected
   std::vector<hmp::Iq> ideal = reference.coefficients.empty()
                                    ? bypass
                                    : hmp::reference_pa_output(params, pa, reference.coefficients.back(), x, first, end,
-                                                              setup.gain_out, setup.backoff_db);
+                                                              setup.gain_out, setup.backoff_db, reference.peak.back());
   std::string residuals;
   for (double value : reference.fit_error_db) residuals += format(" %.1f", value);
-  checks().note(format("double-precision model: %zu iterations at MU %.4f, LAMBDA %d, postinverse residual%s dB",
-                       reference.coefficients.size(), config.mu, config.lambda, residuals.c_str()));
+  std::string peaks;
+  for (double value : reference.peak) peaks += format(" %.0f", value);
+  checks().note(format("double-precision model: %zu iterations at MU %.4f, LAMBDA %d, postinverse residual%s dB, "
+                       "capture peak R%s",
+                       reference.coefficients.size(), config.mu, config.lambda, residuals.c_str(), peaks.c_str()));
 
   // design review R1: with G_out below one the loop converges to the same linearization as at unity
   std::vector<hmp::Iq> unity;
@@ -130,7 +133,7 @@ void analyze_adaptation(Context& context, Adapt& adapt, const Expected& expected
     hmp::AdaptRefResult unity_result =
         hmp::adapt_reference(unity_config, unity_pa, x, starts, hmp::identity_coefficients(params));
     unity = hmp::reference_pa_output(params, unity_pa, unity_result.coefficients.back(), x, first, end,
-                                     hmp::kUnityGain, setup.backoff_db);
+                                     hmp::kUnityGain, setup.backoff_db, unity_result.peak.back());
   }
 
   std::string rate = " --rate 153600000" + adapt.carrier_text();
@@ -209,6 +212,7 @@ void adaptation(Context& context) {
   setup.gain_out = options.gain_out;
   setup.pa = options.pa.empty() ? "default" : options.pa;
   setup.backoff_db = options.backoff_db;
+  setup.rms_dbfs = options.drive_dbfs;
   setup.obs.seed = options.seed * 13 + 1;
   if (!checks().expect(!(step && options.adapt_single), "options", "pa_step checks every iteration, drop --adapt-single")) {
     return;

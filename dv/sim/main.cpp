@@ -24,6 +24,10 @@ int main(int argc, char** argv) {
   std::printf("build: %s\n", sim::build_config_name().c_str());
 
   sim::Scenario scenario;
+  if (options.drive_set && options.adapt == 0) {
+    std::printf("hmp_sim: --drive sets the level of an adaptation run and needs --adapt\n");
+    return 2;
+  }
   if (options.adapt > 0) {
     scenario = sim::adaptation_scenario(options.scenario);
     if (!scenario) {

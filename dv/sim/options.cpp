@@ -116,6 +116,11 @@ std::string parse_options(int argc, char** argv, Options& options) {
       double gain = 0.0;
       if (!parse_double(value, gain) || gain <= 0.0 || gain >= 2.0) return "bad --gout: " + value;
       options.gain_out = static_cast<int32_t>(std::lround(gain * hmp::kUnityGain));
+    } else if (name == "--drive") {
+      if (!parse_double(value, options.drive_dbfs) || options.drive_dbfs > 0.0 || options.drive_dbfs < -40.0) {
+        return "bad --drive: " + value;
+      }
+      options.drive_set = true;
     } else if (name == "--samples") {
       if (!parse_int(value, number) || number <= 0) return "bad --samples: " + value;
       options.samples = number;
@@ -141,6 +146,7 @@ std::string Options::text() const {
   if (!pa.empty()) text += " pa=" + pa;
   if (adapt > 0) text += format(" adapt=%d%s mu=%.4f", adapt, adapt_single ? " single" : "", mu / 32768.0);
   if (gain_out != hmp::kUnityGain) text += format(" gout=%.4f", gain_out / static_cast<double>(hmp::kUnityGain));
+  if (drive_set) text += format(" drive=%.1f", drive_dbfs);
   if (samples > 0) text += format(" samples=%lld", static_cast<long long>(samples));
   if (!dump.empty()) text += " dump=" + dump;
   if (random_init) text += " random-init";

@@ -23,6 +23,8 @@ struct Options {
   bool adapt_single = false;
   uint32_t mu = 0x6000;
   int32_t gain_out = hmp::kUnityGain;
+  double drive_dbfs = -10.0;  // composite rms of the adaptation scenarios
+  bool drive_set = false;
   int64_t samples = 0;
   std::string dump;
   bool random_init = false;

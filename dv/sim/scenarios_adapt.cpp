@@ -37,9 +37,9 @@ constexpr uint32_t kBudgetIteration = 768000;
 constexpr uint32_t kHandshake = 32;
 
 const char* reason_name(uint32_t code) {
-  static const char* const names[] = {"NONE",        "SATURATED",  "SILENT", "RESTART_LIMIT", "ALIGN_RANGE",
-                                      "PIVOT",       "GAIN_BOUND", "GUARD",  "ABORTED",       "LUT_OVERFLOW"};
-  return code < 10 ? names[code] : "unknown";
+  static const char* const names[] = {"NONE",         "SATURATED",  "SILENT", "RESTART_LIMIT", "ALIGN_RANGE", "PIVOT",
+                                      "GAIN_BOUND",   "GUARD",      "ABORTED", "LUT_OVERFLOW", "COEF_RANGE"};
+  return code < 11 ? names[code] : "unknown";
 }
 
 const char* phase_name(uint32_t phase) {
@@ -1209,7 +1209,7 @@ void lut_overflow(Context& context) {
   build_case(context, adapt, candidate, HMP_REJECT_LUT_OVERFLOW, "opposite constant branches");
 
   // partial load of a stale shadow
-  context.firmware.write(HMP_LUT_ENTRY(0, 0), HMP_IQ(16384, 0));
+  context.firmware.write(HMP_LUT_ENTRY(0, 0), HMP_IQ(hmp::kLutUnity, 0));
   context.firmware.write_refused(HMP_DPD_CTRL, HMP_DPD_ENABLE | HMP_DPD_LUT_SWAP,
                                  "LUT_SWAP after a rejected build and one shadow write");
 
@@ -1227,16 +1227,18 @@ void lut_overflow(Context& context) {
 
   // rounding edges
   candidate = identity;
-  candidate[4 * 1 + 0].i = 33553919;
-  candidate[4 * 2 + 0].i = -33553919;
-  build_case(context, adapt, candidate, HMP_REJECT_NONE, "entries 32767 and -32767");
-  candidate[4 * 1 + 0].i = 33553920;
+  candidate[4 * 1 + 0].i = 33552383;
+  candidate[4 * 2 + 0].i = -33552383;
+  build_case(context, adapt, candidate, HMP_REJECT_NONE, "entries 8191 and -8191");
+  candidate[4 * 1 + 0].i = 33552384;
   candidate[4 * 2 + 0].i = -33554432;
-  build_case(context, adapt, candidate, HMP_REJECT_LUT_OVERFLOW, "entry 32767.5 rounded to 32768");
+  build_case(context, adapt, candidate, HMP_REJECT_LUT_OVERFLOW, "entry 8191.5 rounded to 8192");
   candidate = identity;
-  candidate[4 * 1 + 0].i = -33554432;
-  candidate[4 * 2 + 0].i = 33553919;
-  build_case(context, adapt, candidate, HMP_REJECT_NONE, "entry -32768");
+  candidate[4 * 1 + 0].i = -33556480;
+  candidate[4 * 2 + 0].i = 33552383;
+  build_case(context, adapt, candidate, HMP_REJECT_NONE, "entry -8192");
+  candidate[4 * 1 + 0].i = -33556481;
+  build_case(context, adapt, candidate, HMP_REJECT_LUT_OVERFLOW, "entry -8192.5 rounded to -8193");
 
   // APB load and swap
   context.firmware.clear_irq(HMP_IRQ_SWAP_DONE);
@@ -1262,7 +1264,7 @@ void gain_bound(Context& context) {
   candidate = identity;
   candidate[4].i = fixed(1.0);
   build_case(context, adapt, candidate, HMP_REJECT_NONE, "gain exactly at the bound");
-  candidate[4].i += 1 << 10;
+  candidate[4].i += 1 << (24 - hmp::kLutFrac);
   build_case(context, adapt, candidate, HMP_REJECT_GAIN_BOUND, "gain one LSB over the bound");
 
   candidate = identity;
@@ -1341,11 +1343,82 @@ void constant_envelope(Context& context) {
   expect_vector(adapt.read_coef(HMP_VEC_NEW), candidate, "c_new", "c_new after the PIVOT reject");
   expect_vector(adapt.read_coef(HMP_VEC_LS), solution, "c_ls", "c_ls after the PIVOT reject");
 
-  // noise traffic
+  // Noise traffic. The replay runs the DC estimate with DC_ENABLE as it is now, so it needs the settle time to
+  // forget the tone.
   firmware.write(HMP_OBS_CTRL, 0x10C);
   context.bench.carrier[0].set_source(noise_carrier(65536, -13.0, context.options.seed * 101 + 7));
-  adapt.run(20000);
+  adapt.run(kDcSettleCycles);
   checks().expect(adapt.checked_iteration(kMuHalf, 1), "adapt_end", "iteration on noise after the PIVOT reject failed");
+  adapt.finish();
+}
+
+// least-squares solution outside the coefficient format
+void coef_range(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  // The PA model compresses relative to the drive, so 30 dB below the usual drive the inverse is the same curve
+  // over a capture peak about 30 times smaller, and its higher orders need coefficients far beyond 128.
+  setup.rms_dbfs = -40.0;
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  firmware.write(HMP_SILENT_LIMIT, 0);
+  adapt.run(20000);
+
+  // LAMBDA 0 needs PIVOT_LOG2 0, because its loaded pivots never reach twice the loading term
+  const std::array<std::pair<uint32_t, uint32_t>, 2> settings = {
+      {{HMP_SOLVE_LAMBDA_DEFAULT, HMP_SOLVE_PIVOT_LOG2_DEFAULT}, {0u, 0u}}};
+  int number = 0;
+  for (const auto& [lambda, pivot] : settings) {
+    std::string what = format("capture at %.0f dBFS, LAMBDA %u, PIVOT_LOG2 %u", setup.rms_dbfs, lambda, pivot);
+    firmware.write(HMP_SOLVE_CTRL, HMP_SOLVE_LAMBDA(lambda) | HMP_SOLVE_PIVOT_LOG2(pivot));
+    Kept before = keep(context, adapt);
+    CoefVector candidate = adapt.read_coef(HMP_VEC_NEW);
+    CoefVector solution = adapt.read_coef(HMP_VEC_LS);
+    // ADAPT_REJECT alone drives irq
+    uint32_t enabled = firmware.irq_enable;
+    firmware.write(HMP_IRQ_ENABLE, HMP_IRQ_ADAPT_REJECT);
+    firmware.irq_enable = HMP_IRQ_ADAPT_REJECT;
+    firmware.clear_irq(0x3FF);
+    context.bench.step();
+    bool early = context.bench.irq_now();
+    if (!start_run(adapt, 1, kMuHalf, what)) break;
+    bool pin = false;
+    int64_t started = context.bench.cycle();
+    while (context.bench.cycle() - started < kRunWatchdog) {
+      early |= context.bench.irq_now() && !(firmware.read(HMP_IRQ_STATUS) & HMP_IRQ_ADAPT_REJECT);
+      if (firmware.read(HMP_IRQ_STATUS) & HMP_IRQ_ADAPT_REJECT) {
+        pin = context.bench.irq_now();
+        break;
+      }
+      context.bench.run(1000);
+    }
+    RunEnd end = adapt.wait_end(kRunWatchdog);
+    firmware.write(HMP_IRQ_ENABLE, enabled);
+    firmware.irq_enable = enabled;
+    checks().expect(!early, "irq", what + ": irq high before ADAPT_REJECT, with only ADAPT_REJECT enabled");
+
+    // the reason and every vector
+    int prediction = adapt.predict_coef_range(++number, end.rejected && end.reason == HMP_REJECT_COEF_RANGE);
+    checks().expect(prediction == 1, "scenario",
+                    format("%s: COEF_RANGE prediction %d, the case needs a solution outside the format by more "
+                           "than the coefficient bound",
+                           what.c_str(), prediction));
+    checks().expect(pin || end.timeout, "irq", what + ": irq low while ADAPT_REJECT is set and enabled");
+    expect_reject(context, adapt, end, HMP_REJECT_COEF_RANGE, before, false, what);
+    uint32_t status = firmware.read(HMP_DPD_STATUS);
+    checks().expect(HMP_DPD_STATUS_LAST_REJECT(status) == HMP_REJECT_COEF_RANGE, "reject_reason",
+                    format("%s: DPD_STATUS 0x%08x after the reject, expected LAST_REJECT COEF_RANGE", what.c_str(),
+                           status));
+    expect_vector(adapt.read_coef(HMP_VEC_NEW), candidate, "c_new", what + ", c_new after the COEF_RANGE reject");
+    expect_vector(adapt.read_coef(HMP_VEC_LS), solution, "c_ls", what + ", c_ls after the COEF_RANGE reject");
+    checks().expect(adapt.iteration() == 0, "adapt_status",
+                    format("%s: ADAPT_STATUS.ITERATION %d after a rejected first iteration", what.c_str(),
+                           adapt.iteration()));
+  }
+  firmware.write(HMP_SOLVE_CTRL, kSolveDefault);
+
+  // the DAC stream, checked bit for bit at finish, stays on the identity bank throughout
+  adapt.run(20000);
   adapt.finish();
 }
 
@@ -1554,6 +1627,7 @@ ScenarioRegistration registrations[] = {
     {"capture_edges", capture_edges},
     {"align_range", align_range},
     {"phase_cycles", phase_cycles},
+    {"coef_range", coef_range},
 };
 
 }  // namespace

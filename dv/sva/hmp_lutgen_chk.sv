@@ -20,7 +20,10 @@ module hmp_lutgen_chk #(
     input logic mark_stale,
     input logic build_pass,
     input logic swap_req,
-    input logic swap_ack
+    input logic swap_ack,
+    input logic adapt_busy,
+    input logic [hmp_pkg::SAMPLE_WIDTH-1:0] peak,
+    input logic [hmp_pkg::SAMPLE_WIDTH-1:0] point_x
 );
 
   import hmp_pkg::*;
@@ -136,6 +139,10 @@ module hmp_lutgen_chk #(
   write_while_building :
   assert property (@(posedge clk) disable iff (!rst_n) lut_write |-> building);
 
+  // a run never evaluates above the capture peak
+  point_within_peak :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_busy |-> point_x <= peak);
+
 endmodule
 
 bind hmp_lutgen hmp_lutgen_chk #(
@@ -160,5 +167,8 @@ bind hmp_lutgen hmp_lutgen_chk #(
     .mark_stale(lut.mark_stale),
     .build_pass(lut.build_pass),
     .swap_req(lut.swap_req),
-    .swap_ack(lut.swap_ack)
+    .swap_ack(lut.swap_ack),
+    .adapt_busy(cfg.adapt_busy),
+    .peak(cfg.peak),
+    .point_x(point_x)
 );

@@ -16,13 +16,16 @@ module hmp_solve_chk (
     input logic mac_valid,
     input logic issue_valid,
     input logic issue_last,
-    input logic combine_valid
+    input logic combine_valid,
+    input logic range_fail
 );
 
   import hmp_pkg::*;
 
   localparam int unsigned ABORT_LIMIT = 64;
   localparam int unsigned CUR_FIRST = GRAM_VEC_BASE + VEC_CUR * 32;
+  localparam int unsigned NEW_FIRST = GRAM_VEC_BASE + VEC_NEW * 32;
+  localparam int unsigned LS_LAST = GRAM_VEC_BASE + VEC_LS * 32 + 31;
 
   logic running;
   logic [$clog2(ABORT_LIMIT+1)-1:0] abort_wait;
@@ -57,7 +60,13 @@ module hmp_solve_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (done || reject) |-> running);
 
   reject_reason :
-  assert property (@(posedge clk) disable iff (!rst_n) reject |-> reason == REJECT_PIVOT);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reject |-> (reason == (range_fail ? REJECT_COEF_RANGE : REJECT_PIVOT)));
+
+  // c_new and c_ls are written only once every staged component fitted
+  vectors_after_range_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ram_enable && ram_write && (32'(ram_addr) >= NEW_FIRST) && (32'(ram_addr) <= LS_LAST)) |-> !range_fail);
 
   abort_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(abort_wait) < ABORT_LIMIT);
@@ -111,5 +120,6 @@ bind hmp_solve hmp_solve_chk u_solve_chk (
     .mac_valid(mac.acc_valid),
     .issue_valid(u_path.issue_q.valid),
     .issue_last(u_path.issue_q.last),
-    .combine_valid(u_path.combine1_valid_q)
+    .combine_valid(u_path.combine1_valid_q),
+    .range_fail(range_fail_q)
 );

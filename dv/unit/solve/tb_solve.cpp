@@ -42,6 +42,9 @@ constexpr int kPhaseIdle = 0;
 constexpr int kReasonPivot = 5;
 constexpr int kReasonGainBound = 6;
 constexpr int kReasonOverflow = 9;
+constexpr int kReasonCoefRange = 10;
+constexpr int kLutFrac = 12;
+constexpr int64_t kLutMax = 8191;
 constexpr double kErrorLimitDb = -40.0;
 
 using Complex = std::complex<double>;
@@ -213,11 +216,13 @@ double error_db(const std::vector<Complex>& value, const std::vector<Complex>& r
   return 10.0 * std::log10(std::max(error, 1e-300) / std::max(norm, 1e-300));
 }
 
-// damped update of the specification, per component
+// damped update of the specification, per component, before the range check
 int64_t damped(int64_t ls, int64_t cur, int mu) {
   const int64_t step = ((ls - cur) * mu) >> 15;
-  return clamp_bits(cur + step, 32);
+  return cur + step;
 }
+
+bool fits_coef(int64_t value) { return value >= INT32_MIN && value <= INT32_MAX; }
 
 struct BuildResult {
   std::vector<std::vector<Cint>> entries;
@@ -225,14 +230,15 @@ struct BuildResult {
   bool gain_fail = false;
 };
 
-// LUT build of the specification, written apart from the RTL
-BuildResult reference_build(const std::vector<Cint>& coef, int gain_bound) {
+// LUT build of the specification, written apart from the RTL; a negative peak is a firmware BUILD
+BuildResult reference_build(const std::vector<Cint>& coef, int gain_bound, int64_t peak = -1) {
   BuildResult result;
   const int shift = 15 - static_cast<int>(std::log2(kEntries));
   result.entries.assign(kBranches, std::vector<Cint>(kEntries));
   for (int b = 0; b < kBranches; ++b) {
     for (int i = 0; i < kEntries; ++i) {
-      const int64_t x = static_cast<int64_t>(i) << shift;
+      const int64_t grid = static_cast<int64_t>(i) << shift;
+      const int64_t x = peak >= 0 ? std::min(grid, peak) : grid;
       int64_t ar = coef[4 * b + 3].real();
       int64_t ai = coef[4 * b + 3].imag();
       for (int o = 2; o >= 0; --o) {
@@ -243,9 +249,9 @@ BuildResult reference_build(const std::vector<Cint>& coef, int gain_bound) {
         ar = (ar * x) >> 15;
         ai = (ai * x) >> 15;
       }
-      const int64_t er = (ar + 512) >> 10;
-      const int64_t ei = (ai + 512) >> 10;
-      if (er < -32768 || er > 32767 || ei < -32768 || ei > 32767) {
+      const int64_t er = (ar + (1 << (23 - kLutFrac))) >> (24 - kLutFrac);
+      const int64_t ei = (ai + (1 << (23 - kLutFrac))) >> (24 - kLutFrac);
+      if (er < -kLutMax - 1 || er > kLutMax || ei < -kLutMax - 1 || ei > kLutMax) {
         result.overflow = true;
       }
       result.entries[b][i] = Cint(er, ei);
@@ -258,7 +264,7 @@ BuildResult reference_build(const std::vector<Cint>& coef, int gain_bound) {
       sr += result.entries[b][i].real();
       si += result.entries[b][i].imag();
     }
-    if (sr * sr + si * si > static_cast<int64_t>(gain_bound) * gain_bound) {
+    if (16 * (sr * sr + si * si) > static_cast<int64_t>(gain_bound) * gain_bound) {
       result.gain_fail = true;
     }
   }
@@ -277,6 +283,8 @@ class Bench {
     top->cfg_pivot_log2 = 1;
     top->cfg_mu = 0x4000;
     top->cfg_gain_bound = 0x8000;
+    top->cfg_adapt_busy = 0;
+    top->cfg_peak = 0;
     reset();
   }
 
@@ -823,7 +831,9 @@ void compare_entries(Bench& bench, const BuildResult& expected) {
     }
     ++seen[write.branch][write.entry];
     const Cint value = expected.entries[write.branch][write.entry];
-    const uint32_t word = (static_cast<uint32_t>(value.real()) & 0xFFFF) | (static_cast<uint32_t>(value.imag()) << 16);
+    const uint32_t mask = (1u << 14) - 1;
+    const uint32_t word = (static_cast<uint32_t>(value.real()) & mask) |
+                          ((static_cast<uint32_t>(value.imag()) & mask) << 14);
     if (word != write.data) {
       ++wrong;
     }
@@ -895,7 +905,7 @@ void test_build_gain_bound(Bench& bench) {
       sr += loose.entries[b][i].real();
       si += loose.entries[b][i].imag();
     }
-    largest = std::max(largest, sr * sr + si * si);
+    largest = std::max(largest, 16 * (sr * sr + si * si));
   }
   const int bound = static_cast<int>(std::floor(std::sqrt(static_cast<double>(largest))));
   bench.top->cfg_gain_bound = bound - 1;
@@ -908,6 +918,314 @@ void test_build_gain_bound(Bench& bench) {
   bench.top->cfg_gain_bound = bound + 1;
   run = run_build(bench, 0, 0);
   bench.expect(run.done == exact_passes, "bound above the largest gain rejected");
+}
+
+// an adaptation build holds every grid point above the capture peak at the peak
+void test_build_peak(Bench& bench) {
+  const int shift = 15 - static_cast<int>(std::log2(kEntries));
+  auto coef = random_coefs(bench.rng, 0.02);
+  coef[3] = Cint(20 << 24, -(12 << 24));
+  bench.load_vector(kNewBase, coef);
+  bench.top->cfg_gain_bound = 0x3FFFF;
+  const BuildResult full = reference_build(coef, 0x3FFFF);
+  bench.expect(full.overflow, "stimulus must overflow at the full grid");
+  // the same peak outside a run is ignored
+  bench.top->cfg_adapt_busy = 0;
+  bench.top->cfg_peak = 9000;
+  BuildRun run = run_build(bench, 0, 0);
+  bench.expect(run.rejected && run.reason == kReasonOverflow, "BUILD did not evaluate at the grid points");
+  compare_entries(bench, full);
+  int checked = 0;
+  const int64_t top_grid = static_cast<int64_t>(kEntries - 1) << shift;
+  for (int64_t peak : {int64_t{0}, int64_t{1}, int64_t{9000}, int64_t{3} << shift, top_grid, int64_t{46340}}) {
+    bench.top->cfg_adapt_busy = 1;
+    bench.top->cfg_peak = static_cast<uint32_t>(peak);
+    const BuildResult expected = reference_build(coef, 0x3FFFF, peak);
+    run = run_build(bench, 0, 0);
+    bench.expect(run.done == !expected.overflow, "build outcome at peak " + std::to_string(peak));
+    compare_entries(bench, expected);
+    ++checked;
+  }
+  bench.expect(!reference_build(coef, 0x3FFFF, 9000).overflow, "stimulus must fit below the peak");
+  bench.top->cfg_adapt_busy = 0;
+  bench.top->cfg_peak = 0;
+  bench.note = std::to_string(checked) + " peaks";
+}
+
+// coefficients outside the 32-bit format reject with COEF_RANGE and leave every vector as it was
+void test_coef_range(Bench& bench) {
+  // independent samples within a disc of radius 8000, where a large cubic term still gives a small v
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::vector<Complex> y(4096);
+  for (auto& sample : y) {
+    const Complex value = std::polar(8000.0 * std::sqrt(unit(bench.rng)), 2.0 * M_PI * unit(bench.rng));
+    sample = Complex(std::round(value.real()), std::round(value.imag()));
+  }
+  auto scaled = [&](double gain) {
+    std::vector<Complex> v(y.size());
+    for (size_t n = 0; n < y.size(); ++n) {
+      const double r = std::floor(std::abs(y[n])) / 32768.0;
+      const Complex value = y[n] * (1.0 + gain * r * r * r);
+      v[n] = Complex(std::round(value.real()), std::round(value.imag()));
+    }
+    return build_problem(y, v);
+  };
+  auto load_vectors = [&](const std::vector<Cint>& current) {
+    bench.load_vector(kCurBase, current);
+    bench.load_vector(kNewBase, random_coefs(bench.rng, 0.05));
+    bench.load_vector(kLsBase, random_coefs(bench.rng, 0.05));
+  };
+  auto snapshot = [&]() {
+    std::vector<std::vector<Cint>> vectors;
+    for (int base : {kCurBase, kNewBase, kLsBase}) {
+      vectors.push_back(bench.read_vector(base));
+    }
+    return vectors;
+  };
+  // the stimuli must lie clearly inside and outside the format in double precision
+  for (double gain : {100.0, 200.0}) {
+    double ratio = 0.0;
+    double largest = 0.0;
+    for (const auto& value : reference_solution(scaled(gain), 14, &ratio)) {
+      largest = std::max({largest, std::abs(value.real()), std::abs(value.imag())});
+    }
+    bench.expect((gain < 128.0) ? (largest < 120.0) : (largest > 136.0),
+                 "reference coefficients reach " + std::to_string(largest));
+  }
+  bench.top->cfg_lambda = 14;
+  bench.top->cfg_pivot_log2 = 1;
+  bool rejected = false;
+  int reason = 0;
+
+  // a cubic coefficient of 200 does not fit c_ls
+  bench.top->cfg_mu = 0x4000;
+  bench.load_problem(scaled(200.0));
+  load_vectors(random_coefs(bench.rng, 0.05));
+  auto before = snapshot();
+  bench.run_solve(&rejected, &reason);
+  bench.expect(rejected && reason == kReasonCoefRange,
+               "c_ls near 200 not rejected for COEF_RANGE, reason " + std::to_string(rejected ? reason : 0) + ", c_ls " +
+                   std::to_string(bench.read_vector(kLsBase)[3].real() / 16777216.0));
+  bench.expect(snapshot() == before, "a COEF_RANGE reject changed a coefficient vector");
+
+  // c_ls near 100 fits, a step of MU near two from c_cur of -60 does not
+  std::vector<Cint> current = random_coefs(bench.rng, 0.05);
+  current[3] = Cint(-(int64_t{60} << 24), 0);
+  bench.load_problem(scaled(100.0));
+  load_vectors(current);
+  bench.top->cfg_mu = 0xFFFF;
+  before = snapshot();
+  bench.run_solve(&rejected, &reason);
+  bench.expect(rejected && reason == kReasonCoefRange, "c_new near 250 not rejected for COEF_RANGE");
+  bench.expect(snapshot() == before, "an update reject changed a coefficient vector");
+
+  // the same step at MU one half is exact, on the Gram matrix again because the solve factors it in place
+  bench.top->cfg_mu = 0x4000;
+  bench.load_problem(scaled(100.0));
+  bench.run_solve(&rejected, &reason);
+  bench.expect(!rejected, "c_new near 20 rejected with reason " + std::to_string(reason));
+  const auto ls = bench.read_vector(kLsBase);
+  const auto updated = bench.read_vector(kNewBase);
+  int wrong = 0;
+  for (int i = 0; i < kCoefs; ++i) {
+    const int64_t re = damped(ls[i].real(), current[i].real(), 0x4000);
+    const int64_t im = damped(ls[i].imag(), current[i].imag(), 0x4000);
+    wrong += !fits_coef(re) || !fits_coef(im) || Cint(re, im) != updated[i];
+  }
+  bench.expect(wrong == 0, "damped update differs in " + std::to_string(wrong) + " coefficients");
+  bench.expect(std::abs(ls[3].real() / 16777216.0 - 100.0) < 20.0, "c_ls is not near the cubic coefficient of 100");
+  bench.note = "cubic c_ls " + std::to_string(ls[3].real() / 16777216.0);
+}
+
+// COEF_RANGE outcome from the double-precision solution: 1 every c_ls within the -40 dB bound rejects, 0 none
+// does, 2 either
+int range_outcome(const std::vector<Complex>& reference, double* peak) {
+  double power = 0.0;
+  *peak = 0.0;
+  for (const auto& value : reference) {
+    power += std::norm(value);
+    *peak = std::max({*peak, std::abs(value.real()), std::abs(value.imag())});
+  }
+  const double slack = std::sqrt(power * 1e-4) + std::ldexp(1.0, -24);
+  const double high = std::ldexp(1.0, 7) - std::ldexp(1.0, -24);
+  bool surely = false;
+  bool maybe = false;
+  for (const auto& value : reference) {
+    for (double part : {value.real(), value.imag()}) {
+      surely |= part - slack > high || part + slack < -128.0;
+      maybe |= part + slack > high || part - slack < -128.0;
+    }
+  }
+  return surely ? 1 : (maybe ? 2 : 0);
+}
+
+std::vector<std::vector<Cint>> vector_snapshot(Bench& bench) {
+  return {bench.read_vector(kCurBase), bench.read_vector(kNewBase), bench.read_vector(kLsBase)};
+}
+
+// low-level captures whose solution leaves the format, and PIVOT ahead of COEF_RANGE
+void test_coef_range_capture(Bench& bench) {
+  bench.top->cfg_mu = 0x4000;
+  bool rejected = false;
+  int reason = 0;
+  std::string text;
+  // Below about 300 LSB rms the prescale limit of 15 rounds the top order to zero, which is a PIVOT case.
+  for (double level : {300.0, 600.0, 1200.0}) {
+    const auto y = ofdm_like(bench.rng, 4096, level, 0.6);
+    const Problem problem = build_problem(y, pa_inverse(bench.rng, y));
+    double ratio = 0.0;
+    double peak = 0.0;
+    const int outcome = range_outcome(reference_solution(problem, 14, &ratio), &peak);
+    bench.expect(outcome == 1 && ratio > 2.0,
+                 "stimulus at rms " + std::to_string(level) + " is not a clear COEF_RANGE case (largest component " +
+                     std::to_string(peak) + ", pivot over loading " + std::to_string(ratio) + ")");
+    bench.top->cfg_lambda = 14;
+    bench.top->cfg_pivot_log2 = 1;
+    bench.load_problem(problem);
+    bench.load_vector(kCurBase, random_coefs(bench.rng, 0.05));
+    bench.load_vector(kNewBase, random_coefs(bench.rng, 0.05));
+    bench.load_vector(kLsBase, random_coefs(bench.rng, 0.05));
+    const auto before = vector_snapshot(bench);
+    const int cycles = bench.run_solve(&rejected, &reason);
+    bench.expect(rejected && reason == kReasonCoefRange,
+                 "capture at rms " + std::to_string(level) + " with a solution of " + std::to_string(peak) +
+                     ": expected COEF_RANGE, seen " + (rejected ? "reason " + std::to_string(reason) : "no reject"));
+    bench.expect(vector_snapshot(bench) == before, "COEF_RANGE at rms " + std::to_string(level) +
+                                                        " changed c_cur, c_new or c_ls");
+    bench.expect(cycles <= kSolveBudget, "COEF_RANGE solve took " + std::to_string(cycles) + " cycles");
+    text += (text.empty() ? "" : ", ") + std::string("largest ") + std::to_string(static_cast<int>(peak));
+  }
+
+  // an exactly constant envelope of 25 LSB fails both, and the pivot decides
+  std::vector<Complex> circle;
+  for (int i = -25; i <= 25; ++i) {
+    for (int q = -25; q <= 25; ++q) {
+      if (i * i + q * q == 625) {
+        circle.emplace_back(i, q);
+      }
+    }
+  }
+  std::sort(circle.begin(), circle.end(), [](Complex a, Complex b) { return std::arg(a) < std::arg(b); });
+  std::vector<Complex> flat(4096);
+  size_t point = 0;
+  for (auto& sample : flat) {
+    point = (point + circle.size() + bench.rng() % 3 - 1) % circle.size();
+    sample = circle[point];
+  }
+  const Problem problem = build_problem(flat, pa_inverse(bench.rng, flat));
+  double ratio = 0.0;
+  double peak = 0.0;
+  const int outcome = range_outcome(reference_solution(problem, 14, &ratio), &peak);
+  bench.expect(outcome == 1 && ratio < 2.0, "low-level constant envelope is not a PIVOT and COEF_RANGE case (largest " +
+                                                std::to_string(peak) + ", pivot over loading " +
+                                                std::to_string(ratio) + ")");
+  bench.load_problem(problem);
+  const auto before = vector_snapshot(bench);
+  bench.run_solve(&rejected, &reason);
+  bench.expect(rejected && reason == kReasonPivot,
+               "a capture failing the pivot and the range rejected with " +
+                   (rejected ? "reason " + std::to_string(reason) : std::string("no reject")) + ", expected PIVOT");
+  bench.expect(vector_snapshot(bench) == before, "PIVOT changed c_cur, c_new or c_ls");
+  bench.note = text;
+}
+
+// damped update one LSB inside and outside the format at both ends
+void test_coef_range_update(Bench& bench) {
+  const auto y = ofdm_like(bench.rng, 4096, 6000.0, 0.6);
+  const Problem problem = build_problem(y, pa_inverse(bench.rng, y));
+  bench.top->cfg_lambda = 14;
+  bench.top->cfg_pivot_log2 = 1;
+  bench.load_problem(problem);
+  const std::vector<Cint> small = random_coefs(bench.rng, 0.05);
+  bench.load_vector(kCurBase, small);
+  bench.top->cfg_mu = 0x8000;
+  bool rejected = false;
+  int reason = 0;
+  bench.run_solve(&rejected, &reason);
+  bench.expect(!rejected, "healthy capture rejected with reason " + std::to_string(reason));
+  const std::vector<Cint> ls = bench.read_vector(kLsBase);
+  bench.expect(bench.read_vector(kNewBase) == ls, "MU 1.0 does not give c_new = c_ls");
+
+  // the parts with the largest and the smallest c_ls reach the upper and the lower limit at MU near two
+  const int mu = 0xFFFF;
+  int up = 0;
+  int down = 0;
+  auto part_of = [&](const std::vector<Cint>& vector, int index) {
+    return index % 2 ? vector[index / 2].imag() : vector[index / 2].real();
+  };
+  for (int index = 0; index < 2 * kCoefs; ++index) {
+    up = part_of(ls, index) > part_of(ls, up) ? index : up;
+    down = part_of(ls, index) < part_of(ls, down) ? index : down;
+  }
+  auto update = [&](int64_t cur, int64_t target) { return cur + (((target - cur) * mu) >> 15); };
+  struct Edge {
+    int index;
+    int64_t cur;
+    bool fits;
+    int64_t expected;
+  };
+  std::vector<Edge> edges;
+  for (int upper = 0; upper < 2; ++upper) {
+    const int index = upper ? up : down;
+    const int64_t target = part_of(ls, index);
+    // the update falls as c_cur rises, so search the c_cur where it crosses the limit
+    int64_t low = INT32_MIN;
+    int64_t high = INT32_MAX;
+    auto below_edge = [&](int64_t cur) {
+      return upper ? update(cur, target) > INT32_MAX : update(cur, target) >= INT32_MIN;
+    };
+    if (below_edge(high) || !below_edge(low)) {
+      bench.fail("c_ls part " + std::to_string(target) + " cannot reach the " + (upper ? "upper" : "lower") +
+                 " limit");
+      continue;
+    }
+    while (high - low > 1) {
+      const int64_t middle = low + (high - low) / 2;
+      (below_edge(middle) ? low : high) = middle;
+    }
+    // upper: low is the last c_cur outside; lower: high is the first c_cur outside
+    const int64_t inside_cur = upper ? high : low;
+    const int64_t outside_cur = upper ? low : high;
+    edges.push_back({index, inside_cur, true, update(inside_cur, target)});
+    edges.push_back({index, outside_cur, false, update(outside_cur, target)});
+  }
+  std::string text;
+  for (const Edge& edge : edges) {
+    std::vector<Cint> current = small;
+    Cint& value = current[edge.index / 2];
+    value = edge.index % 2 ? Cint(value.real(), edge.cur) : Cint(edge.cur, value.imag());
+    bench.load_problem(problem);
+    bench.load_vector(kCurBase, current);
+    bench.load_vector(kNewBase, small);
+    bench.top->cfg_mu = mu;
+    const auto before = vector_snapshot(bench);
+    bench.run_solve(&rejected, &reason);
+    const std::string what = "c_cur part " + std::to_string(edge.index) + " = " + std::to_string(edge.cur) +
+                             ", c_ls " + std::to_string(part_of(ls, edge.index)) + ", MU 0xffff, exact update " +
+                             std::to_string(edge.expected);
+    if (edge.fits) {
+      bench.expect(!rejected, what + ": rejected with reason " + std::to_string(reason));
+      bench.expect(bench.read_vector(kLsBase) == ls, what + ": c_ls differs from the same solve at MU 1.0");
+      const auto updated = bench.read_vector(kNewBase);
+      int wrong = 0;
+      for (int i = 0; i < kCoefs; ++i) {
+        wrong += Cint(damped(ls[i].real(), current[i].real(), mu), damped(ls[i].imag(), current[i].imag(), mu)) !=
+                 updated[i];
+      }
+      bench.expect(wrong == 0, what + ": c_new differs from the exact update in " + std::to_string(wrong) +
+                                   " coefficients");
+      bench.expect(part_of(updated, edge.index) == edge.expected, what + ": c_new part reads " +
+                                                                     std::to_string(part_of(updated, edge.index)));
+      bench.expect(bench.read_vector(kCurBase) == current, what + ": the solve changed c_cur");
+    } else {
+      bench.expect(rejected && reason == kReasonCoefRange,
+                   what + ": expected COEF_RANGE, seen " +
+                       (rejected ? "reason " + std::to_string(reason) : std::string("no reject")));
+      bench.expect(vector_snapshot(bench) == before, what + ": the reject changed c_cur, c_new or c_ls");
+    }
+    text += (text.empty() ? "" : ", ") + std::to_string(edge.expected);
+  }
+  bench.note = "updates " + text;
 }
 
 void test_build_abort(Bench& bench) {
@@ -962,6 +1280,10 @@ const Test kTests[] = {
     {"build_overflow", test_build_overflow, 8},
     {"build_gain_bound", test_build_gain_bound, 9},
     {"build_abort", test_build_abort, 10},
+    {"build_peak", test_build_peak, 12},
+    {"coef_range", test_coef_range, 13},
+    {"coef_range_capture", test_coef_range_capture, 14},
+    {"coef_range_update", test_coef_range_update, 15},
 };
 
 const Test kMeasurements[] = {

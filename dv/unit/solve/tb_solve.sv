@@ -12,6 +12,8 @@ module tb_solve #(
     input logic [15:0] cfg_mu,
     input logic [19:0] cfg_prescale,
     input logic [17:0] cfg_gain_bound,
+    input logic cfg_adapt_busy,
+    input logic [15:0] cfg_peak,
 
     // solve phase
     input logic solve_start,
@@ -39,7 +41,7 @@ module tb_solve #(
     output logic lut_write,
     output logic [2:0] lut_branch,
     output logic [5:0] lut_entry,
-    output logic [31:0] lut_wdata,
+    output logic [2*hmp_pkg::LUT_WIDTH-1:0] lut_wdata,
     output logic lut_mark_stale,
     output logic lut_build_pass,
     output logic lut_swap_req,
@@ -109,7 +111,7 @@ module tb_solve #(
     cfg.silent_limit = '0;
     cfg.guard_unity = 1'b1;
     cfg.guard_tripped = 1'b0;
-    cfg.adapt_busy = 1'b0;
+    cfg.adapt_busy = cfg_adapt_busy;
     cfg.build_busy = 1'b0;
     cfg.iteration = '0;
     cfg.adapt_done = 1'b0;
@@ -127,6 +129,7 @@ module tb_solve #(
     cfg.n_first = '0;
     cfg.n_last = '0;
     cfg.vec_init = 1'b0;
+    cfg.peak = cfg_peak;
     cfg.phase = phase_e'(cfg_phase);
     cfg.lambda = cfg_lambda;
     cfg.pivot_log2 = cfg_pivot_log2;
