@@ -36,9 +36,9 @@ unit             cycles     main contents
 hmp_carrier      11         cadence, channel filter, NCO, mixer, gains, sum
 hmp_interp       4          five polyphase outputs, rate buffer
 CFR stage (x2)   86         peak pipeline and scale unit, main delay, pulse sum
-hmp_dpd_act      21         magnitude (10), lookup, interpolation, products
+hmp_dpd_act      10         index (5), lookup, interpolation, products, gain
 hmp_guard        8          power measurement, gain, rounding
-total            216        carrier slot to the DAC pair
+total            205        carrier slot to the DAC pair
 ===============  =========  ===================================================
 
 The total is measured by ``hmp_sim`` and printed with every run.
@@ -154,27 +154,86 @@ in the default build.
 Predistorter
 ------------
 
-``hmp_magnitude`` computes the exact integer magnitude in 10 clocks (squares,
-power and eight two-bit square-root stages) and carries a user tag along, so
-other units can reuse it without knowing its latency. The actuator registers
-the LUT index and fraction of every branch and lane, with one index and
-entry-order register per read port to bound the select fan-out, reads every
-value that a pair needs in one clock from the active banks and registers the
-two entries already in order (lower grid point first), interpolates, forms the
-diagonal products and the single cross-term product per lane, sums them in
-one carry-save stage and one final adder, rounds to ``v``, applies ``G_out``
-and rounds to ``z``. DPD_CTRL.ENABLE is sampled with each pair on the edge
-that captures its LUT reads.
+Each lane has an index unit, ``hmp_dpd_index``, that computes only what the
+lookup needs. By the specification ``r >> (s - 4)`` is the square root of the
+power with its low ``2 (s - 4)`` bits dropped, so the unit forms the power in
+one clock, from folded squares of the ones' complement of each component
+with the missing ``2c + 1`` added as a row, and resolves the
+``log2(LUT_ENTRIES) + 4`` root bits over four clocks, two or three a clock. A
+power of ``2^30`` or more lies past the last grid point and is flagged rather
+than rooted. The last root stage clamps, forms the even-bank and odd-bank
+addresses and registers the weight of the odd entry. ``hmp_magnitude``, the
+exact magnitude of the Gram unit and the LUT build, is not used here.
+
+The interpolation always starts from the even entry. With ``e`` and ``o`` the
+entries read from the even and odd banks, ``Lint = e + round((o - e) w, 4)``,
+where the weight ``w`` is ``f`` for an even index and ``16 - f`` for an odd
+one. Both forms give the specified value exactly, because they differ by a
+multiple of 16 before the rounding, so the two entries never change places
+and no order multiplexer follows the read. At the clamp the index is the last
+(odd) entry with weight 16. The difference ``d = o - e`` is split as
+``d = 16 dH + dL``, and ``round(d w, 4) = dH w + floor((dL w + 8) / 16)``. The
+lookup stage forms the second term from four bits, so the next stage adds
+whole rows (the base, that term and ``dH`` shifted once for each set bit of
+``w``) without rounding. A weight of 16 has no other bit set, so its row
+shares the multiplexer of the row for 8.
+
+The diagonal branch 0 and the cross terms both multiply ``x(n)``, so the rows
+of ``Lint_0`` and of every cross-term value go into one carry-save tree
+(``hmp_dpd_csa``) whose sum is the gain of ``x(n)``. The other diagonal values
+are summed modulo ``2^14``, which is exact because ``Lint`` lies between two
+entries. A lane has M complex products of three multipliers,
+``k1 = c (a + b)``, ``k2 = a (d - c)`` and ``k3 = b (c + d)`` for
+``x = a + jb`` and ``L = c + jd``, so ``re = k1 - k3`` and ``im = k1 + k2``.
+The sum ``a + b`` is formed once per sample and kept in the sample history.
+The branch sum is one carry-save tree and one adder per component, with the
+borrows of the inverted ``k3`` and the rounding half in a constant.
+
+===========  ===================================================================
+clock        registered at the end of the clock
+===========  ===================================================================
+1            power of each lane (radicand bits and the overflow flag)
+2 to 5       root steps, then bank addresses and weight of each lane
+6            every lookup of the pair: even entry, ``dH`` and the low term
+7            gain of ``x(n)`` and the diagonal values of branches 1 to M-1
+8            the three products of every complex product
+9            ``v``, rounded and saturated
+10           ``z`` after ``G_out``, and ``v`` beside it
+===========  ===================================================================
+
+The sample pair is delayed once, beside the index units, to clock 7. The
+index and sample histories move only with a valid pair and the output gain
+only at the marker, so each runs on a clock gated by ``hmp_clock_gate``
+rather than through an enable multiplexer per flop. Of the registers, only
+the control state, the histories (samples before reset are zero) and the gain
+are reset.
+DPD_CTRL.ENABLE is sampled with each pair on the edge that captures its LUT
+reads. In bypass the gain of ``x(n)`` is replaced by unity and the other
+diagonal values by zero at clock 7, so ``v = x`` through the same products.
+This is exact because the input never holds -32768, the CFR stages saturating
+symmetrically.
 
 Each branch has an active and a shadow bank in ``hmp_lut_array``, a latch
 array with clock-gated writes. Shadow writes register their data and address
 on the rising edge and open the entry latch in the following high phase. The
 swap copies the whole shadow bank into the active bank in the low phase of
-the acknowledge cycle, because a high-phase copy would let the read registers
-see the new bank one pair early. A LUT write never shares the copy cycle, to
-avoid a hold race between the closing copy latches and an opening shadow
-latch. Only the active bank has read multiplexers, split into even and odd
-entries.
+the acknowledge cycle, because a high-phase copy would let the lookup
+registers see the new bank one pair early. A LUT write never shares the copy
+cycle, to avoid a hold race between the closing copy latches and an opening
+shadow latch. Only the active bank has read multiplexers, split into even and
+odd entries and built as a decoded and-or, which maps to smaller cells than
+a tree of four-input multiplexers. With ``HMP_IHP_CELLS`` every latch is
+``sg13g2_dlhrq_1`` (27.2 µm² against 30.8 µm² for the plain latch), and its
+reset pin takes the unit reset, so the banks clear while the unit is in
+reset. A tied-off reset pin would cost a tie cell per latch after placement.
+The latch gates are closed in reset, so the clear never meets a write or a
+copy. The index registers of a window position drive every read port of that
+position, because the selects are buffered after placement.
+
+In ``make unit-area UNIT=u_dpd_act`` the unit is 1.267 mm²: latches 0.390,
+flops 0.164 (3,341), multiplexers 0.006 and other logic 0.707, with 24
+multipliers in the complex products and four in the output gain. The same
+measurement of the design with 16-bit entries gave 2.073 mm².
 
 Guard
 -----
@@ -298,9 +357,11 @@ Accumulation and the arithmetic array
 
 ``hmp_gram`` holds the one arithmetic array of the adaptation path
 (``hmp_adapt_mac``), the Gram RAM and the Gram accumulation. The array has four
-complex lanes of four 18 by 18 multipliers and runs four stages: the operand
-registers, with the ``MAC_CORR`` selection in front of them, the four
-products, the two sums, and the 48-bit accumulators. The operands come from
+complex lanes of four 18 by 18 multipliers and runs three stages
+(MAC_LATENCY): the operand registers, with the ``MAC_CORR`` selection in front
+of them, the four products with their two sums, and the 48-bit accumulators.
+The accumulators hold between issues on a clock gated by the issue, so they
+need no enable multiplexer. The operands come from
 the unit whose phase runs (``cfg.phase``), and the owner code travels with the
 issue, so ``acc_valid`` reaches only the client that issued even when the
 phase changes while results are in flight. The accumulators are shared by all
@@ -318,11 +379,10 @@ normalization        14      ``u = r 2^(17 - L)``
 powers               15-17   ``rho_2``, ``rho_3``, ``rho_4``, one product each
 late read            13      the same word again, for ``y'``
 windows              17      ``y'`` of M samples, powers of M + 1 samples
-slot operands        18      sample and power of each of four slots
-slot products        19      ``y' rho_k``, two products per slot
-basis                20      rounding by ``t_k`` and saturation
-reference read       17      ``v`` for the cross-vector lanes
-issue                20      array operands, result visible at 24
+slot products        18      ``y' rho_k`` of the sample and power of each slot
+basis                19      rounding by ``t_k`` and saturation
+reference read       16      ``v`` for the cross-vector lanes
+issue                19      array operands, result visible at 22
 ===================  ======  ====================================================
 
 The early and late reads of a word fall on clocks of opposite parity, so one
@@ -422,22 +482,41 @@ output     ``c_ls`` with the exponents and prescales undone                  one
 update     ``c_new``, exact, from three products                            three per entry
 =========  ===============================================================  ==============
 
+The row exponent ``e_j`` is written to word 832 + *j* after the pivot test and
+read back into the exponent register ahead of each forward and solution pass,
+five clocks a pass, so the 32 row exponents need no flops of their own.
+
+The output and update passes run twice. The first writes ``c_ls`` and
+``c_new`` into the staging words 768 to 831 and records whether any
+component fell outside the 32-bit coefficient field. If one did, the solve
+rejects with COEF_RANGE and the coefficient vectors are untouched. Otherwise
+the two passes run again into words 592 to 655, which costs about 300 clocks.
+
 One complex product with 33-bit operands is issued to the arithmetic array
 every other clock, because each needs two reads of the single-port Gram RAM.
 Lane *l* multiplies piece *l* of the operands (high by high, high by low, low
 by high and low by low, the low pieces unsigned), so the lanes accumulate a
 whole dot product exactly and ``hmp_solve_path`` combines them once per group
-into an 80-bit value in three stages. A shifter then rounds and saturates the
-result into its word. Vector operands take a window of 33 bits at the block
+into an 80-bit value in two stages. A shifter then rounds and saturates the
+result into its word, and flags a coefficient that does not fit its 32-bit
+field for the COEF_RANGE check. Vector operands take a window of 33 bits at the block
 exponent of the vector, tracked from the lengths of the values written. A
 group ends with an injected product by one, which adds the matrix or vector
 term of the recurrence, so no separate adder is needed. Passes that depend on
 the previous one wait until no group is in flight.
 
-The reciprocal unit ``hmp_recip`` seeds ``1 / D'`` from a 64-entry table and
+The reciprocal unit ``hmp_recip`` seeds ``1 / D'`` from a 16-entry table and
 runs three Newton steps on its own 18 by 18 multiplier, four pieces per
-product, in about 40 clocks per pivot. The default build solves in 22,838
-clocks against the budget of 40,000, and the two-branch-pair build in 5,670.
+product, in about 40 clocks per pivot. With the mantissa ``m`` of ``D'`` in
+[1, 2), entry *i* (taken from the four fraction bits below the leading one)
+is ``SEED[i] = round(32 / (1 + (i + 0.5) / 16))``, a 5-bit value with 5
+fractional bits, from 31 down to 16. Its relative error is at most 0.039,
+below 2^-4.6, and each Newton step squares the error, so three steps reach
+2^-37, beyond the truncation of the 32-bit steps. The result stays within one
+LSB of ``1 / D'`` at 30 fractional bits, as with the 64-entry 10-bit table it
+replaced, while a table of eight entries leaves 2^-32 after three steps and
+misses that by a fraction of an LSB. The default build solves in 23,067
+clocks against the budget of 40,000 (solve unit testbench).
 An abort clears every pipeline flag in the clock it is seen and answers in
 the next clock.
 
@@ -445,8 +524,8 @@ LUT build
 ---------
 
 ``hmp_lutgen`` runs Horner's rule for eight grid points at a time through a
-loop of eight clocks around lanes 0 and 1 of the array, one step a clock, so
-a step's result is the operand of the same point's next step. A round is one
+loop of eight clocks around lanes 0 and 1 of the array, one step a clock, so a
+step's result is the operand of the same point's next step. A round is one
 step for the eight points, and a batch of eight points takes three rounds per
 diagonal branch and four per cross-term branch, with the branch inside the
 batch so the static gain of each point is summed as its entries appear. The
@@ -454,9 +533,17 @@ coefficients of the next round are read in the first two clocks of the round
 before, and the addend of a step is selected by the parity of its round,
 because a step finishes after the next round has started. Entries are written
 one a clock in the last round of each branch, and two squarers check the gain
-of each point after the last branch. The build of the default build takes
-896 clocks plus 30 of prefetch and drain. After the swap acknowledge the
-unit copies ``c_new`` into ``c_cur`` in four clocks per word.
+of each point after the last branch, on the sum scaled by four to the 14
+fractional bits of GAIN_BOUND. In a run the grid point fed to the array is
+clamped to the peak magnitude ``R`` that ``hmp_gram`` found for its prescales
+and holds in ``cfg.peak`` until the next accumulation, which costs one
+comparator and no cycle. The coefficient registers load once or twice per
+round and each point's gain sum once per branch, so they run on gated clocks
+rather than through enable multiplexers. With the three-stage array the loop
+holds its value for two clocks after the Horner sum to keep the loop at eight.
+The build of the default build takes 896 clocks plus 30 of prefetch and drain.
+After the swap acknowledge the unit copies ``c_new`` into ``c_cur`` in four
+clocks per word.
 
 Register file
 -------------
@@ -640,11 +727,8 @@ strong   13     4         -67.77  34.34        3.72       no
 The narrowest widths that hold on both PA models are 14-bit entries and a
 4-bit fraction, with 0.26 dB left to the 2 dB limit on the strong PA (a 5-bit
 fraction leaves 0.88 dB). Entries of 13 bits hold on the default PA but miss
-the limit on the strong one by 0.8 dB or more. The actuator keeps 16-bit
-entries and the full fraction for now, because the LUT build of
-``hmp_lutgen``, its gain check and the adaptation tests are specified on the
-16-bit entry format. A change of the entry width changes the LUT window, the
-build and the latch arrays together.
+the limit on the strong one by 0.8 dB or more. The specification, the model,
+the LUT build and the actuator use 14-bit entries and the 4-bit fraction.
 
 Memories
 --------
@@ -660,7 +744,7 @@ memory               owner           organisation (default build)           macr
 ===================  ==============  =====================================  ==========
 pulse table copies   hmp_cfr_cpg     per generator, 2 banks of 128 x 64     8 x 1P 256x64
 CFR main delay       hmp_cfr_cpg     per stage, 67 of 256 x 64              4 x 2P 256x32
-LUT banks            hmp_dpd_act     8 branches x 32 entries x 32 bits, 2   latches
+LUT banks            hmp_dpd_act     8 branches x 32 entries x 28 bits, 2   latches
 reference capture    hmp_obs         2,048 x 64, two samples a word         1P 2048x64
 observation capture  hmp_obs         2,048 x 64, two samples a word         1P 2048x64
 ===================  ==============  =====================================  ==========
@@ -694,19 +778,17 @@ total                                  4.5       7.541       11.000
 Timing is judged at the slow corner after the high-fanout nets have been
 buffered, which ``make timing`` does with the flow's floorplan, global
 placement and resize steps. Before placement, a select with thousands of
-loads shows tens of nanoseconds, so the selects that would fan out across a
-whole datapath are duplicated in the RTL:
+loads shows tens of nanoseconds, so the carrier select of the channel filter
+engine, which would fan out across a whole datapath, has one register per
+tap, and the delay lines run on a gated clock, so the slot decode drives one
+clock-gate enable instead of 4,032 enable multiplexers. Each copy is a one-bit
+register of its own with the keep attribute, because synthesis splits a wider
+register into bits that lose the attribute and merges the copies again. The
+run on the transmit path before the duplication gave -68.05 ns on the carrier
+filter select.
 
-* the carrier select of the channel filter engine has one register per tap,
-  and the delay lines run on a gated clock, so the slot decode drives one
-  clock-gate enable instead of 4,032 enable multiplexers,
-* every LUT read port of the predistorter has its own index and entry-order
-  register, and the two entries are put in order as they are registered, so
-  the interpolation subtraction has no select in front of it.
-
-Each copy is a one-bit register of its own with the keep attribute. Synthesis
-splits a wider register into bits that lose the attribute and merges the
-copies again, which is what happens to the fraction registers of the
-predistorter. In ``make synth`` the worst setup slack before placement is
--7.58 ns, on those fraction registers. The run on the transmit path before
-the duplication gave -68.05 ns on the carrier filter select.
+The predistorter needs no such copies. Its fraction is a five-bit weight per
+window position that gates adder rows, where it used to drive the slope
+multipliers of several branches (the -7.58 ns path of the previous
+``make synth``), and its index registers drive the read ports of their
+position directly.

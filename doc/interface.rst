@@ -86,10 +86,9 @@ In cycle 0 the outputs hold their reset values, except that ``pa_mute`` is
 low. An APB access whose setup phase is cycle 0 completes normally in cycle 1.
 Both carriers are disabled after reset, so ``tready`` stays low until a commit
 enables a carrier. All registers take the reset values given in the register
-map, the transmit path holds zeros and every counter is zero. The LUT banks
-and the pulse tables are RAM and latch arrays without reset, so their contents
-are unknown, and the status bits LUT_STALE, LUT_ACTIVE_VALID and TABLE_VALID
-record that.
+map, the transmit path holds zeros and every counter is zero. The contents of
+the LUT banks and the pulse tables are unknown after reset, and the status
+bits LUT_STALE, LUT_ACTIVE_VALID and TABLE_VALID record that.
 
 A reset in the middle of traffic drops every sample in flight. Carrier samples
 offered during reset are not accepted, and a transfer offered in cycle 0 is
@@ -257,17 +256,24 @@ Predistorter
 ~~~~~~~~~~~~
 
 The actuator input is the stage-2 output ``x[n]``, with ``x[n] = 0`` before
-reset ended. The magnitude is ``r[n] = floor(sqrt(x_I^2 + x_Q^2))``, exact,
-from 0 to 46340.
+reset ended. Its components lie from -32767 to 32767, because the stage
+output is saturated symmetrically. The magnitude is
+``r[n] = floor(sqrt(x_I^2 + x_Q^2))``, exact, from 0 to 46339.
 
 Each branch *b* from 0 to 2M-1 has LUT_ENTRIES complex entries ``L_b[i]``,
-signed 16-bit I and Q with 14 fractional bits. Entry *i* belongs to the
-magnitude ``i S`` with ``S = 2^s`` and ``s = 15 - log2(LUT_ENTRIES)``. The
-interpolated value for magnitude *r* is
+signed 14-bit I and Q with 12 fractional bits, so a component lies from -2 to
+just below 2. Entry *i* belongs to the magnitude ``i S`` with ``S = 2^s`` and
+``s = 15 - log2(LUT_ENTRIES)``. The interpolated value for magnitude *r* uses
+a 4-bit fraction:
 
 * ``rc = min(r, (LUT_ENTRIES - 1) S)``,
-* ``i = min(rc >> s, LUT_ENTRIES - 2)`` and ``f = rc - i S``, from 0 to *S*,
-* ``Lint_b(r) = L_b[i] + round((L_b[i+1] - L_b[i]) f, s)`` per component.
+* ``i = min(rc >> s, LUT_ENTRIES - 2)`` and ``f = (rc - i S) >> (s - 4)``,
+  from 0 to 16,
+* ``Lint_b(r) = L_b[i] + round((L_b[i+1] - L_b[i]) f, 4)`` per component.
+
+``Lint_b(r)`` lies between ``L_b[i]`` and ``L_b[i+1]``, so it is a 14-bit
+value. Only ``r >> (s - 4)`` enters the lookup, and it equals
+``floor(sqrt(floor((x_I^2 + x_Q^2) / 4^(s-4))))``.
 
 Branches 0 to M-1 are the diagonal branches and M to 2M-1 the cross-term
 branches. The branch sum is
@@ -276,7 +282,7 @@ branches. The branch sum is
 
 with *m* and *j* from 0 to M-1, as an exact complex integer sum, and
 
-* ``v[n] = sat(round(A[n], 14))``,
+* ``v[n] = sat(round(A[n], 12))``,
 * ``z[n] = sat(round(G v[n], 14))`` per component, with ``G`` the signed
   16-bit output gain DPD_GOUT in force for sample *n* (16384 is unity).
 
@@ -335,7 +341,7 @@ HIST_CTRL selects the source (``HIST_SRC`` 0 for the stage-2 CFR output,
 that completes in cycle *a* clears the 32 bins and counts ``2 HIST_LEN``
 samples of the source, from the first pair that reaches the source in a cycle
 after *a*. The DAC source is ``dac_data``. The CFR source is the stage-2
-output, which every pair leaves 29 cycles before it is on ``dac_data``.
+output, which every pair leaves 18 cycles before it is on ``dac_data``.
 Sample *n* goes to bin ``min(p[n] >> HIST_SHIFT, 31)``, with *p* its power.
 Bins are 24-bit and saturate. When the last sample is counted, HIST_DONE is
 set in HIST_STATUS and IRQ_STATUS, and the bins hold until the next
@@ -512,7 +518,8 @@ offset   name                 type  reset         fields
 0x12C    HIST_TS              RO    0             index of the first counted sample
 0x180    HIST_BIN0..31        RO    0             [23:0] bin count, 0x180 to 0x1FC
 0x1000   LUT window           WO    unknown       branch *b*, entry *e* at 0x1000 + 0x100 b + 4 e,
-                                                  I [15:0], Q [31:16]
+                                                  I [13:0], Q [29:16], bits [15:14] and
+                                                  [31:30] ignored
 0x2000   pulse table 1        C     unknown       tap *t* at 0x2000 + 4 t, *t* 0 to 254,
                                                   I [15:0], Q [31:16], reads the shadow
 0x2400   pulse table 2        C     unknown       tap *t* at 0x2400 + 4 t
@@ -794,8 +801,8 @@ problem, ``|c_ls - c_ref|^2 <= 10^-4 |c_ref|^2``. Then
 
 ``c_new = c_cur + ((c_ls - c_cur) MU) >> 15``
 
-per component, with an arithmetic shift and saturation to 32 bits, so MU has
-15 fractional bits.
+per component, exactly and with an arithmetic shift, so MU has 15 fractional
+bits.
 
 The solve factors the loaded matrix as ``L D L^H``. A pivot ``d_i`` rejects
 the iteration with reason PIVOT when ``d_i < PIVOT_FACTOR 2^-LAMBDA G_ii``,
@@ -816,8 +823,24 @@ for wideband and 5.0 for narrowband captures and 1.05 for a constant-envelope
 capture, whose orders are collinear, so a factor of 2 rejects the last and
 passes the others.
 
-``c_ls`` is ``c_i`` rounded half up to 24 fractional bits and saturated to
-32 bits per component.
+``c_ls`` is ``c_i`` rounded half up to 24 fractional bits, per component.
+
+Coefficient range. Every component of ``c_ls`` and ``c_new`` must fit the
+32-bit coefficient format, -2^31 to 2^31 - 1, which is -128 to just below
++128. The check is made on ``c_i`` after the rounding to 24 fractional bits,
+so the compared integer is the value that ``c_ls`` would hold, and on the
+exact result of the damped update above, before it is stored. When any
+component of either vector lies outside the range, the solve rejects the
+iteration with COEF_RANGE and leaves ``c_cur``, ``c_new``, ``c_ls`` and the
+active LUT as they were. Nothing is saturated or clipped. A solution that does
+not fit the format would give wrong coefficients, and a damped step past the
+limit would move away from the fitted inverse. Because ``c_ls`` is only
+specified to within the error bound above, a model decides the first check
+from the double-precision solution, and a component whose reference lies
+within that bound of -128 or +128 may go either way. The second check is
+exact from ``c_ls`` and ``c_cur`` as read through the coefficient window. A
+PIVOT reject comes first, because the factorization ends before any
+coefficient is formed.
 
 The accumulation works on a scaled basis ``phi~_i``, an 18-bit integer per
 component that approximates ``phi_i 2^(E_k - 2)``. Here *k* is the power of
@@ -877,23 +900,41 @@ a write to the coefficient window gets PSLVERR.
 LUT build
 ~~~~~~~~~
 
-The build evaluates every branch polynomial of ``c_new`` at every grid point
-``x = i S`` (``S`` as in the predistorter section) by Horner's rule, on
-integers with 24 fractional bits and arithmetic shifts:
+The build evaluates every branch polynomial of ``c_new`` at one point ``x``
+per grid entry *i*, by Horner's rule, on integers with 24 fractional bits and
+arithmetic shifts:
 
 * ``a = c_{b,3}``, then ``a = c_{b,o} + ((a x) >> 15)`` for *o* = 2, 1, 0,
 * for a cross-term branch once more ``a = (a x) >> 15``,
-* the entry is ``e_b[i] = round(a, 10)``, per component.
+* the entry is ``e_b[i] = round(a, 12)``, per component, with the rounding of
+  the transmit path.
 
-If any component of any entry lies outside -32768 to 32767, the build rejects
-with LUT_OVERFLOW. Otherwise, if ``s_I^2 + s_Q^2 > GAIN_BOUND^2`` at any grid
-point, with ``s = sum_b e_b[i]``, it rejects with GAIN_BOUND. A build that
-passes has written ``L_b[i] = e_b[i]`` into the shadow bank of every branch and
-clears the stale mark. A build that rejects has also written every entry, the
-low 16 bits of each component, and marks the shadow bank stale, as does an
-abort at any time before the grant. The sequencer then grants the swap, the shadow bank is
-copied into the active bank as for LUT_SWAP (SWAP_TS, SWAP_DONE), and ``c_cur``
-takes ``c_new``. The grant is the point at which an iteration is accepted.
+In an adaptation run the point is ``x = min(i S, R)``, where ``S`` is the grid
+step of the predistorter section and ``R`` the peak magnitude of the aligned
+capture that the accumulation of the same iteration measured for its
+prescales. A build started by DPD_CTRL.BUILD evaluates at ``x = i S``. The
+fitted polynomial is only known up to ``R``, and at a low drive level it grows
+quickly above it, so every grid point above ``R`` takes the value at ``R`` and
+the LUT holds that value beyond the capture's peak. Up to ``R`` the
+interpolation keeps following the polynomial, because the segment that
+contains ``R`` still ends at the value at ``R``. Taking the entry of the last
+grid point at or below ``R`` instead would flatten that segment, although the
+capture covered it.
+
+The entries are signed 14-bit values with 12 fractional bits (the LUT format
+of the predistorter). If any component of any entry lies outside -8192 to
+8191, the build rejects with LUT_OVERFLOW. Otherwise, if
+``16 (s_I^2 + s_Q^2) > GAIN_BOUND^2`` at any grid point, with
+``s = sum_b e_b[i]`` at 12 fractional bits and GAIN_BOUND at 14, it rejects
+with GAIN_BOUND. Both checks apply to the entries as built, so in a run they
+see the held values above ``R``. A build that passes has written
+``L_b[i] = e_b[i]`` into the shadow bank of every branch and clears the stale
+mark. A build that rejects has also written every entry, the low 14 bits of
+each component, and marks the shadow bank stale, as does an abort at any time
+before the grant. The sequencer then grants the swap, the shadow bank is
+copied into the active bank as for LUT_SWAP (SWAP_TS, SWAP_DONE), and
+``c_cur`` takes ``c_new``. The grant is the point at which an iteration is
+accepted.
 
 A write of DPD_CTRL with BUILD set runs the same build from ``c_new`` as
 firmware wrote it, followed by the grant, the swap and the copy into
@@ -973,4 +1014,5 @@ code   reason           cause
 7      GUARD            a guard trip or mute during the iteration
 8      ABORTED          DPD_CTRL.ABORT
 9      LUT_OVERFLOW     a branch entry exceeded the LUT format
+10     COEF_RANGE       ``c_ls`` or ``c_new`` exceeded the coefficient format
 =====  ===============  ======================================================

@@ -164,8 +164,12 @@ check               rule
                     ``y'`` as specified and solves the loaded problem with
                     ``numpy.linalg.lstsq``. The normalized error must be at
                     most -40 dB.
+COEF_RANGE          ``check_coef.py`` tries every ``c_ls`` within -40 dB of
+                    that solution, and its damped update, against the
+                    coefficient format. An accepted iteration fails when all
+                    of them leave it, and a COEF_RANGE reject when none does.
 ``c_new``           equal to ``c_cur + ((c_ls - c_cur) MU) >> 15`` from the
-                    ``c_cur`` read before the run
+                    ``c_cur`` read before the run, and inside the format
 ``c_cur``           equal to ``c_new`` after an accepted iteration
 LUT                 every entry written on the build port equals the build of
                     ``c_cur`` by the specified Horner arithmetic, and that
@@ -209,7 +213,9 @@ stream of the double-precision model. That model has the same 2M branches,
 basis, rows, LAMBDA, MU and iteration count. It captures at the chip's
 CAPTURE_TS positions from the same PA model, with the observation noise
 referred to the PA output, aligns ideally, fits by the loaded least squares
-and applies the damped update, all in double precision. The adapted ACLR must
+and applies the damped update, all in double precision. Like the LUT build of
+a run, it evaluates every branch polynomial at ``min(r, R)`` with ``R`` the
+peak magnitude of its last aligned capture. The adapted ACLR must
 lie within 2 dB of the double-precision model's. For one carrier on the
 default PA at 6 dB back-off after six or more iterations it must also improve
 on no predistortion by at least 15 dB. Every run prints ACLR, EVM and the
@@ -230,6 +236,9 @@ min_adapt_one_carrier      1,024-sample capture, memory depth 2, 16 entries,
                            six iterations
 mid_adapt_one_carrier      2,048-sample capture, memory depth 3
 max_adapt_one_carrier      64 entries, two iterations
+adapt_low_drive            composite at -13 dBFS (``--drive``), six checked
+                           iterations, LUT entries above the capture peak held
+adapt_very_low_drive       composite at -20 dBFS, six checked iterations
 adapt_pa_step              the requirements' third command: the PA changes
                            from the default to the strong model halfway
                            through the observation capture of iteration 4 of
@@ -318,6 +327,12 @@ adapt_align_range                  the ALIGN_RANGE rejects at the default
                                    capture length
 adapt_phase_cycles                 every CYCLES register against its budget
                                    and against the phases read by polling
+adapt_coef_range and                captures at -40 dBFS whose solution is far
+min_adapt_coef_range               beyond ±128, at LAMBDA 14 and at LAMBDA 0
+                                   with PIVOT_LOG2 0, reject with COEF_RANGE,
+                                   raise irq with only ADAPT_REJECT enabled
+                                   and leave the three vectors, SWAP_TS and
+                                   the DAC stream on the identity bank
 =================================  ===========================================
 
 Mutation testing
