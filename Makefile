@@ -21,7 +21,11 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 
-.PHONY: all lint lint-verilator lint-slang elab test
+# Every simulation build counts line, branch and cover-point coverage; the mutant copies build without.
+COVERAGE_FLAGS ?= --coverage-line --coverage-user
+export HMP_COVERAGE_DIR := $(abspath $(BUILD))/unit/coverage
+
+.PHONY: all lint lint-verilator lint-slang elab test coverage coverage-report
 
 all: lint test elab
 
@@ -52,3 +56,11 @@ elab:
 
 test: model-check signal-check adapt-check unit-test sim
 	HMP_BUILD=$(BUILD) $(PYTHON) dv/tests/run_tests.py --jobs $(JOBS)
+
+# figures of the coverage that the test run left; coverage fails on a missed target,
+# coverage-report only on missing or unreadable data
+coverage: test
+	$(PYTHON) dv/scripts/coverage.py --build $(BUILD) --uncovered $(BUILD)/coverage_uncovered.txt --strict
+
+coverage-report: test
+	$(PYTHON) dv/scripts/coverage.py --build $(BUILD) --uncovered $(BUILD)/coverage_uncovered.txt

@@ -32,7 +32,7 @@ $(SIM_BUILD)/%/hmp_sim: $(SIM_DEPS)
 	@mkdir -p $(SIM_BUILD)/$*/obj
 	flock $(SIM_BUILD)/$*/build.lock $(VERILATOR) --cc --exe --build --assert -O2 -j 4 \
 	  --x-assign unique --x-initial unique \
-	  --top-module $(TOP) $(SIM_GPARAMS_$*) $(SIM_VFLAGS) \
+	  --top-module $(TOP) $(SIM_GPARAMS_$*) $(SIM_VFLAGS) $(COVERAGE_FLAGS) \
 	  $(SIM_WAIVERS) -F $(RTL_LIST) $(if $(SIM_SVA_LIST),-F $(SIM_SVA_LIST)) dv/sim/hmp_tap.sv \
 	  --Mdir $(SIM_BUILD)/$*/obj -o $(abspath $(SIM_BUILD)/$*/hmp_sim) \
 	  -CFLAGS "-std=c++17 -O2 -isystem /usr/include/eigen3 -I$(abspath sw) -I$(abspath dv/model) -I$(abspath dv/sim) $(SIM_DEFINES_$*)" \

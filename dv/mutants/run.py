@@ -21,8 +21,10 @@ RUN_LIMIT = 600
 MAX_WAIVERS = 2
 
 # each copy builds in its own build/ folder, whatever make settings called this script
+# and without coverage counters, which only slow a build whose outcome is pass or fail
 CHILD_ENV = {key: value for key, value in os.environ.items()
-             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "BUILD")}
+             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "BUILD", "HMP_COVERAGE_DIR")}
+CHILD_ENV["COVERAGE_FLAGS"] = ""
 
 
 def use_ccache(build):

@@ -1,11 +1,15 @@
 #include "bench.h"
 
 #include <algorithm>
+#include <cstdlib>
 
 #include "Vhmp_top.h"
 #include "check.h"
 #include "options.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace sim {
 
@@ -104,6 +108,9 @@ Bench::Bench(const Options& options, const hmp::Params& params) : params_(params
 
 Bench::~Bench() {
   top_->final();
+#if VM_COVERAGE
+  if (const char* coverage_file = std::getenv("HMP_COVERAGE_FILE")) context_->coveragep()->write(coverage_file);
+#endif
   active_bench = nullptr;
 }
 

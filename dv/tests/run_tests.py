@@ -56,7 +56,9 @@ def run_case(name, config, arguments):
         log.write_text(f"missing simulator {binary}\n")
         return name, False, 0.0, "no simulator"
     command = [str(binary), *arguments, "--dump", str(directory / "samples")]
-    environment = dict(os.environ, HMP_ROOT=str(ROOT))
+    coverage = directory / "coverage.dat"
+    coverage.unlink(missing_ok=True)
+    environment = dict(os.environ, HMP_ROOT=str(ROOT), HMP_COVERAGE_FILE=str(coverage))
     start = time.monotonic()
     try:
         result = subprocess.run(command, cwd=ROOT, env=environment, stdout=subprocess.PIPE,

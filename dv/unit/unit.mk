@@ -1,6 +1,7 @@
 UNIT_BUILD := $(BUILD)/unit
 UNIT_CASES := $(UNIT_BUILD)/cases
-UNIT_VERILATOR_FLAGS := --cc --exe --build --assert -O2 -j 4 --x-assign unique --x-initial unique -Wno-fatal
+UNIT_VERILATOR_FLAGS := --cc --exe --build --assert -O2 -j 4 --x-assign unique --x-initial unique -Wno-fatal \
+  $(COVERAGE_FLAGS)
 UNIT_CXXFLAGS := -std=c++17 -O2 -I$(abspath dv/model)
 UNIT_MODEL_SRCS = $(wildcard dv/model/hmp_model*.cpp)
 
@@ -51,6 +52,7 @@ UNIT_PARALLEL ?= 3
 unit-test:
 	@mkdir -p $(UNIT_CASES)
 	@rm -f $(UNIT_CASES)/cfr_stage.txt $(UNIT_CASES)/dpd_act.txt $(UNIT_BUILD)/failed.txt
+	@rm -rf $(HMP_COVERAGE_DIR) && mkdir -p $(HMP_COVERAGE_DIR)
 	@printf '%s\n' $(addprefix unit-run-,$(UNIT_TEST_CONFIGS)) $(UNIT_EXTRA_TARGETS) | \
 	  xargs -P $(UNIT_PARALLEL) -I{} sh -c '$(MAKE) --no-print-directory {} || echo {} >> $(UNIT_BUILD)/failed.txt'
 	@if [ -s $(UNIT_BUILD)/failed.txt ]; then echo "unit tests failed:"; cat $(UNIT_BUILD)/failed.txt; exit 1; fi

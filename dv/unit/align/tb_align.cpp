@@ -15,6 +15,7 @@
 
 #include "Vtb_align.h"
 #include "hmp_align_farrow.h"
+#include "../common/tb_coverage.h"
 #include "verilated.h"
 
 #ifndef HMP_CAPTURE_LEN
@@ -388,7 +389,10 @@ struct Bench {
     top->eval();
   }
 
-  ~Bench() { top->final(); }
+  ~Bench() {
+    top->final();
+    tb::write_coverage(context.get());
+  }
 
   void fail(const std::string& message) {
     if (errors.size() < 50) {

@@ -18,6 +18,7 @@
 #include "Vtb_cfr_stage.h"
 #include "hmp_model.h"
 #include "../common/tb_common.h"
+#include "../common/tb_coverage.h"
 #include "verilated.h"
 
 #ifndef HMP_NUM_CPG
@@ -89,7 +90,10 @@ class Bench {
     params.num_cpg = kNumCpg;
   }
 
-  ~Bench() { top->final(); }
+  ~Bench() {
+    top->final();
+    tb::write_coverage(context.get());
+  }
 
   // failures
   void fail(const std::string& message) {

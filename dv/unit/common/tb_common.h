@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "hmp_model.h"
+#include "tb_coverage.h"
 #include "verilated.h"
 
 namespace tb {
@@ -65,7 +66,10 @@ class BenchBase {
     top = std::make_unique<Top>(context.get(), "tb");
   }
 
-  ~BenchBase() { top->final(); }
+  ~BenchBase() {
+    top->final();
+    write_coverage(context.get());
+  }
 
   void fail(const std::string& message) {
     if (errors.size() < 40) {

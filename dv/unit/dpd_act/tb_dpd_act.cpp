@@ -15,6 +15,7 @@
 #include "Vtb_dpd_act.h"
 #include "hmp_model.h"
 #include "../common/tb_common.h"
+#include "../common/tb_coverage.h"
 #include "verilated.h"
 
 #ifndef HMP_MEM_DEPTH
@@ -115,7 +116,10 @@ class Bench {
     top = std::make_unique<Vtb_dpd_act>(context.get(), "tb");
   }
 
-  ~Bench() { top->final(); }
+  ~Bench() {
+    top->final();
+    tb::write_coverage(context.get());
+  }
 
   void fail(const std::string& message) {
     if (errors.size() < 40) {

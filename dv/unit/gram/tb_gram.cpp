@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "Vtb_gram.h"
+#include "../common/tb_coverage.h"
 #include "verilated.h"
 
 #ifndef HMP_MEM_DEPTH
@@ -252,7 +253,10 @@ class Bench {
     clear_inputs();
   }
 
-  ~Bench() { top->final(); }
+  ~Bench() {
+    top->final();
+    tb::write_coverage(context.get());
+  }
 
   void fail(const std::string& message) {
     if (errors.size() < 40) {

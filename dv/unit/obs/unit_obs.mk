@@ -3,7 +3,7 @@ UNIT_OBS_LENGTHS := 1024 4096
 UNIT_OBS_RTL = -F rtl/common.f rtl/hmp_adapt_seq.sv rtl/hmp_obs.sv \
   dv/sva/hmp_adapt_seq_chk.sv dv/sva/hmp_obs_chk.sv
 UNIT_OBS_FLAGS := --binary --timing --assert -O2 -j 4 --x-assign unique --x-initial unique -Wno-fatal \
-  -Wno-lint -Wno-style
+  -Wno-lint -Wno-style $(COVERAGE_FLAGS)
 
 .PHONY: unit-obs unit-run-regs_adapt $(addprefix unit-run-obs_,$(UNIT_OBS_LENGTHS))
 
@@ -11,7 +11,7 @@ unit-obs: $(addprefix unit-run-obs_,$(UNIT_OBS_LENGTHS)) unit-run-regs_adapt
 
 $(addprefix unit-run-obs_,$(UNIT_OBS_LENGTHS)): unit-run-obs_%: $(UNIT_BUILD)/obs_%/tb
 	@echo "unit obs_$*"
-	$(UNIT_BUILD)/obs_$*/tb +verilator+seed+$*
+	$(UNIT_BUILD)/obs_$*/tb +verilator+seed+$* +verilator+coverage+file+$(HMP_COVERAGE_DIR)/obs_$*.dat
 
 $(UNIT_BUILD)/obs_%/tb: $(UNIT_DEPS) $(wildcard $(UNIT_OBS_DIR)/*)
 	@mkdir -p $(UNIT_BUILD)/obs_$*/obj
@@ -25,7 +25,7 @@ UNIT_REGS_ADAPT_RTL = -F rtl/common.f rtl/hmp_regs_adapt.sv rtl/hmp_regs.sv \
 
 unit-run-regs_adapt: $(UNIT_BUILD)/regs_adapt/tb
 	@echo "unit regs_adapt"
-	$(UNIT_BUILD)/regs_adapt/tb
+	$(UNIT_BUILD)/regs_adapt/tb +verilator+coverage+file+$(HMP_COVERAGE_DIR)/regs_adapt.dat
 
 $(UNIT_BUILD)/regs_adapt/tb: $(UNIT_DEPS) $(wildcard $(UNIT_OBS_DIR)/*)
 	@mkdir -p $(UNIT_BUILD)/regs_adapt/obj

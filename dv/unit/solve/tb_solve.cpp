@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vtb_solve.h"
+#include "../common/tb_coverage.h"
 #include "verilated.h"
 
 #ifndef HMP_MEM_DEPTH
@@ -278,6 +279,11 @@ class Bench {
     top->cfg_mu = 0x4000;
     top->cfg_gain_bound = 0x8000;
     reset();
+  }
+
+  ~Bench() {
+    top->final();
+    tb::write_coverage(context_.get());
   }
 
   void fail(const std::string& message) { errors.push_back(name_ + ": " + message); }

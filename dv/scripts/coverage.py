@@ -1,0 +1,170 @@
+#!/usr/bin/env python3
+"""Merges the Verilator coverage files of a test run and prints line, branch and cover-point figures per unit."""
+import argparse
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+LINE_TARGET = 95.0
+BRANCH_TARGET = 90.0
+EXCLUSION_HEADING = "Coverage exclusions"
+
+
+class CoverageError(Exception):
+    pass
+
+
+def read_points(path, points):
+    """Adds the counts of one coverage file to points, keyed by (type, module, file, line, column, comment)."""
+    text = path.read_text(errors="replace")
+    if not text.startswith("# SystemC::Coverage"):
+        raise CoverageError(f"{path}: not a coverage file")
+    for number, line in enumerate(text.splitlines()[1:], 2):
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if not match:
+            raise CoverageError(f"{path}:{number}: cannot parse the line")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        try:
+            kind = fields["t"]
+            module = fields["page"].split("/", 1)[1].split("__", 1)[0]
+            key = (kind, module, fields["f"], int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+        except (KeyError, IndexError, ValueError):
+            raise CoverageError(f"{path}:{number}: a point without type, page, file or line")
+        points[key] += int(match.group(2))
+
+
+def test_names(path):
+    names = []
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if fields and not fields[0].startswith("#"):
+            names.append(fields[0])
+    return names
+
+
+def rtl_modules(root):
+    modules = {}
+    for path in sorted((root / "rtl").glob("*.sv")):
+        for name in re.findall(r"^module\s+(\w+)", path.read_text(), flags=re.MULTILINE):
+            modules[name] = path.relative_to(root).as_posix()
+    return modules
+
+
+def read_exclusions(path):
+    """Rows of the exclusion table in the verification document: file:line, kind, reason."""
+    lines = path.read_text().splitlines()
+    try:
+        start = lines.index(EXCLUSION_HEADING)
+    except ValueError:
+        raise CoverageError(f"{path}: no section '{EXCLUSION_HEADING}'")
+    exclusions = {}
+    for line in lines[start + 2:]:
+        if re.fullmatch(r"[-~^]{3,}", line):
+            break
+        match = re.match(r"^(rtl/\S+\.sv):(\d+)\s+(line|branch)\s+(\S.*)$", line)
+        if match:
+            exclusions[(match.group(1), int(match.group(2)), match.group(3))] = match.group(4).strip()
+    return exclusions
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("files", nargs="*", type=Path, help="further coverage files, or folders searched for *.dat")
+    parser.add_argument("--build", type=Path, help="build folder of a test run: every top-level test of the list "
+                        "and the unit testbenches must have left coverage files there")
+    parser.add_argument("--doc", type=Path, default=ROOT / "doc" / "verification.rst")
+    parser.add_argument("--uncovered", type=Path, help="write every uncovered point to this file")
+    parser.add_argument("--strict", action="store_true", help="fail when a unit or cover point misses its target")
+    args = parser.parse_args()
+
+    points = defaultdict(int)
+    try:
+        inputs = []
+        if args.build:
+            for name in test_names(ROOT / "dv" / "tests" / "cases" / "tests.txt"):
+                path = args.build / "tests" / name / "coverage.dat"
+                if not path.is_file():
+                    raise CoverageError(f"no coverage file for test {name} ({path})")
+                inputs.append(path)
+            unit = sorted((args.build / "unit" / "coverage").glob("*.dat"))
+            if not unit:
+                raise CoverageError(f"no coverage files of the unit testbenches in {args.build / 'unit' / 'coverage'}")
+            inputs.extend(unit)
+        for item in args.files:
+            if item.is_dir():
+                inputs.extend(sorted(item.rglob("*.dat")))
+            elif item.is_file():
+                inputs.append(item)
+            else:
+                raise CoverageError(f"missing coverage input {item}")
+        if not inputs:
+            raise CoverageError("no coverage files")
+        for path in inputs:
+            read_points(path, points)
+        exclusions = read_exclusions(args.doc)
+    except CoverageError as error:
+        print(f"coverage: {error}")
+        return 1
+    print(f"coverage: {len(inputs)} files, {len(points)} points")
+
+    modules = rtl_modules(ROOT)
+    figures = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    uncovered = []
+    used_exclusions = set()
+    bins = []
+    for (kind, module, file, line, column, comment), count in sorted(points.items()):
+        if kind == "user" or file.startswith("dv/"):
+            if kind == "user":
+                bins.append((module, file, line, comment, count))
+            continue
+        if module not in modules or kind not in ("line", "branch"):
+            continue
+        excluded = (file, line, kind) in exclusions
+        if excluded:
+            used_exclusions.add((file, line, kind))
+            continue
+        figure = figures[module][kind]
+        figure[1] += 1
+        if count > 0:
+            figure[0] += 1
+        else:
+            uncovered.append(f"{file}:{line} {kind} {comment} ({module})")
+
+    failed = False
+    print(f"{'unit':28s} {'lines':>14s} {'branches':>14s}")
+    for module in sorted(modules):
+        if module not in figures:
+            print(f"{module:28s} no statements")
+            continue
+        lines, branches = figures[module]["line"], figures[module]["branch"]
+        text = []
+        for (hit, total), target in ((lines, LINE_TARGET), (branches, BRANCH_TARGET)):
+            percent = 100.0 * hit / total if total else 100.0
+            mark = "" if percent >= target else " below"
+            failed |= percent < target
+            text.append(f"{percent:6.1f} % {hit:4d}/{total:<4d}{mark}")
+        print(f"{module:28s} " + "  ".join(text))
+
+    stale = sorted(set(exclusions) - used_exclusions)
+    for file, line, kind in stale:
+        print(f"exclusion {file}:{line} {kind} matches no coverage point")
+        failed = True
+
+    if bins:
+        print("cover points")
+        for module, file, line, comment, count in bins:
+            print(f"  {module}.{comment} {count}")
+            failed |= count == 0
+
+    if args.uncovered:
+        args.uncovered.write_text("".join(item + "\n" for item in uncovered))
+        print(f"{len(uncovered)} uncovered points listed in {args.uncovered}")
+    print(f"coverage targets {LINE_TARGET:.0f} % of lines and {BRANCH_TARGET:.0f} % of branches per unit, "
+          f"every cover point hit: {'missed' if failed else 'met'}")
+    return 1 if failed and args.strict else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
