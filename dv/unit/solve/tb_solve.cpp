@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vtb_solve.h"
+#include "../common/tb_coverage.h"
 #include "verilated.h"
 
 #ifndef HMP_MEM_DEPTH
@@ -286,6 +287,11 @@ class Bench {
     top->cfg_adapt_busy = 0;
     top->cfg_peak = 0;
     reset();
+  }
+
+  ~Bench() {
+    top->final();
+    tb::write_coverage(context_.get());
   }
 
   void fail(const std::string& message) { errors.push_back(name_ + ": " + message); }
