@@ -6,7 +6,13 @@ set liberty $::env(PLATFORM_DIR)/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 set dont_use {-dont_use sg13g2_lgcp_1 -dont_use sg13g2_sighold -dont_use sg13g2_slgcp_1 -dont_use sg13g2_dfrbp_2}
 
 yosys read_liberty -lib $liberty
-yosys read_slang -F $::env(HMP_RTL)/hmp.f -D HMP_IHP_CELLS --top hmp_top --keep-hierarchy
+
+# the SRAM macros stay black boxes, so a unit with a RAM is not counted as a flop array
+set sram_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+foreach macro [glob -directory $sram_dir RM_IHPSG13_*_typ_1p20V_25C.lib] {
+  yosys read_liberty -lib $macro
+}
+yosys read_slang -F $::env(HMP_RTL)/hmp.f -D HMP_IHP_CELLS -D HMP_IHP_MACROS --top hmp_top --keep-hierarchy
 
 # the front end names a module after its instance path
 yosys tee -q -o $report.modules ls
