@@ -26,7 +26,7 @@ module hmp_carrier
   // the filter holds group, tree and result registers
   localparam int unsigned FIR_STAGE = 3;
   localparam int unsigned MIX_STAGE = FIR_STAGE;
-  localparam int unsigned GAIN_STAGE = MIX_STAGE + 3;
+  localparam int unsigned GAIN_STAGE = MIX_STAGE + 2;
   localparam int unsigned ACC_STAGE = GAIN_STAGE + 1;
   localparam int unsigned SUM_STAGE = ACC_STAGE + 1;
 
@@ -52,23 +52,20 @@ module hmp_carrier
   logic [NUM_CARRIERS-1:0][PHASE_WIDTH-1:0] freq;
   logic [NUM_CARRIERS-1:0][PHASE_WIDTH-1:0] phase;
   logic [NUM_CARRIERS-1:0] underflow;
-  iq_t line[NUM_CARRIERS][CHAN_TAPS];
+  iq_t accepted[NUM_CARRIERS];
   logic line_clk;
+  logic freq_clk;
+  logic phase_clk;
 
   logic engine_carrier;
-  logic engine_carrier_next;
   tag_t engine_tag;
   tag_t tag_pipe[SUM_STAGE];
   logic [ANGLE_WIDTH-1:0] engine_angle;
-  logic [ANGLE_WIDTH-1:0] angle_pipe[FIR_STAGE-1];
 
   iq_t filtered;
   sample_t sine;
   sample_t cosine;
 
-  sample_t mix_a_i;
-  sample_t mix_a_q;
-  sample_t mix_cosine;
   logic signed [FOLD_WIDTH-1:0] mix_a_sum;
   logic signed [FOLD_WIDTH-1:0] mix_trig_diff;
   logic signed [FOLD_WIDTH-1:0] mix_trig_sum;
@@ -115,7 +112,6 @@ module hmp_carrier
       slot_mark <= 1'b0;
       enable <= '0;
       tready <= '0;
-      freq <= '0;
     end else begin
       commit_pending <= (commit_pending || cfg.commit_start) && !mark_next;
       mark_slot <= mark_next;
@@ -124,47 +120,47 @@ module hmp_carrier
       end
       enable <= enable_next;
       tready <= slot_next ? enable_next : '0;
-      if (mark_next) begin
-        freq <= cfg.freq;
-      end
     end
   end
 
-  // The delay lines shift only in slots, so they run on a gated clock instead of holding
-  // through an enable multiplexer per flop. The gate also opens in reset to clear them.
-  hmp_clock_gate u_line_gate (
+  // Frequency words, phases and gains hold for many clocks, so they are clocked
+  // through gates that also open in reset.
+  hmp_clock_gate u_freq_gate (
       .clk(clk),
-      .enable(slot || !rst_n),
-      .gated_clk(line_clk)
+      .enable(mark_next || !rst_n),
+      .gated_clk(freq_clk)
   );
 
-  // carrier inputs, delay lines and phase accumulators
+  hmp_clock_gate u_phase_gate (
+      .clk(clk),
+      .enable(slot || !rst_n),
+      .gated_clk(phase_clk)
+  );
+
+  always_ff @(posedge freq_clk) begin
+    if (!rst_n) begin
+      freq <= '0;
+    end else begin
+      freq <= cfg.freq;
+    end
+  end
+
+  // carrier inputs and phase accumulators
   for (genvar q = 0; q < NUM_CARRIERS; q++) begin : g_input
-    iq_t accepted;
+    assign accepted[q] = (tready[q] && s_axis_tvalid[q]) ? s_axis_tdata[q] : '0;
 
-    assign accepted = (tready[q] && s_axis_tvalid[q]) ? s_axis_tdata[q] : '0;
-
-    always_ff @(posedge line_clk) begin
+    always_ff @(posedge phase_clk) begin
       if (!rst_n) begin
-        for (int k = 0; k < CHAN_TAPS; k++) begin
-          line[q][k] <= '0;
-        end
+        phase[q] <= '0;
       end else begin
-        line[q][0] <= accepted;
-        for (int k = 1; k < CHAN_TAPS; k++) begin
-          line[q][k] <= line[q][k-1];
-        end
+        phase[q] <= phase[q] + freq[q];
       end
     end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        phase[q] <= '0;
         underflow[q] <= 1'b0;
       end else begin
-        if (slot) begin
-          phase[q] <= phase[q] + freq[q];
-        end
         underflow[q] <= slot && tready[q] && !s_axis_tvalid[q];
       end
     end
@@ -183,30 +179,50 @@ module hmp_carrier
 
   // filter engine, carrier 0 in the cycle after a slot and carrier 1 in the next
   assign engine_carrier = (cadence == CADENCE_WIDTH'(2)) || (cadence == CADENCE_WIDTH'(4));
-  assign engine_carrier_next = (cadence_next == CADENCE_WIDTH'(2)) ||
-      (cadence_next == CADENCE_WIDTH'(4));
   assign engine_tag = '{valid: (cadence != '0), carrier: engine_carrier, mark: slot_mark};
 
+  // The delay lines shift only when a sample enters, so they run on a gated clock
+  // instead of holding through an enable multiplexer per flop. The gate also opens
+  // in reset to clear them.
   if (NUM_CARRIERS > 1) begin : g_two_engine
+    localparam int unsigned LINE_LENGTH = 2 * CHAN_TAPS - 1;
+
+    iq_t line[LINE_LENGTH];
+    iq_t line_in;
+    iq_t second_held;
     iq_t engine_taps[CHAN_TAPS];
 
-    // One select register per tap, so no net drives the multiplexers of the whole line.
-    // Each copy is a one-bit register of its own with the keep attribute, because
-    // synthesis splits a wider register into bits that lose the attribute and merges them.
-    for (genvar k = 0; k < CHAN_TAPS; k++) begin : g_tap
-      logic select;
+    // One line holds both carriers interleaved. Carrier 0 shifts in at the slot and
+    // carrier 1 one clock later, so the even positions hold the taps of carrier 0 in
+    // the clock after a slot and those of carrier 1 in the clock after that, and the
+    // engine reads them without a carrier multiplexer.
+    hmp_clock_gate u_line_gate (
+        .clk(clk),
+        .enable((cadence != CADENCE_WIDTH'(CADENCE - 1)) || !rst_n),
+        .gated_clk(line_clk)
+    );
 
-      (* keep *)
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          select <= 1'b0;
-        end else begin
-          select <= engine_carrier_next;
+    assign line_in = slot ? accepted[0] : second_held;
+
+    always_ff @(posedge line_clk) begin
+      if (!rst_n) begin
+        second_held <= '0;
+        for (int k = 0; k < LINE_LENGTH; k++) begin
+          line[k] <= '0;
+        end
+      end else begin
+        second_held <= accepted[1];
+        line[0] <= line_in;
+        for (int k = 1; k < LINE_LENGTH; k++) begin
+          line[k] <= line[k-1];
         end
       end
-
-      assign engine_taps[k] = select ? line[1][k] : line[0][k];
     end
+
+    for (genvar k = 0; k < CHAN_TAPS; k++) begin : g_tap
+      assign engine_taps[k] = line[2*k];
+    end
+
     assign engine_angle = engine_carrier ? phase[1][PHASE_WIDTH-1-:ANGLE_WIDTH]
         : phase[0][PHASE_WIDTH-1-:ANGLE_WIDTH];
 
@@ -216,14 +232,32 @@ module hmp_carrier
         .filtered(filtered)
     );
   end else begin : g_one_engine
-    logic unused_select;
+    iq_t line[CHAN_TAPS];
 
-    assign unused_select = engine_carrier_next;
-    assign engine_angle  = phase[0][PHASE_WIDTH-1-:ANGLE_WIDTH];
+    hmp_clock_gate u_line_gate (
+        .clk(clk),
+        .enable(slot || !rst_n),
+        .gated_clk(line_clk)
+    );
+
+    always_ff @(posedge line_clk) begin
+      if (!rst_n) begin
+        for (int k = 0; k < CHAN_TAPS; k++) begin
+          line[k] <= '0;
+        end
+      end else begin
+        line[0] <= accepted[0];
+        for (int k = 1; k < CHAN_TAPS; k++) begin
+          line[k] <= line[k-1];
+        end
+      end
+    end
+
+    assign engine_angle = phase[0][PHASE_WIDTH-1-:ANGLE_WIDTH];
 
     hmp_chan_fir u_fir (
         .clk(clk),
-        .taps(line[0]),
+        .taps(line),
         .filtered(filtered)
     );
   end
@@ -241,17 +275,10 @@ module hmp_carrier
     end
   end
 
-  always_ff @(posedge clk) begin
-    angle_pipe[0] <= engine_angle;
-    for (int k = 1; k < FIR_STAGE - 1; k++) begin
-      angle_pipe[k] <= angle_pipe[k-1];
-    end
-  end
-
-  // sine and cosine
+  // sine and cosine, registered alongside the filter result
   hmp_nco u_nco (
       .clk(clk),
-      .angle(angle_pipe[FIR_STAGE-2]),
+      .angle(engine_angle),
       .sine(sine),
       .cosine(cosine)
   );
@@ -260,17 +287,15 @@ module hmp_carrier
   assign mix_i = MIX_SUM_WIDTH'(mix_k1) - MIX_SUM_WIDTH'(mix_k3) + MIX_ROUND;
   assign mix_q = MIX_SUM_WIDTH'(mix_k1) + MIX_SUM_WIDTH'(mix_k2) + MIX_ROUND;
 
-  always_ff @(posedge clk) begin
-    mix_a_i <= filtered.i;
-    mix_a_q <= filtered.q;
-    mix_cosine <= cosine;
-    mix_a_sum <= FOLD_WIDTH'(filtered.i) + FOLD_WIDTH'(filtered.q);
-    mix_trig_diff <= FOLD_WIDTH'(sine) - FOLD_WIDTH'(cosine);
-    mix_trig_sum <= FOLD_WIDTH'(sine) + FOLD_WIDTH'(cosine);
+  // each product takes its short pre-add in the same stage
+  assign mix_a_sum = FOLD_WIDTH'(filtered.i) + FOLD_WIDTH'(filtered.q);
+  assign mix_trig_diff = FOLD_WIDTH'(sine) - FOLD_WIDTH'(cosine);
+  assign mix_trig_sum = FOLD_WIDTH'(sine) + FOLD_WIDTH'(cosine);
 
-    mix_k1 <= MIX_PRODUCT_WIDTH'(mix_cosine) * MIX_PRODUCT_WIDTH'(mix_a_sum);
-    mix_k2 <= MIX_PRODUCT_WIDTH'(mix_a_i) * MIX_PRODUCT_WIDTH'(mix_trig_diff);
-    mix_k3 <= MIX_PRODUCT_WIDTH'(mix_a_q) * MIX_PRODUCT_WIDTH'(mix_trig_sum);
+  always_ff @(posedge clk) begin
+    mix_k1  <= MIX_PRODUCT_WIDTH'(cosine) * MIX_PRODUCT_WIDTH'(mix_a_sum);
+    mix_k2  <= MIX_PRODUCT_WIDTH'(filtered.i) * MIX_PRODUCT_WIDTH'(mix_trig_diff);
+    mix_k3  <= MIX_PRODUCT_WIDTH'(filtered.q) * MIX_PRODUCT_WIDTH'(mix_trig_sum);
 
     mixed.i <= saturate(64'(mix_i >>> TRIG_FRAC));
     mixed.q <= saturate(64'(mix_q >>> TRIG_FRAC));
@@ -282,12 +307,20 @@ module hmp_carrier
   assign sum_tag = tag_pipe[SUM_STAGE-1];
 
   for (genvar q = 0; q < NUM_CARRIERS; q++) begin : g_gain
+    logic gain_clk;
+
     assign gain_now[q] = gain_tag.mark ? cfg.gain[q] : gain[q];
 
-    always_ff @(posedge clk) begin
+    hmp_clock_gate u_gain_gate (
+        .clk(clk),
+        .enable((gain_tag.valid && gain_tag.mark && (gain_tag.carrier == q[0])) || !rst_n),
+        .gated_clk(gain_clk)
+    );
+
+    always_ff @(posedge gain_clk) begin
       if (!rst_n) begin
         gain[q] <= SAMPLE_WIDTH'(UNITY_GAIN);
-      end else if (gain_tag.valid && gain_tag.mark && (gain_tag.carrier == q[0])) begin
+      end else begin
         gain[q] <= cfg.gain[q];
       end
     end

@@ -31,6 +31,16 @@ package hmp_carrier_csd_pkg;
     return mask;
   endfunction
 
+  // position of the lowest set bit, 0 for an empty mask
+  function automatic int unsigned lowest_digit(digit_mask_t mask);
+    for (int d = 0; d < CSD_DIGITS; d++) begin
+      if (mask[d]) begin
+        return d;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic int unsigned csd_weight(int value);
     return $countones(csd_mask(value, 1'b0)) + $countones(csd_mask(value, 1'b1));
   endfunction

@@ -14,8 +14,8 @@ module hmp_carrier_sum_tree #(
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      group_sum[g] = '0;
-      for (int k = 0; k < RADIX; k++) begin
+      group_sum[g] = terms[g*RADIX];
+      for (int k = 1; k < RADIX; k++) begin
         if (g * RADIX + k < COUNT) begin
           group_sum[g] = group_sum[g] + terms[g*RADIX+k];
         end

@@ -51,25 +51,32 @@ module hmp_chan_fir
     return size;
   endfunction
 
-  // a folded operand lies within +-2^16
+  // A folded operand lies within +-2^16. Sums are in units of 2^CHAN_TRUNC_BIT,
+  // and each truncated digit term may add one unit to the bound.
+  function automatic longint term_bound(int coef);
+    return ((magnitude(coef) << (FOLD_WIDTH - 1)) >> CHAN_TRUNC_BIT) + longint'(csd_weight(coef));
+  endfunction
+
   function automatic int unsigned group_width(int unsigned group);
     longint bound = 0;
     for (int unsigned k = 0; k < TERMS; k++) begin
       if (GROUP_OF[k] == group) begin
-        bound += magnitude(int'(CHAN_COEF[k]));
+        bound += term_bound(int'(CHAN_COEF[k]));
       end
     end
-    return signed_width(bound << (FOLD_WIDTH - 1));
+    return signed_width(bound);
   endfunction
 
   localparam int unsigned GROUPS = GROUP_OF[TERMS-1] + 1;
   localparam int unsigned PARTIALS = (GROUPS + TREE_RADIX - 1) / TREE_RADIX;
 
+  localparam int unsigned ROUND_SHIFT = COEF_FRAC - CHAN_TRUNC_BIT;
+
   // enough bits for the largest sum and its rounding constant
   function automatic int unsigned sum_width();
-    longint bound = longint'(1) << (COEF_FRAC - 1);
+    longint bound = longint'(1) << (ROUND_SHIFT - 1);
     for (int unsigned k = 0; k < TERMS; k++) begin
-      bound += magnitude(int'(CHAN_COEF[k])) << (FOLD_WIDTH - 1);
+      bound += term_bound(int'(CHAN_COEF[k]));
     end
     return signed_width(bound);
   endfunction
@@ -111,7 +118,8 @@ module hmp_chan_fir
         hmp_csd_mult #(
             .COEF(int'(CHAN_COEF[FIRST+m])),
             .IN_WIDTH(FOLD_WIDTH),
-            .OUT_WIDTH(WIDTH)
+            .OUT_WIDTH(WIDTH),
+            .TRUNC(CHAN_TRUNC_BIT)
         ) u_mult (
             .operand(folded[FIRST+m]),
             .product(product[m])
@@ -119,8 +127,8 @@ module hmp_chan_fir
       end
 
       always_comb begin
-        sum = '0;
-        for (int m = 0; m < SIZE; m++) begin
+        sum = product[0];
+        for (int m = 1; m < SIZE; m++) begin
           sum = sum + product[m];
         end
       end
@@ -144,14 +152,15 @@ module hmp_chan_fir
 
     // last sum, round and saturate
     always_comb begin
-      total = SUM_WIDTH'(1) <<< (COEF_FRAC - 1);
-      for (int p = 0; p < PARTIALS; p++) begin
+      total = partial[0];
+      for (int p = 1; p < PARTIALS; p++) begin
         total = total + partial[p];
       end
+      total = total + (SUM_WIDTH'(1) <<< (ROUND_SHIFT - 1));
     end
 
     always_ff @(posedge clk) begin
-      result[part] <= saturate(64'(total >>> COEF_FRAC));
+      result[part] <= saturate(64'(total >>> ROUND_SHIFT));
     end
   end
 

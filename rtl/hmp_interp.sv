@@ -106,6 +106,24 @@ module hmp_interp
     return GROUP_OF[sum_index][term_count(sum_index)-1] + 1;
   endfunction
 
+  // groups hold consecutive products
+  function automatic int unsigned group_first(int unsigned sum_index, int unsigned group);
+    for (int unsigned k = 0; k < term_count(sum_index); k++) begin
+      if (GROUP_OF[sum_index][k] == group) begin
+        return k;
+      end
+    end
+    return term_count(sum_index);
+  endfunction
+
+  function automatic int unsigned group_size(int unsigned sum_index, int unsigned group);
+    int unsigned size = 0;
+    for (int unsigned k = 0; k < term_count(sum_index); k++) begin
+      size += (GROUP_OF[sum_index][k] == group) ? 1 : 0;
+    end
+    return size;
+  endfunction
+
   // lowest digit of a group, below which its sum is always zero
   function automatic int unsigned group_shift(int unsigned sum_index, int unsigned group);
     int unsigned shift = NO_DIGIT;
@@ -179,8 +197,8 @@ module hmp_interp
 
   localparam int unsigned TOTAL_WIDTH = widest_output();
 
-  // in.valid to the ring write: history, then group registers
-  localparam int unsigned PUSH_STAGE = 2;
+  // in.valid to the ring write of Q: history, group registers of I, then of Q
+  localparam int unsigned PUSH_STAGE = 3;
 
   logic history_clk;
   sample_t history[PARTS][TAPS];
@@ -188,8 +206,13 @@ module hmp_interp
   logic [PUSH_STAGE-1:0] mark_pipe;
   logic push;
   logic push_mark;
+  logic write_i;
+  sample_t engine_history[TAPS];
+  logic signed [FOLD_WIDTH-1:0] fold_sum[SUM_TERMS];
+  logic signed [FOLD_WIDTH-1:0] fold_diff[HALF];
+  logic signed [TOTAL_WIDTH-1:0] total[SUMS];
 
-  sample_t phase_out[PARTS][INTERP_FACTOR];
+  sample_t phase_out[INTERP_FACTOR];
   iq_t ring[RING];
   logic write_half;
   logic even_mark;
@@ -225,117 +248,131 @@ module hmp_interp
     end
   end
 
-  for (genvar part = 0; part < PARTS; part++) begin : g_part
-    logic signed [FOLD_WIDTH-1:0] fold_sum[SUM_TERMS];
-    logic signed [FOLD_WIDTH-1:0] fold_diff[HALF];
-    logic signed [TOTAL_WIDTH-1:0] total[SUMS];
+  // One engine filters I in the cycle after an input and Q in the cycle after that.
+  // Inputs are at least two cycles apart, so the history holds for both. The
+  // component select has one register per tap, each a one-bit register with the
+  // keep attribute, so no net drives the multiplexers of the whole history.
+  for (genvar k = 0; k < TAPS; k++) begin : g_tap
+    logic select_q;
 
-    // symmetric fold
-    always_comb begin
-      for (int k = 0; k < HALF; k++) begin
-        fold_sum[k]  = FOLD_WIDTH'(history[part][k]) + FOLD_WIDTH'(history[part][TAPS-1-k]);
-        fold_diff[k] = FOLD_WIDTH'(history[part][k]) - FOLD_WIDTH'(history[part][TAPS-1-k]);
-      end
-      if (ODD != 0) begin
-        fold_sum[SUM_TERMS-1] = FOLD_WIDTH'(history[part][HALF]);
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        select_q <= 1'b1;
+      end else begin
+        select_q <= !in.valid;
       end
     end
 
-    for (genvar sum_index = 0; sum_index < SUMS; sum_index++) begin : g_sum
-      localparam int unsigned TERMS_HERE = term_count(sum_index);
-      localparam int unsigned GROUPS = group_count(sum_index);
-      localparam int unsigned OUTPUT = output_of(sum_index);
-      localparam int unsigned WIDTH = output_width(OUTPUT);
-      localparam int unsigned SHIFT = output_shift(OUTPUT);
-      localparam bit ROUNDED = !is_diff(sum_index);
-
-      logic signed [FOLD_WIDTH-1:0] operand[TERMS_HERE];
-      logic signed [WIDTH-1:0] aligned[GROUPS];
-      logic signed [WIDTH-1:0] sum_here;
-
-      if (GROUPS > MAX_GROUPS) begin : g_depth
-        $error("hmp_interp: too many product groups for the output stage");
-      end
-
-      if (is_diff(sum_index)) begin : g_diff
-        assign operand = fold_diff;
-      end else begin : g_fold
-        assign operand = fold_sum;
-      end
-
-      // constant products, summed per group and registered without the zero
-      // bits below the group's lowest digit
-      for (genvar g = 0; g < GROUPS; g++) begin : g_group
-        localparam int unsigned LOW = group_shift(sum_index, g);
-        localparam int unsigned FULL_WIDTH = signed_width(group_bound(sum_index, g));
-        localparam int unsigned KEPT_WIDTH = WIDTH - (LOW - SHIFT);
-        localparam int unsigned GROUP_WIDTH = (FULL_WIDTH < KEPT_WIDTH) ? FULL_WIDTH : KEPT_WIDTH;
-
-        logic signed [GROUP_WIDTH-1:0] product[TERMS_HERE];
-        logic signed [GROUP_WIDTH-1:0] sum;
-        logic signed [GROUP_WIDTH-1:0] held;
-
-        for (genvar k = 0; k < TERMS_HERE; k++) begin : g_term
-          if (GROUP_OF[sum_index][k] == g) begin : g_member
-            hmp_csd_mult #(
-                .COEF(term_coef(sum_index, k) >>> LOW),
-                .IN_WIDTH(FOLD_WIDTH),
-                .OUT_WIDTH(GROUP_WIDTH)
-            ) u_mult (
-                .operand(operand[k]),
-                .product(product[k])
-            );
-          end else begin : g_other
-            assign product[k] = '0;
-          end
-        end
-
-        always_comb begin
-          sum = '0;
-          for (int k = 0; k < TERMS_HERE; k++) begin
-            sum = sum + product[k];
-          end
-        end
-
-        always_ff @(posedge clk) begin
-          held <= sum;
-        end
-
-        assign aligned[g] = WIDTH'(held) <<< (LOW - SHIFT);
-      end
-
-      // the rounding constant rides on the sum that is added, not subtracted
-      always_comb begin
-        sum_here = ROUNDED ? WIDTH'(1) <<< (round_shift(OUTPUT) - 1 - SHIFT) : '0;
-        for (int g = 0; g < GROUPS; g++) begin
-          sum_here = sum_here + aligned[g];
-        end
-      end
-
-      assign total[sum_index] = TOTAL_WIDTH'(sum_here);
-    end
-
-    for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
-      localparam int unsigned WIDTH = output_width(pair);
-      localparam int unsigned SHIFT = round_shift(pair) - output_shift(pair);
-
-      logic signed [WIDTH-1:0] twice_early;
-      logic signed [WIDTH-1:0] twice_late;
-
-      assign twice_early = WIDTH'(total[2*pair] + total[2*pair+1]);
-      assign twice_late = WIDTH'(total[2*pair] - total[2*pair+1]);
-      assign phase_out[part][pair] = saturate(64'(twice_early >>> SHIFT));
-      assign phase_out[part][INTERP_FACTOR-1-pair] = saturate(64'(twice_late >>> SHIFT));
-    end
-
-    localparam int unsigned CENTER_WIDTH = output_width(PAIRS);
-    localparam int unsigned CENTER_SHIFT = round_shift(PAIRS) - output_shift(PAIRS);
-
-    logic signed [CENTER_WIDTH-1:0] center_rounded;
-
-    assign center_rounded = CENTER_WIDTH'(total[CENTER_SUM]);
-    assign phase_out[part][CENTER_PHASE] = saturate(64'(center_rounded >>> CENTER_SHIFT));
+    assign engine_history[k] = select_q ? history[1][k] : history[0][k];
   end
+
+  // symmetric fold
+  always_comb begin
+    for (int k = 0; k < HALF; k++) begin
+      fold_sum[k]  = FOLD_WIDTH'(engine_history[k]) + FOLD_WIDTH'(engine_history[TAPS-1-k]);
+      fold_diff[k] = FOLD_WIDTH'(engine_history[k]) - FOLD_WIDTH'(engine_history[TAPS-1-k]);
+    end
+    if (ODD != 0) begin
+      fold_sum[SUM_TERMS-1] = FOLD_WIDTH'(engine_history[HALF]);
+    end
+  end
+
+  for (genvar sum_index = 0; sum_index < SUMS; sum_index++) begin : g_sum
+    localparam int unsigned TERMS_HERE = term_count(sum_index);
+    localparam int unsigned GROUPS = group_count(sum_index);
+    localparam int unsigned OUTPUT = output_of(sum_index);
+    localparam int unsigned WIDTH = output_width(OUTPUT);
+    localparam int unsigned SHIFT = output_shift(OUTPUT);
+    localparam bit ROUNDED = !is_diff(sum_index);
+
+    logic signed [FOLD_WIDTH-1:0] operand[TERMS_HERE];
+    logic signed [WIDTH-1:0] aligned[GROUPS];
+    logic signed [WIDTH-1:0] sum_here;
+
+    if (GROUPS > MAX_GROUPS) begin : g_depth
+      $error("hmp_interp: too many product groups for the output stage");
+    end
+
+    if (is_diff(sum_index)) begin : g_diff
+      assign operand = fold_diff;
+    end else begin : g_fold
+      assign operand = fold_sum;
+    end
+
+    // constant products, summed per group and registered without the zero
+    // bits below the group's lowest digit
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      localparam int unsigned LOW = group_shift(sum_index, g);
+      localparam int unsigned FULL_WIDTH = signed_width(group_bound(sum_index, g));
+      localparam int unsigned KEPT_WIDTH = WIDTH - (LOW - SHIFT);
+      localparam int unsigned GROUP_WIDTH = (FULL_WIDTH < KEPT_WIDTH) ? FULL_WIDTH : KEPT_WIDTH;
+      localparam int unsigned FIRST = group_first(sum_index, g);
+      localparam int unsigned SIZE = group_size(sum_index, g);
+
+      logic signed [GROUP_WIDTH-1:0] product[SIZE];
+      logic signed [GROUP_WIDTH-1:0] sum;
+      logic signed [GROUP_WIDTH-1:0] held;
+
+      for (genvar m = 0; m < SIZE; m++) begin : g_term
+        hmp_csd_mult #(
+            .COEF(term_coef(sum_index, FIRST + m) >>> LOW),
+            .IN_WIDTH(FOLD_WIDTH),
+            .OUT_WIDTH(GROUP_WIDTH)
+        ) u_mult (
+            .operand(operand[FIRST+m]),
+            .product(product[m])
+        );
+      end
+
+      always_comb begin
+        sum = product[0];
+        for (int m = 1; m < SIZE; m++) begin
+          sum = sum + product[m];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        held <= sum;
+      end
+
+      assign aligned[g] = WIDTH'(held) <<< (LOW - SHIFT);
+    end
+
+    // the rounding constant rides on the sum that is added, not subtracted
+    always_comb begin
+      sum_here = aligned[0];
+      for (int g = 1; g < GROUPS; g++) begin
+        sum_here = sum_here + aligned[g];
+      end
+      if (ROUNDED) begin
+        sum_here = sum_here + (WIDTH'(1) <<< (round_shift(OUTPUT) - 1 - SHIFT));
+      end
+    end
+
+    assign total[sum_index] = TOTAL_WIDTH'(sum_here);
+  end
+
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
+    localparam int unsigned WIDTH = output_width(pair);
+    localparam int unsigned SHIFT = round_shift(pair) - output_shift(pair);
+
+    logic signed [WIDTH-1:0] twice_early;
+    logic signed [WIDTH-1:0] twice_late;
+
+    assign twice_early = WIDTH'(total[2*pair] + total[2*pair+1]);
+    assign twice_late = WIDTH'(total[2*pair] - total[2*pair+1]);
+    assign phase_out[pair] = saturate(64'(twice_early >>> SHIFT));
+    assign phase_out[INTERP_FACTOR-1-pair] = saturate(64'(twice_late >>> SHIFT));
+  end
+
+  localparam int unsigned CENTER_WIDTH = output_width(PAIRS);
+  localparam int unsigned CENTER_SHIFT = round_shift(PAIRS) - output_shift(PAIRS);
+
+  logic signed [CENTER_WIDTH-1:0] center_rounded;
+
+  assign center_rounded = CENTER_WIDTH'(total[CENTER_SUM]);
+  assign phase_out[CENTER_PHASE] = saturate(64'(center_rounded >>> CENTER_SHIFT));
 
   // valid and mark alongside the arithmetic
   always_ff @(posedge clk) begin
@@ -348,6 +385,7 @@ module hmp_interp
     end
   end
 
+  assign write_i = valid_pipe[PUSH_STAGE-2];
   assign push = valid_pipe[PUSH_STAGE-1];
   assign push_mark = mark_pipe[PUSH_STAGE-1];
 
@@ -355,26 +393,37 @@ module hmp_interp
   // always holds an even composite sample, the only kind that is marked
   assign pop = occupancy >= OCCUPANCY_WIDTH'(LANES);
 
-  // each half of the ring holds its samples for five clocks, so it is
-  // written on its own gated clock
+  // Each half of the ring holds its samples for five clocks, so its I and Q
+  // fields are written on gated clocks of their own. I is written in the
+  // cycle before the push, when every sample of that half has been read.
   for (genvar half = 0; half < 2; half++) begin : g_ring
-    logic ring_clk;
-    iq_t entry[INTERP_FACTOR];
+    logic i_clk;
+    logic q_clk;
+    sample_t entry_i[INTERP_FACTOR];
+    sample_t entry_q[INTERP_FACTOR];
 
-    hmp_clock_gate u_ring_gate (
+    hmp_clock_gate u_i_gate (
         .clk(clk),
-        .enable(push && (write_half == 1'(half))),
-        .gated_clk(ring_clk)
+        .enable(write_i && (write_half == 1'(half))),
+        .gated_clk(i_clk)
     );
 
-    always_ff @(posedge ring_clk) begin
-      for (int p = 0; p < INTERP_FACTOR; p++) begin
-        entry[p] <= '{q: phase_out[1][p], i: phase_out[0][p]};
-      end
+    hmp_clock_gate u_q_gate (
+        .clk(clk),
+        .enable(push && (write_half == 1'(half))),
+        .gated_clk(q_clk)
+    );
+
+    always_ff @(posedge i_clk) begin
+      entry_i <= phase_out;
+    end
+
+    always_ff @(posedge q_clk) begin
+      entry_q <= phase_out;
     end
 
     for (genvar p = 0; p < INTERP_FACTOR; p++) begin : g_entry
-      assign ring[INTERP_FACTOR*half+p] = entry[p];
+      assign ring[INTERP_FACTOR*half+p] = '{q: entry_q[p], i: entry_i[p]};
     end
   end
 

@@ -8,32 +8,76 @@ module hmp_nco
     output sample_t cosine
 );
 
-  localparam int unsigned INDEX_WIDTH = SINE_INDEX_WIDTH;
+  localparam int unsigned INDEX_WIDTH = $clog2(NCO_ENTRIES);
+
+  typedef logic [NCO_FIELD_WIDTH-1:0] field_t;
 
   logic [1:0] quadrant;
+  logic upper_octant;
   logic [INDEX_WIDTH-1:0] index;
-  logic [INDEX_WIDTH-1:0] sine_index;
-  logic [INDEX_WIDTH-1:0] cosine_index;
-  logic sine_negative;
-  logic cosine_negative;
-  sample_t sine_magnitude;
-  sample_t cosine_magnitude;
 
-  assign quadrant = angle[INDEX_WIDTH+:2];
-  assign index = angle[INDEX_WIDTH-1:0];
+  logic [1:0] read_quadrant;
+  logic read_upper;
+  logic [INDEX_WIDTH-1:0] read_index;
 
-  // odd quadrants read the table backwards; cosine is one quadrant ahead
-  assign sine_index = quadrant[0] ? ~index : index;
-  assign cosine_index = quadrant[0] ? index : ~index;
-  assign sine_negative = quadrant[1];
-  assign cosine_negative = quadrant[1] ^ quadrant[0];
+  logic [1:0] word_quadrant;
+  logic word_upper;
+  logic [NCO_WORD_WIDTH-1:0] word;
+  field_t low_field;
+  field_t high_field;
+  sample_t octant_sine;
+  sample_t octant_cosine;
+  sample_t sine_next;
+  sample_t cosine_next;
 
-  assign sine_magnitude = SINE_QUARTER[sine_index];
-  assign cosine_magnitude = SINE_QUARTER[cosine_index];
+  // octant fold
+  assign quadrant = angle[SINE_INDEX_WIDTH+:2];
+  assign upper_octant = angle[SINE_INDEX_WIDTH-1];
+  assign index = upper_octant ? ~angle[INDEX_WIDTH-1:0] : angle[INDEX_WIDTH-1:0];
 
   always_ff @(posedge clk) begin
-    sine   <= sine_negative ? -sine_magnitude : sine_magnitude;
-    cosine <= cosine_negative ? -cosine_magnitude : cosine_magnitude;
+    read_quadrant <= quadrant;
+    read_upper <= upper_octant;
+    read_index <= index;
+  end
+
+  // one table read gives both values
+  always_ff @(posedge clk) begin
+    word_quadrant <= read_quadrant;
+    word_upper <= read_upper;
+    word <= NCO_OCTANT[read_index];
+  end
+
+  // the upper octant swaps the fields, and the quadrant rotates and negates
+  assign low_field = word[NCO_FIELD_WIDTH-1:0];
+  assign high_field = word[NCO_WORD_WIDTH-1:NCO_FIELD_WIDTH];
+  assign octant_sine = SAMPLE_WIDTH'(word_upper ? high_field : low_field);
+  assign octant_cosine = SAMPLE_WIDTH'(word_upper ? low_field : high_field);
+
+  always_comb begin
+    unique case (word_quadrant)
+      2'd0: begin
+        sine_next   = octant_sine;
+        cosine_next = octant_cosine;
+      end
+      2'd1: begin
+        sine_next   = octant_cosine;
+        cosine_next = -octant_sine;
+      end
+      2'd2: begin
+        sine_next   = -octant_sine;
+        cosine_next = -octant_cosine;
+      end
+      default: begin
+        sine_next   = -octant_cosine;
+        cosine_next = octant_sine;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    sine   <= sine_next;
+    cosine <= cosine_next;
   end
 
 endmodule

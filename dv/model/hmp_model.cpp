@@ -1,4 +1,5 @@
 #include <cstddef>
+#include <vector>
 
 #include "hmp_coef.h"
 #include "hmp_model.h"
@@ -24,23 +25,70 @@ int32_t saturate(int64_t value) {
 
 bool saturates(int64_t value) { return value > 32767 || value < -32767; }
 
-int32_t nco_sine(uint32_t angle) {
+NcoValue nco_lookup(uint32_t angle) {
   const uint32_t u = angle & 0xFFF;
   const uint32_t quadrant = u >> 10;
   const uint32_t index = u & 0x3FF;
+  const bool second = (index & 0x200) != 0;
+  const uint32_t j = second ? 1023 - index : index;
+  const int32_t s_value = static_cast<int32_t>(kNcoOctant[j] & 0x7FFF);
+  const int32_t c_value = static_cast<int32_t>((kNcoOctant[j] >> 15) & 0x7FFF);
+  const int32_t s0 = second ? c_value : s_value;
+  const int32_t c0 = second ? s_value : c_value;
   switch (quadrant) {
     case 0:
-      return static_cast<int32_t>(kSineQuarter[index]);
+      return {s0, c0};
     case 1:
-      return static_cast<int32_t>(kSineQuarter[1023 - index]);
+      return {c0, -s0};
     case 2:
-      return -static_cast<int32_t>(kSineQuarter[index]);
+      return {-s0, -c0};
     default:
-      return -static_cast<int32_t>(kSineQuarter[1023 - index]);
+      return {-c0, s0};
   }
 }
 
-int32_t nco_cosine(uint32_t angle) { return nco_sine((angle + 1024) & 0xFFF); }
+int32_t nco_sine(uint32_t angle) { return nco_lookup(angle).sine; }
+
+int32_t nco_cosine(uint32_t angle) { return nco_lookup(angle).cosine; }
+
+std::vector<int> signed_digits(int64_t value) {
+  std::vector<int> digits;
+  while (value != 0) {
+    int digit = 0;
+    if (value & 1) {
+      digit = 2 - static_cast<int>(value & 3);
+      value -= digit;
+    }
+    digits.push_back(digit);
+    value /= 2;
+  }
+  return digits;
+}
+
+int64_t truncated_term(int64_t folded, int bit) {
+  if (bit >= kChanExactBit) {
+    return folded * (int64_t{1} << bit);
+  }
+  const int64_t shift = kChanExactBit - bit;
+  return (folded >> shift) * (int64_t{1} << kChanExactBit);
+}
+
+int64_t channel_sum(const std::vector<Iq>& history, int32_t Iq::*component) {
+  const int taps = static_cast<int>(kChanTaps);
+  const int half = (taps - 1) / 2;
+  int64_t sum = 0;
+  for (int k = 0; k <= half; ++k) {
+    const int64_t folded =
+        k < half ? int64_t{history[k].*component} + history[taps - 1 - k].*component : int64_t{history[k].*component};
+    const std::vector<int> digits = signed_digits(kChanCoef[k]);
+    for (size_t bit = 0; bit < digits.size(); ++bit) {
+      if (digits[bit] != 0) {
+        sum += digits[bit] * truncated_term(folded, static_cast<int>(bit));
+      }
+    }
+  }
+  return sum;
+}
 
 // carrier path
 
@@ -76,15 +124,8 @@ Iq CarrierModel::step(const SlotInput& input) {
     }
 
     // channel filter
-    int64_t acc_i = 0;
-    int64_t acc_q = 0;
-    for (int k = 0; k < taps; ++k) {
-      const int64_t coef = kChanCoef[k];
-      acc_i += coef * history[k].i;
-      acc_q += coef * history[k].q;
-    }
-    const int64_t a_i = saturate(round_shift(acc_i, 17));
-    const int64_t a_q = saturate(round_shift(acc_q, 17));
+    const int64_t a_i = saturate(round_shift(channel_sum(history, &Iq::i), 17));
+    const int64_t a_q = saturate(round_shift(channel_sum(history, &Iq::q), 17));
 
     // mixer
     const uint32_t angle = phase_[carrier] >> 20;

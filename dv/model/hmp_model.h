@@ -36,9 +36,23 @@ int64_t round_shift(int64_t value, int shift);
 int32_t saturate(int64_t value);
 bool saturates(int64_t value);
 
-// nco sine and cosine of the 12-bit angle ph[31:20]
+// nco sine and cosine of the 12-bit angle ph[31:20], from one octant table word
+struct NcoValue {
+  int32_t sine = 0;
+  int32_t cosine = 0;
+};
+NcoValue nco_lookup(uint32_t angle);
 int32_t nco_sine(uint32_t angle);
 int32_t nco_cosine(uint32_t angle);
+
+// channel filter: lowest bit of a signed-digit term kept exact, lower terms truncated to it
+constexpr int kChanExactBit = 10;
+
+// canonical signed digits of a coefficient, lowest first, each -1, 0 or +1
+std::vector<int> signed_digits(int64_t value);
+
+// channel filter sum F of one component over a history, newest sample at index 0
+int64_t channel_sum(const std::vector<Iq>& history, int32_t Iq::*component);
 
 // carrier input of one accept slot
 struct SlotInput {

@@ -18,6 +18,11 @@ PAPR is the level in dB above the mean power that the CCDF of the
 instantaneous power reaches at 1e-4 (0.01%), which needs at least 100,000
 samples.
 
+With --tone K the file holds a whole number of periods of one complex tone,
+K cycles over the file length. Its FFT without a window puts the tone in bin
+K and every spur exactly in a bin, and the largest other bin relative to the
+tone is printed as the spur level in dBc.
+
 Output is one `key value` line per figure. The exit status is nonzero when a
 requested figure cannot be computed.
 """
@@ -133,6 +138,22 @@ def papr(x):
     return 10 * np.log10(level / mean)
 
 
+def tone_spur(x, cycles):
+    size = x.size
+    if size < 1024 or size & (size - 1):
+        raise ValueError(f"the tone record must be a power of two of at least 1024 samples, got {size}")
+    power = np.abs(np.fft.fft(x)) ** 2
+    carrier = cycles % size
+    if int(np.argmax(power)) != carrier:
+        raise ValueError(f"the largest bin is {int(np.argmax(power))}, the tone should be in bin {carrier}")
+    others = power.copy()
+    others[carrier] = 0.0
+    spur = int(np.argmax(others))
+    level = 10 * np.log10(max(others[spur], 1e-30) / power[carrier])
+    tone_dbfs = 10 * np.log10(power[carrier] / size ** 2 / 32767 ** 2)
+    return level, spur if spur < size // 2 else spur - size, tone_dbfs
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("file", nargs="?", help="samples, int16 I and Q interleaved")
@@ -146,6 +167,7 @@ def main():
     parser.add_argument("--evm-edge", type=int, default=256, help="aligned samples dropped at each end for EVM")
     parser.add_argument("--no-aclr", action="store_true", help="skip ACLR")
     parser.add_argument("--no-papr", action="store_true", help="skip PAPR")
+    parser.add_argument("--tone", type=int, metavar="K", help="spur level of a tone of K cycles over the file")
     # a carrier below 0 Hz would read as an option
     argv = sys.argv[1:]
     for index in range(len(argv) - 1):
@@ -167,6 +189,16 @@ def main():
     print(f"samples {x.size}")
     if x.size:
         print(f"rms_dbfs {10 * np.log10(max(np.mean(np.abs(x) ** 2), 1e-30) / 32767 ** 2):.3f}")
+
+    if args.tone is not None:
+        try:
+            level, spur, tone_dbfs = tone_spur(x, args.tone)
+            print(f"tone_dbfs {tone_dbfs:.3f}")
+            print(f"spur_bin {spur}")
+            print(f"spur_dbc {level:.2f}")
+        except ValueError as error:
+            print(f"error tone: {error}", file=sys.stderr)
+            status = 1
 
     if not args.no_aclr:
         try:

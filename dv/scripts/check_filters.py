@@ -12,8 +12,8 @@ interp.iq16 at 153.6 Msample/s. The interpolator output must equal
 upfirdn(INTERP_COEF, composite, up=5) / 2^17 within 0.5 LSB, or sit at
 +-32767 where that value saturates. With carrier 1 silent, the composite must
 equal upfirdn(CHAN_COEF, in0) / 2^17, turned by the NCO phasor of frequency
-word 0 and scaled by the carrier gain, within 1 LSB plus the rounding of the
-filter output through the phasor. The first outputs that depend on samples
+word 0 and scaled by the carrier gain, within 1 LSB plus the truncation and
+rounding of the filter output through the phasor. The first outputs that depend on samples
 before the dump are not compared. Any failed or impossible check exits
 nonzero.
 """
@@ -32,7 +32,9 @@ FULL_SCALE = 32767
 COEF_FRAC = 17
 TRIG_FRAC = 15
 GAIN_FRAC = 14
-TABLES = ("chancoef", "interpcoef", "sinequarter")
+TRUNC_BIT = 10
+NCO_FIELD = 15
+TABLES = ("chancoef", "interpcoef", "ncooctant")
 
 # specified responses (interface specification, Coefficient tables): sample rate,
 # passband and stopband edges in Hz, ripple and attenuation in dB, nominal gain
@@ -141,13 +143,40 @@ def check_responses(tables, quiet=False):
     return ok
 
 
+def csd_digits(value):
+    """Bit positions of the nonzero digits of the non-adjacent form."""
+    value = int(value)
+    positions = []
+    bit = 0
+    while value:
+        if value & 1:
+            positions.append(bit)
+            value -= 1 if (value & 3) == 1 else -1
+        value >>= 1
+        bit += 1
+    return positions
+
+
+def truncation_bound(chan):
+    """Largest error of the truncated filter sum, in output LSBs."""
+    half = (chan.size + 1) // 2
+    digits = sum(1 for value in chan[:half] for bit in csd_digits(value) if bit < TRUNC_BIT)
+    return digits * 2.0**TRUNC_BIT / 2**COEF_FRAC
+
+
+def word_zero_phasor(octant):
+    """Sine and cosine of angle 0, from the first octant entry."""
+    word = int(octant[0])
+    return word & ((1 << NCO_FIELD) - 1), word >> NCO_FIELD
+
+
 def check(directory, tables_path, gain):
     tables, source = load_tables(tables_path)
     chan = tables["chancoef"]
     interp_coef = tables["interpcoef"]
-    sine = tables["sinequarter"]
+    octant = tables["ncooctant"]
     print(f"tables from {source}: {chan.size} channel taps, {interp_coef.size} interpolator taps")
-    if interp_coef.size % 5 or chan.size % 2 == 0 or sine.size != 1024:
+    if interp_coef.size % 5 or chan.size % 2 == 0 or octant.size != 512:
         print("FAIL table sizes do not match the specification")
         return False
     ok = check_responses(tables)
@@ -173,12 +202,14 @@ def check(directory, tables_path, gain):
         ok = False
     else:
         filtered = clip(upfirdn(chan.astype(np.float64), files["in0"]) / 2**COEF_FRAC)
-        phasor = (sine[1023] + 1j * sine[0]) / 2**TRIG_FRAC
+        sin_value, cos_value = word_zero_phasor(octant)
+        phasor = (cos_value + 1j * sin_value) / 2**TRIG_FRAC
         mixed = clip(filtered * phasor)
         expected = mixed * gain / 2**GAIN_FRAC
-        # filter rounding through the phasor and gain, mixer rounding, sum rounding
+        # filter truncation and rounding through the phasor and gain, mixer rounding, sum rounding
         scale = abs(gain) / 2**GAIN_FRAC
-        bound = (0.5 * (abs(sine[1023]) + abs(sine[0])) / 2**TRIG_FRAC + 0.5) * scale
+        filter_error = 0.5 + truncation_bound(chan)
+        bound = (filter_error * (abs(cos_value) + abs(sin_value)) / 2**TRIG_FRAC + 0.5) * scale
         bound += 0.0 if gain == 2**GAIN_FRAC else 0.5
         ok &= compare("composite against upfirdn(CHAN_COEF, in0), word 0", files["composite"], expected, bound,
                       chan.size - 1)
@@ -203,10 +234,9 @@ def synthesize(directory, tables, seed):
 
     chan = tables["chancoef"]
     interp_coef = tables["interpcoef"]
-    sine = tables["sinequarter"]
     a_i = sat(round_shift(np.convolve(in0.real.astype(np.int64), chan)[:length], COEF_FRAC))
     a_q = sat(round_shift(np.convolve(in0.imag.astype(np.int64), chan)[:length], COEF_FRAC))
-    cos_value, sin_value = int(sine[1023]), int(sine[0])
+    sin_value, cos_value = word_zero_phasor(tables["ncooctant"])
     m_i = sat(round_shift(a_i * cos_value - a_q * sin_value, TRIG_FRAC))
     m_q = sat(round_shift(a_i * sin_value + a_q * cos_value, TRIG_FRAC))
     s_i = sat(round_shift(m_i * 2**GAIN_FRAC, GAIN_FRAC))
@@ -244,7 +274,7 @@ def selftest(tables_path):
 
     results.append(("tables meet their specified responses", check_responses(tables)))
     for key, index, delta in (("interpcoef", 2, 600), ("interpcoef", 27, 2000), ("chancoef", 0, 300),
-                              ("chancoef", 31, 1000)):
+                              ("chancoef", 23, 1000)):
         corrupted = {name: table.copy() for name, table in tables.items()}
         corrupted[key][index] += delta
         results.append((f"{key}[{index}] off by {delta} fails its response",

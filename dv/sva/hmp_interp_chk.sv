@@ -4,6 +4,7 @@ module hmp_interp_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic in_valid,
     input logic push,
     input logic pop,
     input logic [OCCUPANCY_WIDTH-1:0] occupancy,
@@ -40,6 +41,10 @@ module hmp_interp_chk #(
 
   assign periodic = (primed_cycles == 3'(PERIOD));
 
+  // one engine serves I and Q on the two clocks after an input
+  input_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid);
+
   no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       (32'(occupancy) + (push ? FACTOR : 0) - (pop ? LANES : 0)) <= RING);
@@ -67,6 +72,7 @@ bind hmp_interp hmp_interp_chk #(
 ) u_interp_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .in_valid(in.valid),
     .push(push),
     .pop(pop),
     .occupancy(occupancy),
