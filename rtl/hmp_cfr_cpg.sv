@@ -27,16 +27,12 @@ module hmp_cfr_cpg
   localparam int unsigned DELAY_ADDR_WIDTH = $clog2(DELAY_WORDS);
   localparam int unsigned READ_LAG = MAIN_DELAY - 2;
 
-  // sum of the main term and the pulse terms, then the rounded result waits out the unused levels
-  localparam int unsigned TREE_LEVELS = 4;
-  localparam int unsigned TREE_TERMS = 1 << TREE_LEVELS;
-  localparam int unsigned USED_LEVELS = $clog2(NUM_CPG + 1);
-  localparam int unsigned SAT_DELAY = TREE_LEVELS - USED_LEVELS + 1;
-  localparam int unsigned TREE_WIDTH = TERM_WIDTH + TREE_LEVELS;
+  // one carry-save sum of the main term and every product, registered once, then rounded and saturated
+  localparam int unsigned SUM_WIDTH = TERM_WIDTH + $clog2(2 * NUM_CPG + 1) + 1;
   localparam int unsigned CHANNELS = 2 * LANES;
   localparam int unsigned OUT_SHIFT = PULSE_TAP_WIDTH + PULSE_AMPLITUDE_WIDTH - SAMPLE_WIDTH - 1;
-  localparam logic [TREE_WIDTH-1:0] ROUND_HALF = TREE_WIDTH'(1 << (OUT_SHIFT - 1));
-  localparam int unsigned OUT_DELAY = MAIN_DELAY + TREE_LEVELS + 2;
+  localparam logic [SUM_WIDTH-1:0] ROUND_HALF = SUM_WIDTH'(1 << (OUT_SHIFT - 1));
+  localparam int unsigned OUT_DELAY = MAIN_DELAY + 2;
 
   // table banks and write tracking
   logic active_bank;
@@ -296,59 +292,31 @@ module hmp_cfr_cpg
     end
   end
 
-  // adder tree per lane and component, term 0 is the main path
-  logic signed [TREE_WIDTH-1:0] tree[CHANNELS][TREE_LEVELS+1][TREE_TERMS];
+  // The products are exact, so their sum in SUM_WIDTH bits is exact too and forms one carry-save
+  // tree with a single carry-propagate adder.
+  logic signed [SUM_WIDTH-1:0] sum_q[CHANNELS];
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
     localparam int unsigned LANE = channel / 2;
     localparam bit IS_Q = (channel % 2) == 1;
 
     logic signed [SAMPLE_WIDTH-1:0] main_sample;
+    logic signed [SUM_WIDTH-1:0] total;
 
     assign main_sample = valid_pipe[MAIN_DELAY-1] ?
         (IS_Q ? delay_word[LANE][IQ_WIDTH-1:SAMPLE_WIDTH] : delay_word[LANE][SAMPLE_WIDTH-1:0]) : '0;
-    assign tree[channel][0][0] = (TREE_WIDTH'(main_sample) <<< OUT_SHIFT) | ROUND_HALF;
 
-    // -(c h) from the products of each generator, formed ahead of the first adder level
-    for (genvar term = 1; term < TREE_TERMS; term++) begin : g_leaf
-      if (term <= NUM_CPG) begin : g_used
-        logic signed [TERM_WIDTH-1:0] difference;
-
-        assign difference = (IS_Q ? product_q[term-1][LANE] : product_i[term-1][LANE]) - product_common[term-1][LANE];
-        assign tree[channel][0][term] = TREE_WIDTH'(difference);
-      end else begin : g_unused
-        assign tree[channel][0][term] = '0;
+    // -(c h) of each generator from its three products
+    always_comb begin
+      total = (SUM_WIDTH'(main_sample) <<< OUT_SHIFT) | ROUND_HALF;
+      for (int index = 0; index < NUM_CPG; index++) begin
+        total = total + SUM_WIDTH'(IS_Q ? product_q[index][LANE] : product_i[index][LANE])
+            - SUM_WIDTH'(product_common[index][LANE]);
       end
     end
 
-    // each level keeps only the bits its sum can occupy
-    for (genvar level = 0; level < TREE_LEVELS; level++) begin : g_level
-      localparam int unsigned NODES = (level < USED_LEVELS) ? TREE_TERMS >> (level + 1) : 0;
-      localparam int unsigned NODE_WIDTH = TERM_WIDTH + level + 1;
-      for (genvar node = 0; node < NODES; node++) begin : g_node
-        logic signed [NODE_WIDTH-1:0] sum;
-
-        assign sum = NODE_WIDTH'(tree[channel][level][2*node] + tree[channel][level][2*node+1]);
-
-        always_ff @(posedge clk) begin
-          tree[channel][level+1][node] <= TREE_WIDTH'(sum);
-        end
-      end
-      for (genvar node = NODES; node < TREE_TERMS; node++) begin : g_pad
-        assign tree[channel][level+1][node] = '0;
-      end
-    end
-  end
-
-  // saturate, the rounding half is already in the main term
-  logic signed [SAMPLE_WIDTH-1:0] saturated[SAT_DELAY][CHANNELS];
-
-  always_ff @(posedge clk) begin
-    for (int channel = 0; channel < CHANNELS; channel++) begin
-      saturated[0][channel] <= saturate(64'(tree[channel][USED_LEVELS][0] >>> OUT_SHIFT));
-      for (int stage = 1; stage < SAT_DELAY; stage++) begin
-        saturated[stage][channel] <= saturated[stage-1][channel];
-      end
+    always_ff @(posedge clk) begin
+      sum_q[channel] <= total;
     end
   end
 
@@ -361,8 +329,12 @@ module hmp_cfr_cpg
       out.valid <= valid_pipe[OUT_DELAY-2];
       out.mark  <= mark_pipe[OUT_DELAY-2];
       for (int lane = 0; lane < LANES; lane++) begin
-        out.data[lane].i <= valid_pipe[OUT_DELAY-2] ? saturated[SAT_DELAY-1][2*lane] : '0;
-        out.data[lane].q <= valid_pipe[OUT_DELAY-2] ? saturated[SAT_DELAY-1][2*lane+1] : '0;
+        out.data[lane].i <= valid_pipe[OUT_DELAY-2] ? saturate(
+            64'(sum_q[2*lane] >>> OUT_SHIFT)
+        ) : '0;
+        out.data[lane].q <= valid_pipe[OUT_DELAY-2] ? saturate(
+            64'(sum_q[2*lane+1] >>> OUT_SHIFT)
+        ) : '0;
       end
     end
   end

@@ -178,17 +178,23 @@ module hmp_cfr_gen
     hold <= word_high;
   end
 
-  // amplitude of the pulse, taken once the last product of the previous pulse has been formed
+  // amplitude of the pulse, taken once the last product of the previous pulse has been formed. It
+  // holds for the whole pulse, so it runs on a gated clock.
   logic signed [PULSE_AMPLITUDE_WIDTH-1:0] gain_i;
   logic signed [PULSE_AMPLITUDE_WIDTH-1:0] gain_q;
   logic signed [GAIN_SUM_WIDTH-1:0] gain_sum;
+  logic gain_clk;
 
-  always_ff @(posedge clk) begin
-    if (first_pipe[0]) begin
-      gain_i   <= amplitude_i;
-      gain_q   <= amplitude_q;
-      gain_sum <= amplitude_sum;
-    end
+  hmp_clock_gate u_gain_gate (
+      .clk(clk),
+      .enable(first_pipe[0]),
+      .gated_clk(gain_clk)
+  );
+
+  always_ff @(posedge gain_clk) begin
+    gain_i   <= amplitude_i;
+    gain_q   <= amplitude_q;
+    gain_sum <= amplitude_sum;
   end
 
   // pre-adders and three products per lane. Every product is kept modulo 2^PRODUCT_WIDTH, which is exact

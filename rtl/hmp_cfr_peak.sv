@@ -34,137 +34,100 @@ module hmp_cfr_peak
     end
   end
 
-  // input register
-  logic valid_0;
-  logic mark_0;
-  pair_t data_0;
-  logic [THRESH_WIDTH-1:0] thresh_0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_0  <= 1'b0;
-      mark_0   <= 1'b0;
-      data_0   <= '0;
-      thresh_0 <= THRESH_OFF;
-    end else begin
-      valid_0  <= in.valid;
-      mark_0   <= marked;
-      data_0   <= in.valid ? in.data : '0;
-      thresh_0 <= marked ? thresh_marked : thresh_active;
-    end
-  end
-
-  // delay ahead of the powers
+  // input powers, the input is a registered unit output
   logic valid_1;
   logic mark_1;
+  pair_t data_in;
   pair_t data_1;
   logic [THRESH_WIDTH-1:0] thresh_1;
+  power_t [LANES-1:0] power_1;
+
+  assign data_in = in.valid ? in.data : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_1 <= 1'b0;
-      mark_1  <= 1'b0;
+      valid_1  <= 1'b0;
+      mark_1   <= 1'b0;
+      thresh_1 <= THRESH_OFF;
     end else begin
-      valid_1 <= valid_0;
-      mark_1  <= mark_0;
+      valid_1  <= in.valid;
+      mark_1   <= marked;
+      thresh_1 <= marked ? thresh_marked : thresh_active;
     end
   end
 
   always_ff @(posedge clk) begin
-    data_1   <= data_0;
-    thresh_1 <= thresh_0;
+    data_1 <= data_in;
+    for (int lane = 0; lane < LANES; lane++) begin
+      power_1[lane] <= fold_square(sample_magnitude(data_in[lane].i)) +
+          fold_square(sample_magnitude(data_in[lane].q));
+    end
   end
 
-  // powers
+  // qualification, with the next pair one stage behind
   logic valid_2;
   logic mark_2;
   pair_t data_2;
   logic [THRESH_WIDTH-1:0] thresh_2;
+  power_t limit_2;
   power_t [LANES-1:0] power_2;
+  power_t power_previous;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_2 <= 1'b0;
-      mark_2  <= 1'b0;
+      mark_2 <= 1'b0;
+      power_previous <= '0;
     end else begin
       valid_2 <= valid_1;
-      mark_2  <= mark_1;
+      mark_2 <= mark_1;
+      power_previous <= valid_2 ? power_2[LANES-1] : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     data_2   <= data_1;
     thresh_2 <= thresh_1;
-    for (int lane = 0; lane < LANES; lane++) begin
-      power_2[lane] <= fold_square(sample_magnitude(data_1[lane].i)) +
-          fold_square(sample_magnitude(data_1[lane].q));
-    end
-  end
-
-  // qualification, with the next pair one stage behind
-  logic valid_3;
-  logic mark_3;
-  pair_t data_3;
-  logic [THRESH_WIDTH-1:0] thresh_3;
-  power_t limit_3;
-  power_t [LANES-1:0] power_3;
-  power_t power_previous;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_3 <= 1'b0;
-      mark_3 <= 1'b0;
-      power_previous <= '0;
-    end else begin
-      valid_3 <= valid_2;
-      mark_3 <= mark_2;
-      power_previous <= valid_3 ? power_3[LANES-1] : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    data_3   <= data_2;
-    thresh_3 <= thresh_2;
-    limit_3  <= fold_square(thresh_2);
-    power_3  <= power_2;
+    limit_2  <= fold_square(thresh_1);
+    power_2  <= power_1;
   end
 
   logic peak_even;
   logic peak_odd;
 
-  assign peak_even = valid_3 && (power_3[0] > limit_3) && (power_3[0] >= power_previous) && (power_3[0] > power_3[1]);
-  assign peak_odd = valid_3 && (power_3[1] > limit_3) && (power_3[1] >= power_3[0]) &&
-      (power_3[1] > (valid_2 ? power_2[0] : '0));
+  assign peak_even = valid_2 && (power_2[0] > limit_2) && (power_2[0] >= power_previous) && (power_2[0] > power_2[1]);
+  assign peak_odd = valid_2 && (power_2[1] > limit_2) && (power_2[1] >= power_2[0]) &&
+      (power_2[1] > (valid_1 ? power_1[0] : '0));
 
   // scale unit input
-  logic valid_4;
-  logic mark_4;
-  logic peak_4;
-  logic odd_4;
-  iq_t other_4;
-  iq_t sample_4;
-  power_t power_4;
-  logic [THRESH_WIDTH-1:0] thresh_4;
+  logic valid_3;
+  logic mark_3;
+  logic peak_3;
+  logic odd_3;
+  iq_t other_3;
+  iq_t sample_3;
+  power_t power_3;
+  logic [THRESH_WIDTH-1:0] thresh_3;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_4 <= 1'b0;
-      mark_4  <= 1'b0;
-      peak_4  <= 1'b0;
-      odd_4   <= 1'b0;
+      valid_3 <= 1'b0;
+      mark_3  <= 1'b0;
+      peak_3  <= 1'b0;
+      odd_3   <= 1'b0;
     end else begin
-      valid_4 <= valid_3;
-      mark_4  <= mark_3;
-      peak_4  <= peak_even | peak_odd;
-      odd_4   <= peak_odd;
+      valid_3 <= valid_2;
+      mark_3  <= mark_2;
+      peak_3  <= peak_even | peak_odd;
+      odd_3   <= peak_odd;
     end
   end
 
   always_ff @(posedge clk) begin
-    other_4  <= peak_odd ? data_3[0] : data_3[1];
-    sample_4 <= peak_odd ? data_3[1] : data_3[0];
-    power_4  <= peak_odd ? power_3[1] : power_3[0];
-    thresh_4 <= thresh_3;
+    other_3  <= peak_odd ? data_2[0] : data_2[1];
+    sample_3 <= peak_odd ? data_2[1] : data_2[0];
+    power_3  <= peak_odd ? power_2[1] : power_2[0];
+    thresh_3 <= thresh_2;
   end
 
   localparam int unsigned TAG_WIDTH = 3;
@@ -184,12 +147,12 @@ module hmp_cfr_peak
   ) u_scale (
       .clk(clk),
       .rst_n(rst_n),
-      .in_peak(peak_4),
-      .in_sample(sample_4),
-      .in_power(power_4),
-      .in_thresh(thresh_4),
-      .in_tag({valid_4, mark_4, odd_4}),
-      .in_payload(other_4),
+      .in_peak(peak_3),
+      .in_sample(sample_3),
+      .in_power(power_3),
+      .in_thresh(thresh_3),
+      .in_tag({valid_3, mark_3, odd_3}),
+      .in_payload(other_3),
       .out_peak(scaled_peak),
       .out_sample(scaled_sample),
       .out_clip(scaled_clip),

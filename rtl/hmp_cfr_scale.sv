@@ -4,7 +4,7 @@ module hmp_cfr_scale
     parameter int unsigned TAG_WIDTH = 1,
     parameter int unsigned PAYLOAD_WIDTH = 1,
     localparam int unsigned POWER_BITS = 2 * SAMPLE_WIDTH,
-    localparam int unsigned LATENCY = 7
+    localparam int unsigned LATENCY = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,11 +24,14 @@ module hmp_cfr_scale
 );
 
   localparam int unsigned SHIFT_WIDTH = 4;
-  localparam int unsigned SEED_WIDTH = 17;
-  localparam int unsigned MANTISSA_WIDTH = 16;
-  localparam int unsigned SQUARE_WIDTH = 18;
+  localparam int unsigned INDEX_WIDTH = $clog2(hmp_coef_pkg::RSQRT_ENTRIES);
+  localparam int unsigned SEED_WIDTH = hmp_coef_pkg::RSQRT_WIDTH;
+  localparam int unsigned SQUARE_WIDTH = 2 * SEED_WIDTH;
+  localparam int unsigned MANTISSA_WIDTH = 14;
+  localparam int unsigned TERM_SHIFT = 14;
   localparam int unsigned TERM_WIDTH = 17;
   localparam int unsigned FACTOR_WIDTH = 18;
+  localparam int unsigned ROOT_SHIFT = 9;
   localparam int unsigned ROOT_WIDTH = 17;
   localparam int unsigned SCALED_WIDTH = THRESH_WIDTH + ROOT_WIDTH;
   localparam int unsigned SCALE_WIDTH = 16;
@@ -72,7 +75,7 @@ module hmp_cfr_scale
     end
   end
 
-  // stage 1: normalize to [2^30, 2^32)
+  // stage 1: normalize to [2^30, 2^32), then the seed and its square
   logic [SHIFT_WIDTH-1:0] shift_next;
   logic [POWER_BITS-1:0] norm_full;
   logic [MANTISSA_WIDTH-1:0] norm;
@@ -87,46 +90,44 @@ module hmp_cfr_scale
   end
 
   assign norm_full = in_power << {shift_next, 1'b0};
-
-  always_ff @(posedge clk) begin
-    shift_pipe[0] <= shift_next;
-    norm <= MANTISSA_WIDTH'(norm_full >> (POWER_BITS - MANTISSA_WIDTH));
-  end
+  assign norm = MANTISSA_WIDTH'(norm_full >> (POWER_BITS - MANTISSA_WIDTH));
 
   // seed squares, folded from the seed table at elaboration
-  localparam int unsigned SEEDS = 256;
+  localparam int unsigned SEEDS = hmp_coef_pkg::RSQRT_ENTRIES;
 
   typedef logic [SQUARE_WIDTH-1:0] square_table_t[SEEDS];
 
   function automatic square_table_t seed_squares();
-    logic [2*SEED_WIDTH-1:0] product;
     for (int index = 0; index < SEEDS; index++) begin
-      product = SEED_WIDTH'(hmp_coef_pkg::RSQRT_SEED[index]) * SEED_WIDTH'(hmp_coef_pkg::RSQRT_SEED[index]);
-      seed_squares[index] = SQUARE_WIDTH'(product >> 16);
+      seed_squares[index] = SQUARE_WIDTH'(hmp_coef_pkg::RSQRT_SEED[index]) *
+          SQUARE_WIDTH'(hmp_coef_pkg::RSQRT_SEED[index]);
     end
   endfunction
 
   localparam square_table_t SEED_SQUARE = seed_squares();
 
-  // stage 2: seed and its square
+  logic [INDEX_WIDTH-1:0] seed_index;
   logic [SEED_WIDTH-1:0] seed;
   logic [SQUARE_WIDTH-1:0] seed_square;
   logic [MANTISSA_WIDTH-1:0] mantissa;
 
+  assign seed_index = norm[MANTISSA_WIDTH-1-:INDEX_WIDTH];
+
   always_ff @(posedge clk) begin
-    seed <= SEED_WIDTH'(hmp_coef_pkg::RSQRT_SEED[norm[MANTISSA_WIDTH-1-:8]]);
-    seed_square <= SEED_SQUARE[norm[MANTISSA_WIDTH-1-:8]];
+    shift_pipe[0] <= shift_next;
+    seed <= hmp_coef_pkg::RSQRT_SEED[seed_index];
+    seed_square <= SEED_SQUARE[seed_index];
     mantissa <= norm;
   end
 
-  // stages 3 and 4: one newton step
+  // stages 2 and 3: one newton step
   logic [FACTOR_WIDTH-1:0] factor;
   logic [SEED_WIDTH-1:0] seed_3;
   logic [MANTISSA_WIDTH+SQUARE_WIDTH-1:0] error_product;
   logic [TERM_WIDTH-1:0] error_term;
 
   assign error_product = mantissa * seed_square;
-  assign error_term = TERM_WIDTH'(error_product >> 16);
+  assign error_term = TERM_WIDTH'(error_product >> TERM_SHIFT);
 
   always_ff @(posedge clk) begin
     factor <= THREE - FACTOR_WIDTH'(error_term);
@@ -139,30 +140,30 @@ module hmp_cfr_scale
   assign root_product = seed_3 * factor;
 
   always_ff @(posedge clk) begin
-    root <= ROOT_WIDTH'(root_product >> 17);
+    root <= ROOT_WIDTH'(root_product >> ROOT_SHIFT);
   end
 
-  // stages 5 and 6: scale q with its clamp
+  // stages 4 and 5: scale q with its clamp
   logic [SCALED_WIDTH-1:0] scaled;
   logic [ SCALE_WIDTH-1:0] scale;
   logic [SCALED_WIDTH-1:0] scaled_shifted;
 
   always_ff @(posedge clk) begin
-    scaled <= thresh_pipe[3] * root;
+    scaled <= thresh_pipe[2] * root;
   end
 
-  assign scaled_shifted = scaled >> (5'd16 - {1'b0, shift_pipe[4]});
+  assign scaled_shifted = scaled >> (5'd16 - {1'b0, shift_pipe[3]});
 
   always_ff @(posedge clk) begin
     scale <= (scaled_shifted > SCALED_WIDTH'(SCALE_MAX)) ? SCALE_MAX : scaled_shifted[SCALE_WIDTH-1:0];
   end
 
-  // stage 7: clip value, |clip| never exceeds |x|, so the rounded value fits a sample
+  // stage 6: clip value, |clip| never exceeds |x|, so the rounded value fits a sample
   logic signed [PRODUCT_WIDTH-1:0] product_i;
   logic signed [PRODUCT_WIDTH-1:0] product_q;
 
-  assign product_i = sample_pipe[5].i * $signed({1'b0, scale});
-  assign product_q = sample_pipe[5].q * $signed({1'b0, scale});
+  assign product_i = sample_pipe[4].i * $signed({1'b0, scale});
+  assign product_q = sample_pipe[4].q * $signed({1'b0, scale});
 
   always_ff @(posedge clk) begin
     out_clip.i <= SAMPLE_WIDTH'((product_i + PRODUCT_WIDTH'(1 << (CLIP_SHIFT - 1))) >>> CLIP_SHIFT);

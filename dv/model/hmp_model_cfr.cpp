@@ -39,12 +39,11 @@ uint32_t cfr_scale(uint32_t power, uint32_t thresh) {
   }
 
   // seed and one newton step
-  const uint64_t seed = kRsqrtSeed[normalized >> 24];
-  const uint64_t m = normalized >> 16;
-  const uint64_t s = (seed * seed) >> 16;
-  const uint64_t t = (m * s) >> 16;
+  const uint64_t seed = kRsqrtSeed[normalized >> 27];
+  const uint64_t m = normalized >> 18;
+  const uint64_t t = (m * seed * seed) >> 14;
   const uint64_t u = 3 * 65536 - t;
-  const uint64_t y1 = (seed * u) >> 17;
+  const uint64_t y1 = (seed * u) >> 9;
 
   const uint64_t q = (static_cast<uint64_t>(thresh) * y1) >> (16 - k);
   return static_cast<uint32_t>(std::min<uint64_t>(q, 65535));

@@ -1,5 +1,5 @@
 module hmp_cfr_stage_chk #(
-    parameter int unsigned LATENCY = 86
+    parameter int unsigned LATENCY = 79
 ) (
     input logic clk,
     input logic rst_n,
