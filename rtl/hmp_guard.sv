@@ -27,37 +27,54 @@ module hmp_guard (
   localparam int unsigned POSITION_WIDTH = MAX_WINDOW_LOG2 - 1;
   localparam int unsigned SUM_LOW_WIDTH = 32;
   localparam int unsigned SUM_HIGH_WIDTH = 20;
-  localparam int unsigned LIMIT_WIDTH = SUM_LOW_WIDTH + SUM_HIGH_WIDTH;
+  localparam int unsigned SUM_WIDTH = SUM_LOW_WIDTH + SUM_HIGH_WIDTH;
+  localparam int unsigned MEAN_WIDTH = POWER_WIDTH + 1;
   localparam int unsigned PEAK_TOTAL_WIDTH = MAX_WINDOW_LOG2 + 1;
   localparam int unsigned BIN_WIDTH = 5;
   localparam int unsigned CAUSE_POWER = 0;
   localparam int unsigned CAUSE_PEAK = 1;
   localparam int unsigned CAUSE_FIRMWARE = 2;
   localparam logic [GAIN_WIDTH-1:0] GAIN_UNITY = GAIN_WIDTH'(UNITY_GAIN);
-  localparam logic [HIST_COUNT_WIDTH-1:0] BIN_MAX = '1;
+  localparam logic signed [SAMPLE_WIDTH-1:0] SAMPLE_MIN = -SAMPLE_WIDTH'((1 << (SAMPLE_WIDTH - 1)) - 1);
+  localparam int unsigned ROUNDED_WIDTH = SAMPLE_WIDTH + 1;
   localparam int unsigned FLIGHT_WIDTH = $clog2(ACT_LATENCY + 1);
   localparam int unsigned GUARD_PAIRS_WIDTH = $clog2(GUARD_LATENCY + 1);
+  localparam int unsigned OFFSET_WIDTH = FLIGHT_WIDTH + GUARD_PAIRS_WIDTH + 2;
 
   typedef logic [SAMPLE_POWER_WIDTH-1:0] power_t;
 
-  function automatic sample_t gain_round(logic [2*SAMPLE_WIDTH-1:0] product);
-    logic signed [2*SAMPLE_WIDTH:0] rounded;
-    rounded = ($signed({product[2*SAMPLE_WIDTH-1], product}) +
-               (2 * SAMPLE_WIDTH + 1)'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC;
-    return saturate(64'(rounded));
+  // The gain never exceeds unity, so the rounded product stays within |z| and only the
+  // value -32768, which never reaches a unit input, needs the symmetric clamp.
+  function automatic sample_t gain_product(sample_t sample, logic [GAIN_WIDTH-1:0] gain);
+    logic signed [2*SAMPLE_WIDTH-1:0] product;
+    logic signed [ ROUNDED_WIDTH-1:0] rounded;
+    product = sample * $signed({1'b0, gain}) + $signed((2 * SAMPLE_WIDTH)'(1 << (GAIN_FRAC - 1)));
+    rounded = ROUNDED_WIDTH'(product >>> GAIN_FRAC);
+    return (rounded < ROUNDED_WIDTH'(SAMPLE_MIN)) ? SAMPLE_MIN : SAMPLE_WIDTH'(rounded);
+  endfunction
+
+  // a saturating count takes at most two a clock, so only its top values limit the increment
+  function automatic logic [1:0] count_room(logic [HIST_COUNT_WIDTH-1:0] count,
+                                            logic [1:0] increment);
+    if (&count[HIST_COUNT_WIDTH-1:1]) begin
+      return count[0] ? 2'd0 : {1'b0, |increment};
+    end
+    return increment;
   endfunction
 
   function automatic logic [COUNT_WIDTH-1:0] count_add(logic [COUNT_WIDTH-1:0] count,
                                                        logic [1:0] increment);
-    logic [COUNT_WIDTH:0] sum;
-    sum = {1'b0, count} + (COUNT_WIDTH + 1)'(increment);
-    return sum[COUNT_WIDTH] ? '1 : sum[COUNT_WIDTH-1:0];
+    logic [1:0] room;
+    room = increment;
+    if (&count[COUNT_WIDTH-1:1]) begin
+      room = count[0] ? 2'd0 : {1'b0, |increment};
+    end
+    return count + COUNT_WIDTH'(room);
   endfunction
 
-  // configuration, registered once
+  // window size
   logic [4:0] window_log2;
-  logic [POSITION_WIDTH-1:0] last_position_q;
-  logic [LIMIT_WIDTH-1:0] power_threshold_q;
+  logic [POSITION_WIDTH-1:0] last_position;
 
   // stream delay to the gain stage
   logic [DECISION_DEPTH:1] stage_valid_q;
@@ -65,13 +82,11 @@ module hmp_guard (
   logic [DECISION_DEPTH:1] stage_tag_q;
   logic flush;
   logic release_now;
-  logic release_entry_q;
-  logic [DECISION_DEPTH:1] release_mark_q;
-  logic release_wait_q;
-  logic release_hold;
+  logic [DECISION_DEPTH-1:1] before_release_q;
+  logic release_falling;
 
   // measurement
-  power_t [LANES-1:0] sample_power_q;
+  power_t [LANES-1:0] sample_power;
   logic [PAIR_POWER_WIDTH-1:0] pair_sum;
   logic [PAIR_POWER_WIDTH-1:0] pair_power_q;
   logic [1:0] pair_peaks;
@@ -87,9 +102,10 @@ module hmp_guard (
   logic [PEAK_TOTAL_WIDTH-1:0] peak_total_q;
   logic [SUM_HIGH_WIDTH-1:0] sum_high_q;
   logic [SUM_HIGH_WIDTH-1:0] sum_high_next;
-  logic [SUM_LOW_WIDTH-1:0] final_low_q;
-  logic [SUM_HIGH_WIDTH-1:0] final_high_q;
-  logic final_end_q;
+  logic [SUM_WIDTH-1:0] window_sum;
+  logic [SUM_WIDTH-1:0] window_mean;
+  logic power_over;
+  logic power_over_q;
   logic peak_over;
   logic peak_exceeded_q;
   logic peak_first_q;
@@ -112,7 +128,7 @@ module hmp_guard (
   logic [GAIN_WIDTH-1:0] gain_up;
   logic product_valid_q;
   logic product_zero_q;
-  logic [LANES-1:0][1:0][2*SAMPLE_WIDTH-1:0] product_q;
+  iq_t [LANES-1:0] product_q;
   logic pa_mute_q;
   iq_t [LANES-1:0] dac_q;
   logic dac_valid_q;
@@ -124,6 +140,7 @@ module hmp_guard (
   logic hist_first_q;
   logic [HIST_COUNT_WIDTH-1:0] hist_remaining_q;
   logic [STAMP_WIDTH-1:0] hist_stamp_q;
+  logic signed [OFFSET_WIDTH-1:0] hist_offset;
   logic [FLIGHT_WIDTH-1:0] act_pairs_q;
   logic [GUARD_PAIRS_WIDTH-1:0] guard_pairs;
   logic [STAMP_WIDTH-1:0] hist_index;
@@ -131,7 +148,7 @@ module hmp_guard (
   logic [3:1] hist_tag_q;
   logic [3:1] hist_last_q;
   power_t [LANES-1:0] hist_sum_q;
-  power_t [LANES-1:0] hist_power_q;
+  logic [LANES-1:0][BIN_WIDTH-1:0] hist_early_bin_q;
   logic [LANES-1:0][BIN_WIDTH-1:0] hist_bin_q;
   logic [HIST_BINS-1:0][HIST_COUNT_WIDTH-1:0] bins_q;
   logic hist_done_q;
@@ -145,7 +162,7 @@ module hmp_guard (
   logic unused_marks;
   assign unused_marks = in.mark ^ cfr_out.mark;
 
-  // window size and power threshold, (sum >> W) > L is sum >= (L + 1) << W
+  // window size, clamped to 1 to 20
   always_comb begin
     window_log2 = cfg.window_log2;
     if (window_log2 == 5'd0) begin
@@ -155,15 +172,7 @@ module hmp_guard (
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_position_q   <= '0;
-      power_threshold_q <= '1;
-    end else begin
-      last_position_q   <= POSITION_WIDTH'((1 << (window_log2 - 5'd1)) - 1);
-      power_threshold_q <= (LIMIT_WIDTH'(cfg.power_limit) + 1'b1) << window_log2;
-    end
-  end
+  assign last_position = POSITION_WIDTH'((1 << (window_log2 - 5'd1)) - 1);
 
   // release restarts the windows with the next pair
   assign release_now = cfg.release_mute && tripped_q;
@@ -179,45 +188,34 @@ module hmp_guard (
     end
   end
 
-  // The first pair of the new window is also the first pair with a raised gain, so the
-  // gain holds until that pair reaches the gain stage and a standing fault trips at once.
+  // The first pair after a release is the first with a raised gain. Pairs that entered up to
+  // the release keep ramping down, so the gain turns at that pair without a step.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      release_entry_q <= 1'b0;
-      release_mark_q  <= '0;
-      release_wait_q  <= 1'b0;
+      before_release_q <= '0;
+    end else if (release_now) begin
+      before_release_q <= {stage_valid_q[DECISION_DEPTH-2:1], in.valid};
     end else begin
-      release_entry_q <= release_now;
-      release_mark_q  <= {release_mark_q[DECISION_DEPTH-1:1], release_entry_q};
-      if (release_now) begin
-        release_wait_q <= 1'b1;
-      end else if (release_mark_q[DECISION_DEPTH-1]) begin
-        release_wait_q <= 1'b0;
-      end
+      before_release_q <= {before_release_q[DECISION_DEPTH-2:1], 1'b0};
     end
   end
 
-  assign release_hold = release_now || (release_wait_q && !release_mark_q[DECISION_DEPTH-1]);
+  assign release_falling = release_now ? (|{stage_valid_q[DECISION_DEPTH-1:1], in.valid})
+                                       : (|before_release_q);
 
   always_ff @(posedge clk) begin
     stage_data_q <= {stage_data_q[DECISION_DEPTH-1:1], in.data};
   end
 
-  // stage 2 sample power
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      sample_power_q[lane] <= power_t'(fold_square(sample_magnitude(stage_data_q[1][lane].i))) +
-          power_t'(fold_square(sample_magnitude(stage_data_q[1][lane].q)));
-    end
-  end
-
-  // stage 3 pair power and peaks
-  assign pair_sum = PAIR_POWER_WIDTH'(sample_power_q[0]) + PAIR_POWER_WIDTH'(sample_power_q[1]);
-
+  // stage 3 pair power and peaks, from the squares of the stage-2 pair
   always_comb begin
+    pair_sum   = '0;
     pair_peaks = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      pair_peaks = pair_peaks + 2'(sample_power_q[lane] > power_t'(cfg.peak_limit));
+      sample_power[lane] = power_t'(fold_square(sample_magnitude(stage_data_q[2][lane].i))) +
+          power_t'(fold_square(sample_magnitude(stage_data_q[2][lane].q)));
+      pair_sum = pair_sum + PAIR_POWER_WIDTH'(sample_power[lane]);
+      pair_peaks = pair_peaks + 2'(sample_power[lane] > power_t'(cfg.peak_limit));
     end
   end
 
@@ -228,7 +226,7 @@ module hmp_guard (
 
   // stage 4 window position and low sum
   assign window_first = position_q == '0;
-  assign window_last = position_q == last_position_q;
+  assign window_last = position_q == last_position;
   assign sum_low_next = (window_first ? '0 : {1'b0, sum_low_q}) + (SUM_LOW_WIDTH + 1)'(pair_power_q);
 
   always_ff @(posedge clk) begin
@@ -253,27 +251,27 @@ module hmp_guard (
     end
   end
 
-  // stage 5 high sum and first peak excess
+  // stage 5 high sum, mean power check and first peak excess
   assign sum_high_next = (window_start_q ? '0 : sum_high_q) + SUM_HIGH_WIDTH'(sum_carry_q);
   assign peak_over = peak_total_q > PEAK_TOTAL_WIDTH'(cfg.peak_count);
+  assign window_sum = {sum_high_next, sum_low_q};
+  assign window_mean = window_sum >> window_log2;
+  assign power_over = (window_mean[SUM_WIDTH-1:MEAN_WIDTH] != '0)
+      || (window_mean[MEAN_WIDTH-1:0] > MEAN_WIDTH'(cfg.power_limit));
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       sum_high_q <= '0;
-      final_low_q <= '0;
-      final_high_q <= '0;
-      final_end_q <= 1'b0;
+      power_over_q <= 1'b0;
       peak_exceeded_q <= 1'b0;
       peak_first_q <= 1'b0;
     end else if (stage_tag_q[4]) begin
       sum_high_q <= sum_high_next;
-      final_low_q <= sum_low_q;
-      final_high_q <= sum_high_next;
-      final_end_q <= window_end_q;
+      power_over_q <= window_end_q && power_over;
       peak_exceeded_q <= peak_over;
       peak_first_q <= peak_over && (window_start_q || !peak_exceeded_q);
     end else begin
-      final_end_q  <= 1'b0;
+      power_over_q <= 1'b0;
       peak_first_q <= 1'b0;
     end
   end
@@ -284,7 +282,7 @@ module hmp_guard (
       power_trip_q <= 1'b0;
       peak_trip_q  <= 1'b0;
     end else begin
-      power_trip_q <= final_end_q && ({final_high_q, final_low_q} >= power_threshold_q);
+      power_trip_q <= power_over_q;
       peak_trip_q  <= peak_first_q;
     end
   end
@@ -329,9 +327,9 @@ module hmp_guard (
     if (!rst_n) begin
       gain_q <= GAIN_UNITY;
     end else if (stage_valid_q[DECISION_DEPTH]) begin
-      if (tripped_next) begin
+      if (tripped_next || release_falling) begin
         gain_q <= gain_down;
-      end else if (!release_hold) begin
+      end else begin
         gain_q <= gain_up;
       end
     end
@@ -350,12 +348,12 @@ module hmp_guard (
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      product_q[lane][0] <= stage_data_q[DECISION_DEPTH][lane].i * $signed({1'b0, gain_q});
-      product_q[lane][1] <= stage_data_q[DECISION_DEPTH][lane].q * $signed({1'b0, gain_q});
+      product_q[lane].i <= gain_product(stage_data_q[DECISION_DEPTH][lane].i, gain_q);
+      product_q[lane].q <= gain_product(stage_data_q[DECISION_DEPTH][lane].q, gain_q);
     end
   end
 
-  // rounding, saturation and mute
+  // output and mute
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dac_q <= '0;
@@ -363,10 +361,7 @@ module hmp_guard (
       pa_mute_q <= 1'b0;
     end else begin
       dac_valid_q <= product_valid_q;
-      for (int lane = 0; lane < LANES; lane++) begin
-        dac_q[lane].i <= product_valid_q ? gain_round(product_q[lane][0]) : '0;
-        dac_q[lane].q <= product_valid_q ? gain_round(product_q[lane][1]) : '0;
-      end
+      dac_q <= product_valid_q ? product_q : '0;
       if (release_now) begin
         pa_mute_q <= 1'b0;
       end else if (product_valid_q && product_zero_q && tripped_q) begin
@@ -408,9 +403,12 @@ module hmp_guard (
     end
   end
 
-  assign hist_index = cfg.hist_source
-      ? cfg.sample_index - STAMP_WIDTH'(LANES) * STAMP_WIDTH'(guard_pairs)
-      : cfg.sample_index + STAMP_WIDTH'(LANES) * STAMP_WIDTH'(act_pairs_q);
+  assign hist_offset = cfg.hist_source ? -$signed(
+      OFFSET_WIDTH'(guard_pairs) << 1
+  ) : $signed(
+      OFFSET_WIDTH'(act_pairs_q) << 1
+  );
+  assign hist_index = cfg.sample_index + STAMP_WIDTH'(hist_offset);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -447,30 +445,32 @@ module hmp_guard (
     end
   end
 
-  // histogram power and bin
+  // histogram power and bin, the bin waits one stage so that the count keeps its timing
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
+      power_t shifted;
       hist_sum_q[lane] <= power_t'(fold_square(
           sample_magnitude(hist_data[lane].i)
       )) + power_t'(fold_square(
           sample_magnitude(hist_data[lane].q)
       ));
-      hist_power_q[lane] <= hist_sum_q[lane];
-      hist_bin_q[lane] <= (hist_power_q[lane] >> cfg.hist_shift) > power_t'(HIST_BINS - 1)
-          ? BIN_WIDTH'(HIST_BINS - 1) : BIN_WIDTH'(hist_power_q[lane] >> cfg.hist_shift);
+      shifted = hist_sum_q[lane] >> cfg.hist_shift;
+      hist_early_bin_q[lane] <= (shifted > power_t'(HIST_BINS - 1)) ? BIN_WIDTH'(HIST_BINS - 1)
+                                                                      : BIN_WIDTH'(shifted);
+      hist_bin_q[lane] <= hist_early_bin_q[lane];
     end
   end
 
+  // bins count without an enable, a cycle without a counted pair adds zero
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.hist_start) begin
       bins_q <= '0;
-    end else if (hist_tag_q[3]) begin
+    end else begin
       for (int bin = 0; bin < HIST_BINS; bin++) begin
         logic [1:0] increment;
-        logic [HIST_COUNT_WIDTH:0] total;
-        increment = 2'(hist_bin_q[0] == BIN_WIDTH'(bin)) + 2'(hist_bin_q[1] == BIN_WIDTH'(bin));
-        total = {1'b0, bins_q[bin]} + (HIST_COUNT_WIDTH + 1)'(increment);
-        bins_q[bin] <= total[HIST_COUNT_WIDTH] ? BIN_MAX : total[HIST_COUNT_WIDTH-1:0];
+        increment = hist_tag_q[3]
+            ? 2'(hist_bin_q[0] == BIN_WIDTH'(bin)) + 2'(hist_bin_q[1] == BIN_WIDTH'(bin)) : 2'd0;
+        bins_q[bin] <= bins_q[bin] + HIST_COUNT_WIDTH'(count_room(bins_q[bin], increment));
       end
     end
   end

@@ -30,7 +30,8 @@ module hmp_obs #(
   localparam int unsigned SPAN_WIDTH = OBS_DELAY_WIDTH + 1;
   localparam int unsigned DC_FRAC = 16;
   localparam int unsigned DC_WIDTH = OBS_WIDTH + DC_FRAC;
-  localparam int unsigned SQUARE_WIDTH = 2 * OBS_WIDTH - 1;
+  localparam int unsigned MAGNITUDE_WIDTH = OBS_WIDTH - 1;
+  localparam int unsigned SQUARE_WIDTH = 2 * MAGNITUDE_WIDTH;
   localparam int unsigned ACC_POWER_WIDTH = OBS_POWER_WIDTH + CAPTURE_LOG2;
   localparam int unsigned SAT_COUNT_WIDTH = 16;
   localparam int unsigned DRAIN_CYCLES = 3;
@@ -50,6 +51,25 @@ module hmp_obs #(
   typedef logic signed [OBS_WIDTH-1:0] obs_sample_t;
   typedef logic signed [DC_WIDTH-1:0] dc_t;
   typedef logic signed [OBS_WIDTH:0] dc_round_t;
+
+  // A stored sample is clamped to +-8191, so its magnitude fits 13 bits and the square
+  // folds its symmetric partial products.
+  function automatic logic [SQUARE_WIDTH-1:0] magnitude_square(obs_sample_t value);
+    logic [MAGNITUDE_WIDTH-1:0] magnitude;
+    logic [SQUARE_WIDTH-1:0] total;
+    magnitude = value[OBS_WIDTH-1] ? MAGNITUDE_WIDTH'(-value) : MAGNITUDE_WIDTH'(value);
+    total = '0;
+    for (int row = 0; row < MAGNITUDE_WIDTH; row++) begin
+      logic [SQUARE_WIDTH-1:0] partial;
+      partial = '0;
+      partial[2*row] = magnitude[row];
+      for (int column = row + 1; column < MAGNITUDE_WIDTH; column++) begin
+        partial[row+column+1] = magnitude[row] & magnitude[column];
+      end
+      total = total + partial;
+    end
+    return total;
+  endfunction
 
   // sequencer
   logic capture_arm;
@@ -96,6 +116,8 @@ module hmp_obs #(
   logic [OBS_POWER_WIDTH-1:0] capture_power;
   logic [OBS_POWER_WIDTH-1:0] pair_peak;
   reject_e verdict;
+  logic power_clk;
+  logic sat_clk;
 
   // capture rams
   logic ref_enable;
@@ -292,8 +314,8 @@ module hmp_obs #(
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      power_q[lane] <= (SQUARE_WIDTH + 1)'(corr_q[lane][0] * corr_q[lane][0])
-          + (SQUARE_WIDTH + 1)'(corr_q[lane][1] * corr_q[lane][1]);
+      power_q[lane] <= (SQUARE_WIDTH + 1)'(magnitude_square(corr_q[lane][0])) +
+          (SQUARE_WIDTH + 1)'(magnitude_square(corr_q[lane][1]));
     end
   end
 
@@ -301,25 +323,36 @@ module hmp_obs #(
   assign pair_peak = (power_q[1] > power_q[0]) ? OBS_POWER_WIDTH'(power_q[1]) : OBS_POWER_WIDTH'(power_q[0]);
   assign capture_power = OBS_POWER_WIDTH'(power_sum_q >> CAPTURE_LOG2);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
+  // the statistics hold from the end of one capture to the start of the next
+  hmp_clock_gate u_power_gate (
+      .clk(clk),
+      .enable(!rst_n || capture_first || power_take_q),
+      .gated_clk(power_clk)
+  );
+
+  hmp_clock_gate u_sat_gate (
+      .clk(clk),
+      .enable(!rst_n || capture_first || corr_take_q),
+      .gated_clk(sat_clk)
+  );
+
+  always_ff @(posedge power_clk) begin
+    if (!rst_n || capture_first) begin
       power_sum_q <= '0;
       peak_q <= '0;
-      sat_count_q <= '0;
-    end else if (capture_first) begin
-      power_sum_q <= '0;
-      peak_q <= '0;
+    end else begin
+      power_sum_q <= power_sum_q + ACC_POWER_WIDTH'(power_q[0]) + ACC_POWER_WIDTH'(power_q[1]);
+      if (pair_peak > peak_q) begin
+        peak_q <= pair_peak;
+      end
+    end
+  end
+
+  always_ff @(posedge sat_clk) begin
+    if (!rst_n || capture_first) begin
       sat_count_q <= '0;
     end else begin
-      if (power_take_q) begin
-        power_sum_q <= power_sum_q + ACC_POWER_WIDTH'(power_q[0]) + ACC_POWER_WIDTH'(power_q[1]);
-        if (pair_peak > peak_q) begin
-          peak_q <= pair_peak;
-        end
-      end
-      if (corr_take_q) begin
-        sat_count_q <= sat_count_q + SAT_COUNT_WIDTH'(corr_sat_q[0]) + SAT_COUNT_WIDTH'(corr_sat_q[1]);
-      end
+      sat_count_q <= sat_count_q + SAT_COUNT_WIDTH'(corr_sat_q[0]) + SAT_COUNT_WIDTH'(corr_sat_q[1]);
     end
   end
 

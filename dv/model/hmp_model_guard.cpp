@@ -55,6 +55,18 @@ GuardResult run_guard(const std::vector<Iq>& z, uint32_t ramp_step, const std::v
       result.dac[n].q = saturate(round_shift(z[n].q * gain, 14));
     }
   }
+
+  // the two pairs before a RELEASE pair reach dac_data after TRIPPED has cleared, so they never mute
+  for (const GuardEvent& event : ordered) {
+    if (event.kind != GuardEvent::kRampUp) {
+      continue;
+    }
+    for (uint64_t back = 1; back <= 2 && back <= event.pair_index; ++back) {
+      if (event.pair_index - back < pairs) {
+        result.mute[event.pair_index - back] = false;
+      }
+    }
+  }
   return result;
 }
 

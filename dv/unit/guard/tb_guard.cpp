@@ -598,6 +598,42 @@ void test_hist_gap(Bench& bench) {
   bench.offered = std::bernoulli_distribution(1.0);
 }
 
+// RELEASE in the ramp to mute turns the ramp at the first pair after the write, and pa_mute stays low
+// even when the gain reaches zero in a pair that entered before the write
+void test_release_in_ramp(Bench& bench) {
+  const uint32_t steps[] = {0x100, 0x800, 0x800};
+  const double offered[] = {1.0, 1.0, 0.7};
+  for (int round = 0; round < 3; ++round) {
+    bench.reset(2 + round);
+    bench.offered = std::bernoulli_distribution(offered[round]);
+    bench.ramp_step = steps[round];
+    bench.amplitude = 6000.0;
+    bench.run(60);
+
+    const int64_t mute = bench.epoch_cycle;
+    bench.at(mute).mute = true;
+    bench.run(1);
+    const uint64_t tripped_pair = bench.first_pair_from(mute - kDecisionStage);
+    const uint64_t first_down = tripped_pair + 1;
+    const uint64_t last_pair = first_down + (round == 0 ? 30 : 7);
+    run_until_pair(bench, last_pair);
+    const int64_t release = round == 0 ? bench.epoch_cycle : std::max(bench.epoch_cycle, bench.in_cycle(last_pair) + 1);
+    bench.run_to(release);
+    bench.at(release).release_mute = true;
+    bench.releases.push_back(release);
+    bench.run(2);
+    expect_status(bench, false, 0, 0, "after a release in the ramp");
+    bench.run(200);
+    bench.drain();
+    const uint64_t first_up = bench.first_pair_from(release + 1);
+    bench.check_dac({{first_down, hmp::GuardEvent::kRampDown}, {first_up, hmp::GuardEvent::kRampUp}});
+    if (std::find(bench.dac_mute.begin(), bench.dac_mute.end(), true) != bench.dac_mute.end()) {
+      bench.fail("pa_mute rose in round " + std::to_string(round) + " although RELEASE came in the ramp");
+    }
+  }
+  bench.offered = std::bernoulli_distribution(1.0);
+}
+
 // trips, ramps and releases on random traffic with gaps, against the model's trip rules
 void test_random(Bench& bench) {
   bench.reset(1 + static_cast<int>(bench.rng() % 4));
@@ -668,6 +704,7 @@ const tb::Test<Bench> kTests[] = {
     {"clear_same_cycle", test_clear_same_cycle, 4, false},
     {"hist_restart", test_hist_restart, 5, false},
     {"hist_gap", test_hist_gap, 6, false},
+    {"release_in_ramp", test_release_in_ramp, 9, false},
     {"random_init", test_random, 7, true},
     {"random_traffic", test_random, 8, false},
 };
