@@ -13,3 +13,4 @@ hmp_guard_cfg_if.sv
 hmp_ram_1p.sv
 hmp_ram_2p.sv
 hmp_clock_gate.sv
+hmp_reset_sync.sv

@@ -52,14 +52,93 @@ module hmp_regs #(
   };
 
   typedef enum logic [1:0] {
+    APB_IDLE,
+    APB_DECODE,
+    APB_HELD,
+    APB_DONE
+  } apb_state_e;
+
+  typedef enum logic [2:0] {
+    TARGET_LUT,
+    TARGET_PULSE1,
+    TARGET_PULSE2,
+    TARGET_SWAP,
+    TARGET_ADAPT
+  } target_e;
+
+  typedef enum logic [1:0] {
     COMMIT_IDLE,
     COMMIT_ARMED,
     COMMIT_IN_FLIGHT
   } commit_state_e;
 
-  // access phase
-  logic live_q;
-  logic access;
+  // wide registers on gated clocks
+  typedef enum int unsigned {
+    HELD_CAR0_FREQ,
+    HELD_CAR1_FREQ,
+    HELD_CAR0_GAIN,
+    HELD_CAR1_GAIN,
+    HELD_CFR1_THRESH,
+    HELD_CFR2_THRESH,
+    HELD_GAIN_OUT,
+    HELD_DPD_SETTINGS,
+    HELD_POWER_LIMIT,
+    HELD_PEAK_LIMIT,
+    HELD_PEAK_COUNT,
+    HELD_RAMP_STEP,
+    HELD_HIST_LEN,
+    HELD_COUNT
+  } held_e;
+
+  localparam int unsigned HELD_WIDTH[HELD_COUNT] = '{
+      PHASE_WIDTH,
+      PHASE_WIDTH,
+      SAMPLE_WIDTH,
+      SAMPLE_WIDTH,
+      THRESH_WIDTH,
+      THRESH_WIDTH,
+      SAMPLE_WIDTH,
+      24,
+      POWER_WIDTH,
+      POWER_WIDTH,
+      16,
+      15,
+      HIST_COUNT_WIDTH
+  };
+  localparam int unsigned HELD_LSB[HELD_COUNT] = '{0, 0, 0, 0, 0, 0, 0, 8, 0, 0, 0, 0, 0};
+  localparam logic [DATA_WIDTH-1:0] HELD_RESET[HELD_COUNT] = '{
+      '0,
+      '0,
+      DATA_WIDTH'(UNITY_GAIN),
+      DATA_WIDTH'(UNITY_GAIN),
+      DATA_WIDTH'({THRESH_WIDTH{1'b1}}),
+      DATA_WIDTH'({THRESH_WIDTH{1'b1}}),
+      DATA_WIDTH'(UNITY_GAIN),
+      '0,
+      DATA_WIDTH'({POWER_WIDTH{1'b1}}),
+      DATA_WIDTH'({POWER_WIDTH{1'b1}}),
+      '0,
+      DATA_WIDTH'('h100),
+      '0
+  };
+
+  logic [HELD_COUNT-1:0] held_write;
+
+  // registered request and response
+  apb_state_e apb_state_q;
+  target_e target_q;
+  target_e target_next;
+  logic request_clk;
+  logic capture;
+  logic [APB_ADDR_WIDTH-1:0] addr_q;
+  logic write_q;
+  logic [DATA_WIDTH-1:0] wdata_q;
+  logic [3:0] strobe_q;
+  logic decoding;
+  logic held_target;
+  logic reg_accept;
+  logic error_q;
+  logic [DATA_WIDTH-1:0] rdata_q;
   logic aligned;
   logic strobe_ok;
   logic reg_space;
@@ -111,11 +190,9 @@ module hmp_regs #(
   logic pulse1_request;
   logic pulse2_request;
   logic swap_request;
-  logic held_access;
   logic held_ack;
   logic held_error;
   logic [DATA_WIDTH-1:0] held_rdata;
-  logic complete;
   logic reg_write;
 
   // commit
@@ -156,12 +233,19 @@ module hmp_regs #(
   logic [CFR_STAGES-1:0] table_valid;
   logic [IRQ_COUNT-1:0] irq_event;
   logic [IRQ_COUNT-1:0] irq_clear;
+  logic [IRQ_COUNT-1:0] irq_status_d;
+  logic [IRQ_COUNT-1:0] irq_enable_d;
   logic [IRQ_COUNT-1:0] irq_status_q;
   logic [IRQ_COUNT-1:0] irq_enable_q;
+  logic irq_q;
   logic clear_counters;
+  logic guard_mute_q;
+  logic guard_release_q;
+  logic hist_start_q;
   logic [1:0] underflow;
   logic [1:0][COUNT_WIDTH-1:0] underflow_count_q;
   logic [STAMP_WIDTH-1:0] sample_count_q;
+  logic [STAMP_WIDTH-1:0] sample_count_next;
   logic [STAMP_WIDTH-1:0] commit_stamp_q;
   logic [STAMP_WIDTH-1:0] swap_stamp_q;
   logic [DATA_WIDTH-1:0] status_value;
@@ -181,35 +265,42 @@ module hmp_regs #(
   logic adapt_win_ack;
   logic adapt_win_err;
   logic [DATA_WIDTH-1:0] adapt_win_rdata;
-  logic dpd_ctrl_write;
+  logic dpd_ctrl_accept;
 
-  logic unused_pprot;
-  assign unused_pprot = ^pprot;
+  // the request is taken from the setup phase, so penable is not needed
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot, penable};
 
-  // first cycle after reset refuses to complete an access
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
+  // request register, loaded in the setup phase
+  assign capture = (apb_state_q == APB_IDLE) && psel;
+
+  hmp_clock_gate u_request_gate (
+      .clk(clk),
+      .enable(capture),
+      .gated_clk(request_clk)
+  );
+
+  always_ff @(posedge request_clk) begin
+    addr_q   <= paddr;
+    write_q  <= pwrite;
+    wdata_q  <= pwdata;
+    strobe_q <= pstrb;
   end
 
   // address regions
-  assign access = rst_n && live_q && psel && penable;
-  assign aligned = paddr[1:0] == 2'b00;
-  assign strobe_ok = pstrb == FULL_STROBE;
-  assign reg_space = paddr[15:12] == 4'h0;
-  assign lut_space = paddr[15:12] == 4'h1;
-  assign pulse_space = paddr[15:11] == 5'b00100;
-  assign pulse_stage = paddr[10];
-  assign pulse_tap = paddr[9:2];
-  assign lut_branch = paddr[11:8];
-  assign lut_entry = paddr[7:2];
+  assign aligned = addr_q[1:0] == 2'b00;
+  assign strobe_ok = strobe_q == FULL_STROBE;
+  assign reg_space = addr_q[15:12] == 4'h0;
+  assign lut_space = addr_q[15:12] == 4'h1;
+  assign pulse_space = addr_q[15:11] == 5'b00100;
+  assign pulse_stage = addr_q[10];
+  assign pulse_tap = addr_q[9:2];
+  assign lut_branch = addr_q[11:8];
+  assign lut_entry = addr_q[7:2];
   assign lut_mapped = (32'(lut_branch) < BRANCHES) && (32'(lut_entry) < LUT_ENTRIES);
-  assign reg_offset = {4'h0, paddr[11:2], 2'b00};
-  assign bin_space = paddr[11:7] == 5'b00011;
-  assign bin_index = paddr[6:2];
+  assign reg_offset = {4'h0, addr_q[11:2], 2'b00};
+  assign bin_space = addr_q[11:7] == 5'b00011;
+  assign bin_index = addr_q[6:2];
 
   // status words
   assign table_error = {cfr2_cfg.table_error, cfr1_cfg.table_error};
@@ -279,7 +370,7 @@ module hmp_regs #(
           reg_writable = 1'b1;
           reg_rdata = 32'(irq_enable_q);
         end
-        REG_SAMPLE_COUNT: reg_rdata = sample_count_q;
+        REG_SAMPLE_COUNT: reg_rdata = sample_count_next;
         REG_COMMIT_TS: reg_rdata = commit_stamp_q;
         REG_SWAP_TS: reg_rdata = swap_stamp_q;
         REG_UNDERFLOW0: reg_rdata = underflow_count_q[0];
@@ -397,96 +488,150 @@ module hmp_regs #(
 
   // refusals, none of which has a side effect
   assign commit_busy = commit_state_q != COMMIT_IDLE;
-  assign ctrl_refused = sel_ctrl && pwdata[CTRL_COMMIT_BIT] && commit_busy;
+  assign ctrl_refused = sel_ctrl && wdata_q[CTRL_COMMIT_BIT] && commit_busy;
   assign dpd_ctrl_refused = sel_dpd_ctrl && (adapt_dpd_refused
-      || (pwdata[DPD_ENABLE_BIT] && !dpd_cfg.active_valid)
-      || (pwdata[DPD_LUT_SWAP_BIT] && dpd_cfg.stale));
-  assign guard_ctrl_refused = sel_guard_ctrl && pwdata[GUARD_MUTE_BIT] && pwdata[GUARD_RELEASE_BIT];
-  assign reg_refused = !reg_mapped || (pwrite && (!reg_writable || (reg_committed && commit_busy)
+      || (wdata_q[DPD_ENABLE_BIT] && !dpd_cfg.active_valid)
+      || (wdata_q[DPD_LUT_SWAP_BIT] && dpd_cfg.stale));
+  assign guard_ctrl_refused = sel_guard_ctrl && wdata_q[GUARD_MUTE_BIT] && wdata_q[GUARD_RELEASE_BIT];
+  assign reg_refused = !reg_mapped || (write_q && (!reg_writable || (reg_committed && commit_busy)
       || ctrl_refused || dpd_ctrl_refused || guard_ctrl_refused || adapt_refused));
 
   always_comb begin
     local_error = 1'b1;
-    if (!aligned || (pwrite && !strobe_ok)) begin
+    if (!aligned || (write_q && !strobe_ok)) begin
       local_error = 1'b1;
     end else if (reg_space) begin
       local_error = reg_refused;
     end else if (lut_space) begin
-      local_error = !pwrite || !lut_mapped || adapt_active;
+      local_error = !write_q || !lut_mapped || adapt_active;
     end else if (pulse_space) begin
-      local_error = (pulse_tap == TAP_WIDTH'(PULSE_TAPS)) || (pwrite && commit_busy);
+      local_error = (pulse_tap == TAP_WIDTH'(PULSE_TAPS)) || (write_q && commit_busy);
     end else if (adapt_win_space) begin
       local_error = adapt_win_refused;
     end
   end
 
-  // window and swap requests follow the access phase, so they drop in the
-  // cycle after the acknowledge when the master ends the transfer
-  assign lut_request = access && lut_space && !local_error;
-  assign pulse1_request = access && pulse_space && !pulse_stage && !local_error;
-  assign pulse2_request = access && pulse_space && pulse_stage && !local_error;
-  assign swap_request = access && reg_space && sel_dpd_ctrl && pwrite && pwdata[DPD_LUT_SWAP_BIT]
-      && !local_error;
-  assign adapt_win_request = access && adapt_win_space && !local_error;
+  // decode in the cycle after the setup phase, answer in the next, or hold for the owner
+  assign decoding   = apb_state_q == APB_DECODE;
+  assign reg_accept = decoding && !local_error && write_q && reg_space;
+
+  always_comb begin
+    held_target = !local_error;
+    target_next = TARGET_LUT;
+    if (lut_space) begin
+      target_next = TARGET_LUT;
+    end else if (pulse_space) begin
+      target_next = pulse_stage ? TARGET_PULSE2 : TARGET_PULSE1;
+    end else if (adapt_win_space) begin
+      target_next = TARGET_ADAPT;
+    end else if (reg_space && sel_dpd_ctrl && write_q && wdata_q[DPD_LUT_SWAP_BIT]) begin
+      target_next = TARGET_SWAP;
+    end else begin
+      held_target = 1'b0;
+    end
+  end
+
+  assign lut_request = (apb_state_q == APB_HELD) && (target_q == TARGET_LUT);
+  assign pulse1_request = (apb_state_q == APB_HELD) && (target_q == TARGET_PULSE1);
+  assign pulse2_request = (apb_state_q == APB_HELD) && (target_q == TARGET_PULSE2);
+  assign swap_request = (apb_state_q == APB_HELD) && (target_q == TARGET_SWAP);
+  assign adapt_win_request = (apb_state_q == APB_HELD) && (target_q == TARGET_ADAPT);
 
   assign lut_win.req = lut_request;
-  assign lut_win.write = pwrite;
+  assign lut_win.write = write_q;
   assign lut_win.addr = WIN_ADDR_WIDTH'({lut_branch, lut_entry});
-  assign lut_win.wdata = pwdata;
+  assign lut_win.wdata = wdata_q;
   assign pulse1_win.req = pulse1_request;
-  assign pulse1_win.write = pwrite;
+  assign pulse1_win.write = write_q;
   assign pulse1_win.addr = WIN_ADDR_WIDTH'(pulse_tap);
-  assign pulse1_win.wdata = pwdata;
+  assign pulse1_win.wdata = wdata_q;
   assign pulse2_win.req = pulse2_request;
-  assign pulse2_win.write = pwrite;
+  assign pulse2_win.write = write_q;
   assign pulse2_win.addr = WIN_ADDR_WIDTH'(pulse_tap);
-  assign pulse2_win.wdata = pwdata;
+  assign pulse2_win.wdata = wdata_q;
   assign dpd_cfg.swap_req = swap_request;
 
-  // held accesses answer with the owner's acknowledge
   always_comb begin
-    held_access = 1'b1;
-    held_ack = 1'b0;
+    held_ack   = 1'b0;
     held_error = 1'b0;
     held_rdata = '0;
-    if (lut_request) begin
-      held_ack   = lut_win.ack;
-      held_error = lut_win.err;
-      held_rdata = lut_win.rdata;
-    end else if (pulse1_request) begin
-      held_ack   = pulse1_win.ack;
-      held_error = pulse1_win.err;
-      held_rdata = pulse1_win.rdata;
-    end else if (pulse2_request) begin
-      held_ack   = pulse2_win.ack;
-      held_error = pulse2_win.err;
-      held_rdata = pulse2_win.rdata;
-    end else if (swap_request) begin
-      held_ack = dpd_cfg.swap_ack;
-    end else if (adapt_win_request) begin
-      held_ack   = adapt_win_ack;
-      held_error = adapt_win_err;
-      held_rdata = adapt_win_rdata;
+    unique case (target_q)
+      TARGET_LUT: begin
+        held_ack   = lut_win.ack;
+        held_error = lut_win.err;
+        held_rdata = lut_win.rdata;
+      end
+      TARGET_PULSE1: begin
+        held_ack   = pulse1_win.ack;
+        held_error = pulse1_win.err;
+        held_rdata = pulse1_win.rdata;
+      end
+      TARGET_PULSE2: begin
+        held_ack   = pulse2_win.ack;
+        held_error = pulse2_win.err;
+        held_rdata = pulse2_win.rdata;
+      end
+      TARGET_SWAP: begin
+        held_ack = dpd_cfg.swap_ack;
+      end
+      TARGET_ADAPT: begin
+        held_ack   = adapt_win_ack;
+        held_error = adapt_win_err;
+        held_rdata = adapt_win_rdata;
+      end
+      default: held_ack = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apb_state_q <= APB_IDLE;
+      target_q <= TARGET_LUT;
+      error_q <= 1'b0;
+      rdata_q <= '0;
     end else begin
-      held_access = 1'b0;
+      rdata_q <= '0;
+      unique case (apb_state_q)
+        APB_IDLE: begin
+          if (psel) begin
+            apb_state_q <= APB_DECODE;
+          end
+        end
+        APB_DECODE: begin
+          error_q  <= local_error;
+          target_q <= target_next;
+          if (held_target) begin
+            apb_state_q <= APB_HELD;
+          end else begin
+            apb_state_q <= APB_DONE;
+            if (!local_error && !write_q) begin
+              rdata_q <= reg_rdata;
+            end
+          end
+        end
+        APB_HELD: begin
+          if (held_ack) begin
+            apb_state_q <= APB_DONE;
+            error_q <= held_error;
+            if (!held_error && !write_q) begin
+              rdata_q <= held_rdata;
+            end
+          end
+        end
+        default: apb_state_q <= APB_IDLE;
+      endcase
     end
   end
 
-  assign pready = access && (local_error || !held_access || held_ack);
-  assign pslverr = access && (local_error || (held_access && held_ack && held_error));
-  assign complete = pready && !pslverr;
-  assign reg_write = complete && pwrite && reg_space;
-
-  always_comb begin
-    prdata = '0;
-    if (complete && !pwrite) begin
-      prdata = held_access ? held_rdata : reg_rdata;
-    end
-  end
+  // the ports show reset values in every cycle of the unit's reset
+  assign pready = (apb_state_q == APB_DONE) && rst_n;
+  assign pslverr = pready && error_q;
+  assign prdata = rst_n ? rdata_q : '0;
+  assign reg_write = (apb_state_q == APB_DONE) && !error_q && write_q && reg_space;
 
   // commit sequence
-  assign frame_edge   = frame_strobe && !frame_strobe_q;
-  assign commit_write = reg_write && sel_ctrl && pwdata[CTRL_COMMIT_BIT];
+  assign frame_edge = frame_strobe && !frame_strobe_q;
+  assign commit_write = reg_write && sel_ctrl && wdata_q[CTRL_COMMIT_BIT];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -524,41 +669,67 @@ module hmp_regs #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       car_enable_q <= '0;
-      car_freq_q   <= '0;
-      car_gain_q   <= {2{SAMPLE_WIDTH'(UNITY_GAIN)}};
       cfr_enable_q <= '0;
-      cfr_thresh_q <= '1;
-      gain_out_q   <= SAMPLE_WIDTH'(UNITY_GAIN);
     end else if (reg_write) begin
       if (sel_car_enable) begin
-        car_enable_q <= pwdata[1:0] & car_enable_mask;
-      end
-      if (sel_car0_freq) begin
-        car_freq_q[0] <= pwdata;
-      end
-      if (sel_car1_freq) begin
-        car_freq_q[1] <= pwdata;
-      end
-      if (sel_car0_gain) begin
-        car_gain_q[0] <= pwdata[SAMPLE_WIDTH-1:0];
-      end
-      if (sel_car1_gain) begin
-        car_gain_q[1] <= pwdata[SAMPLE_WIDTH-1:0];
+        car_enable_q <= wdata_q[1:0] & car_enable_mask;
       end
       if (sel_cfr_ctrl) begin
-        cfr_enable_q <= pwdata[CFR_STAGES-1:0];
-      end
-      if (sel_cfr1_thresh) begin
-        cfr_thresh_q[0] <= pwdata[THRESH_WIDTH-1:0];
-      end
-      if (sel_cfr2_thresh) begin
-        cfr_thresh_q[1] <= pwdata[THRESH_WIDTH-1:0];
-      end
-      if (sel_dpd_gout) begin
-        gain_out_q <= pwdata[SAMPLE_WIDTH-1:0];
+        cfr_enable_q <= wdata_q[CFR_STAGES-1:0];
       end
     end
   end
+
+  // wide registers that hold between writes, each on its own gated clock
+  always_comb begin
+    held_write = '0;
+    held_write[HELD_CAR0_FREQ] = reg_write && sel_car0_freq;
+    held_write[HELD_CAR1_FREQ] = reg_write && sel_car1_freq;
+    held_write[HELD_CAR0_GAIN] = reg_write && sel_car0_gain;
+    held_write[HELD_CAR1_GAIN] = reg_write && sel_car1_gain;
+    held_write[HELD_CFR1_THRESH] = reg_write && sel_cfr1_thresh;
+    held_write[HELD_CFR2_THRESH] = reg_write && sel_cfr2_thresh;
+    held_write[HELD_GAIN_OUT] = reg_write && sel_dpd_gout;
+    held_write[HELD_DPD_SETTINGS] = reg_write && sel_dpd_ctrl && !adapt_active;
+    held_write[HELD_POWER_LIMIT] = reg_write && sel_power_limit;
+    held_write[HELD_PEAK_LIMIT] = reg_write && sel_peak_limit;
+    held_write[HELD_PEAK_COUNT] = reg_write && sel_peak_count;
+    held_write[HELD_RAMP_STEP] = reg_write && sel_ramp_step;
+    held_write[HELD_HIST_LEN] = reg_write && sel_hist_len;
+  end
+
+  for (genvar field = 0; field < HELD_COUNT; field++) begin : g_held
+    localparam int unsigned WIDTH = HELD_WIDTH[field];
+    localparam int unsigned LSB = HELD_LSB[field];
+
+    logic gated_clk;
+    logic [WIDTH-1:0] value_q;
+
+    hmp_clock_gate u_gate (
+        .clk(clk),
+        .enable(held_write[field] || !rst_n),
+        .gated_clk(gated_clk)
+    );
+
+    always_ff @(posedge gated_clk) begin
+      if (!rst_n) begin
+        value_q <= HELD_RESET[field][WIDTH-1:0];
+      end else begin
+        value_q <= wdata_q[LSB+:WIDTH];
+      end
+    end
+  end
+
+  assign car_freq_q = {g_held[HELD_CAR1_FREQ].value_q, g_held[HELD_CAR0_FREQ].value_q};
+  assign car_gain_q = {g_held[HELD_CAR1_GAIN].value_q, g_held[HELD_CAR0_GAIN].value_q};
+  assign cfr_thresh_q = {g_held[HELD_CFR2_THRESH].value_q, g_held[HELD_CFR1_THRESH].value_q};
+  assign gain_out_q = g_held[HELD_GAIN_OUT].value_q;
+  assign {mu_q, iter_count_q} = g_held[HELD_DPD_SETTINGS].value_q;
+  assign power_limit_q = g_held[HELD_POWER_LIMIT].value_q;
+  assign peak_limit_q = g_held[HELD_PEAK_LIMIT].value_q;
+  assign peak_count_q = g_held[HELD_PEAK_COUNT].value_q;
+  assign ramp_step_q = g_held[HELD_RAMP_STEP].value_q;
+  assign hist_len_q = g_held[HELD_HIST_LEN].value_q;
 
   assign car_cfg.commit_start = commit_start_q;
   assign car_cfg.enable = car_enable_q[NUM_CARRIERS-1:0];
@@ -573,60 +744,47 @@ module hmp_regs #(
   // dpd and guard controls
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dpd_enable_q <= 1'b0;
-      iter_count_q <= '0;
-      mu_q <= '0;
+      dpd_enable_q   <= 1'b0;
       guard_enable_q <= 1'b0;
-      window_log2_q <= '0;
-      power_limit_q <= '1;
-      peak_limit_q <= '1;
-      peak_count_q <= '0;
-      ramp_step_q <= 15'h100;
-      hist_shift_q <= '0;
-      hist_source_q <= 1'b0;
-      hist_len_q <= '0;
+      window_log2_q  <= '0;
+      hist_shift_q   <= '0;
+      hist_source_q  <= 1'b0;
     end else if (reg_write) begin
       if (sel_dpd_ctrl) begin
-        dpd_enable_q <= pwdata[DPD_ENABLE_BIT];
-      end
-      if (sel_dpd_ctrl && !adapt_active) begin
-        iter_count_q <= pwdata[15:8];
-        mu_q <= pwdata[31:16];
+        dpd_enable_q <= wdata_q[DPD_ENABLE_BIT];
       end
       if (sel_guard_ctrl) begin
-        guard_enable_q <= pwdata[GUARD_ENABLE_BIT];
-        window_log2_q  <= pwdata[12:8];
-      end
-      if (sel_power_limit) begin
-        power_limit_q <= pwdata[POWER_WIDTH-1:0];
-      end
-      if (sel_peak_limit) begin
-        peak_limit_q <= pwdata[POWER_WIDTH-1:0];
-      end
-      if (sel_peak_count) begin
-        peak_count_q <= pwdata[15:0];
-      end
-      if (sel_ramp_step) begin
-        ramp_step_q <= pwdata[14:0];
+        guard_enable_q <= wdata_q[GUARD_ENABLE_BIT];
+        window_log2_q  <= wdata_q[12:8];
       end
       if (sel_hist_ctrl) begin
-        hist_shift_q  <= pwdata[4:0];
-        hist_source_q <= pwdata[HIST_SRC_BIT];
-      end
-      if (sel_hist_len) begin
-        hist_len_q <= pwdata[HIST_COUNT_WIDTH-1:0];
+        hist_shift_q  <= wdata_q[4:0];
+        hist_source_q <= wdata_q[HIST_SRC_BIT];
       end
     end
   end
 
   assign dpd_cfg.enable = dpd_enable_q;
 
-  // action bits act in the completing cycle
-  assign clear_counters = reg_write && sel_ctrl && pwdata[CTRL_CLEAR_COUNTERS_BIT];
+  // action strobes, registered from the decode so they are high in the completing cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_counters  <= 1'b0;
+      guard_mute_q    <= 1'b0;
+      guard_release_q <= 1'b0;
+      hist_start_q    <= 1'b0;
+    end else begin
+      clear_counters  <= reg_accept && sel_ctrl && wdata_q[CTRL_CLEAR_COUNTERS_BIT];
+      guard_mute_q    <= reg_accept && sel_guard_ctrl && wdata_q[GUARD_MUTE_BIT];
+      guard_release_q <= reg_accept && sel_guard_ctrl && wdata_q[GUARD_RELEASE_BIT];
+      hist_start_q    <= reg_accept && sel_guard_ctrl && wdata_q[GUARD_HIST_START_BIT];
+    end
+  end
+
   assign guard_cfg.clear_counters = clear_counters;
-  assign guard_cfg.mute = reg_write && sel_guard_ctrl && pwdata[GUARD_MUTE_BIT];
-  assign guard_cfg.release_mute = reg_write && sel_guard_ctrl && pwdata[GUARD_RELEASE_BIT];
-  assign guard_cfg.hist_start = reg_write && sel_guard_ctrl && pwdata[GUARD_HIST_START_BIT];
+  assign guard_cfg.mute = guard_mute_q;
+  assign guard_cfg.release_mute = guard_release_q;
+  assign guard_cfg.hist_start = hist_start_q;
   assign guard_cfg.enable = guard_enable_q;
   assign guard_cfg.window_log2 = window_log2_q;
   assign guard_cfg.power_limit = power_limit_q;
@@ -639,6 +797,9 @@ module hmp_regs #(
   assign guard_cfg.sample_index = sample_count_q;
 
   // sample counter and stamps
+  // A read is decoded a cycle before it completes, so SAMPLE_COUNT reads the next count.
+  assign sample_count_next = sample_count_q + (dpd_cfg.out_valid ? STAMP_WIDTH'(LANES) : '0);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sample_count_q <= '0;
@@ -646,9 +807,7 @@ module hmp_regs #(
       swap_stamp_q <= '0;
       hist_done_q <= 1'b0;
     end else begin
-      if (dpd_cfg.out_valid) begin
-        sample_count_q <= sample_count_q + STAMP_WIDTH'(LANES);
-      end
+      sample_count_q <= sample_count_next;
       if (dpd_cfg.commit_done) begin
         commit_stamp_q <= sample_count_q;
       end
@@ -689,21 +848,24 @@ module hmp_regs #(
     irq_event[IRQ_ADAPT_REJECT] = adapt_cfg.adapt_reject;
   end
 
-  assign irq_clear = (reg_write && sel_irq_status) ? pwdata[IRQ_COUNT-1:0] : '0;
+  assign irq_clear = (reg_write && sel_irq_status) ? wdata_q[IRQ_COUNT-1:0] : '0;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
+  assign irq_enable_d = (reg_write && sel_irq_enable) ? wdata_q[IRQ_COUNT-1:0] : irq_enable_q;
 
+  // the line is registered from the next status, so it follows IRQ_STATUS in the same cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_status_q <= '0;
       irq_enable_q <= '0;
+      irq_q <= 1'b0;
     end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
-      if (reg_write && sel_irq_enable) begin
-        irq_enable_q <= pwdata[IRQ_COUNT-1:0];
-      end
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d;
+      irq_q <= |(irq_status_d & irq_enable_d);
     end
   end
 
-  assign irq = rst_n && |(irq_status_q & irq_enable_q);
+  assign irq = irq_q && rst_n;
 
   // underflow counters
   always_comb begin
@@ -726,7 +888,7 @@ module hmp_regs #(
   end
 
   // adaptation registers and windows
-  assign dpd_ctrl_write = reg_write && sel_dpd_ctrl;
+  assign dpd_ctrl_accept = reg_accept && sel_dpd_ctrl;
 
   hmp_regs_adapt #(
       .MEM_DEPTH  (MEM_DEPTH),
@@ -734,12 +896,12 @@ module hmp_regs #(
   ) u_adapt (
       .clk(clk),
       .rst_n(rst_n),
-      .paddr(paddr),
+      .paddr(addr_q),
       .reg_offset(reg_offset),
-      .pwrite(pwrite),
-      .pwdata(pwdata),
+      .pwrite(write_q),
+      .pwdata(wdata_q),
       .reg_write(reg_write),
-      .dpd_ctrl_write(dpd_ctrl_write),
+      .dpd_ctrl_accept(dpd_ctrl_accept),
       .clear_counters(clear_counters),
       .sample_count(sample_count_q),
       .iter_count(iter_count_q),

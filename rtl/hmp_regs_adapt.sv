@@ -11,7 +11,7 @@ module hmp_regs_adapt #(
     input logic pwrite,
     input logic [hmp_pkg::APB_DATA_WIDTH-1:0] pwdata,
     input logic reg_write,
-    input logic dpd_ctrl_write,
+    input logic dpd_ctrl_accept,
     input logic clear_counters,
     input logic [hmp_pkg::STAMP_WIDTH-1:0] sample_count,
     input logic [7:0] iter_count,
@@ -95,6 +95,9 @@ module hmp_regs_adapt #(
   logic want_build;
   logic want_adapt;
   logic want_abort;
+  logic adapt_start_q;
+  logic build_start_q;
+  logic abort_q;
 
   // windows
   logic coef_space;
@@ -261,10 +264,22 @@ module hmp_regs_adapt #(
     end
   end
 
-  // commands act in the completing cycle of the write
-  assign cfg.adapt_start = dpd_ctrl_write && want_adapt;
-  assign cfg.build_start = dpd_ctrl_write && want_build;
-  assign cfg.abort = dpd_ctrl_write && want_abort;
+  // commands are registered from the decode and act in the completing cycle of the write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      adapt_start_q <= 1'b0;
+      build_start_q <= 1'b0;
+      abort_q <= 1'b0;
+    end else begin
+      adapt_start_q <= dpd_ctrl_accept && want_adapt;
+      build_start_q <= dpd_ctrl_accept && want_build;
+      abort_q <= dpd_ctrl_accept && want_abort;
+    end
+  end
+
+  assign cfg.adapt_start = adapt_start_q;
+  assign cfg.build_start = build_start_q;
+  assign cfg.abort = abort_q;
   assign cfg.iter_count = iter_count;
   assign cfg.mu = mu;
   assign cfg.obs_delay = {half_delay_q, 1'b0};

@@ -47,154 +47,192 @@ module hmp_top #(
 
   import hmp_pkg::*;
 
+  typedef enum int unsigned {
+    RESET_REGS,
+    RESET_CARRIER,
+    RESET_INTERP,
+    RESET_CFR1,
+    RESET_CFR2,
+    RESET_DPD_ACT,
+    RESET_GUARD,
+    RESET_OBS,
+    RESET_ALIGN,
+    RESET_GRAM,
+    RESET_SOLVE,
+    RESET_LUTGEN,
+    RESET_LEAVES
+  } reset_leaf_e;
+
+  localparam int unsigned RESET_SYNC_STAGES = 2;
+
+  logic [RESET_LEAVES-1:0] unit_rst_n;
+  logic block_rst_n;
   logic [1:0] carrier_tvalid;
   logic [1:0] carrier_tready;
   logic [1:0][IQ_WIDTH-1:0] carrier_tdata;
+  logic [2*IQ_WIDTH-1:0] guard_dac_data;
+  logic guard_dac_valid;
+
+  // reset synchronizer and one registered reset per unit, all leaving reset together
+  hmp_reset_sync #(
+      .STAGES(RESET_SYNC_STAGES),
+      .LEAVES(RESET_LEAVES)
+  ) u_reset_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .leaf_rst_n(unit_rst_n)
+  );
+
+  assign block_rst_n = unit_rst_n[RESET_REGS];
 
   hmp_iq_if #(.LANES(1)) composite (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_iq_if #(.LANES(LANES)) interp_out (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_iq_if #(.LANES(LANES)) cfr1_out (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_iq_if #(.LANES(LANES)) cfr2_out (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_iq_if #(.LANES(LANES)) act_out (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_iq_if #(.LANES(LANES)) act_ref (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
 
   hmp_car_cfg_if #(.NUM_CARRIERS(NUM_CARRIERS)) car_cfg (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_cfr_cfg_if cfr1_cfg (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_cfr_cfg_if cfr2_cfg (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_dpd_cfg_if dpd_cfg (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_guard_cfg_if guard_cfg (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
 
   hmp_win_if lut_win (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_win_if pulse1_win (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_win_if pulse2_win (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
 
   // adaptation path
   hmp_adapt_cfg_if adapt_cfg (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_win_if coef_win (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_win_if cap_win (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_win_if gram_win (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_phase_if align_phase (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_phase_if gram_phase (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_phase_if solve_phase (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_phase_if build_phase (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_ram_port_if align_ref_ram (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_ram_port_if align_obs_ram (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_ram_port_if gram_ref_ram (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_ram_port_if gram_obs_ram (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_ram_port_if #(
       .ADDR_WIDTH(GRAM_ADDR_WIDTH),
       .DATA_WIDTH(GRAM_DATA_WIDTH)
   ) solve_gram_ram (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_ram_port_if #(
       .ADDR_WIDTH(GRAM_ADDR_WIDTH),
       .DATA_WIDTH(GRAM_DATA_WIDTH)
   ) lutgen_gram_ram (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_mac_if align_mac (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_mac_if solve_mac (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_mac_if lutgen_mac (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
   hmp_lut_if lut_build (
       .clk(clk),
-      .rst_n(rst_n)
+      .rst_n(block_rst_n)
   );
 
   // carrier ports
   assign carrier_tvalid = {s1_axis_tvalid, s0_axis_tvalid};
   assign carrier_tdata = {s1_axis_tdata, s0_axis_tdata};
-  assign s0_axis_tready = carrier_tready[0];
-  assign s1_axis_tready = carrier_tready[1];
+  assign s0_axis_tready = carrier_tready[0] && unit_rst_n[RESET_CARRIER];
+  assign s1_axis_tready = carrier_tready[1] && unit_rst_n[RESET_CARRIER];
+
+  // dac port at its reset values from the first cycle of the unit's reset
+  assign dac_data = unit_rst_n[RESET_GUARD] ? guard_dac_data : '0;
+  assign dac_valid = guard_dac_valid && unit_rst_n[RESET_GUARD];
 
   hmp_regs #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -204,7 +242,7 @@ module hmp_top #(
       .CAPTURE_LEN(CAPTURE_LEN)
   ) u_regs (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_REGS]),
       .paddr(paddr),
       .psel(psel),
       .penable(penable),
@@ -235,7 +273,7 @@ module hmp_top #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_carrier (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_CARRIER]),
       .s_axis_tvalid(carrier_tvalid),
       .s_axis_tready(carrier_tready),
       .s_axis_tdata(carrier_tdata),
@@ -245,7 +283,7 @@ module hmp_top #(
 
   hmp_interp u_interp (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_INTERP]),
       .in(composite),
       .out(interp_out)
   );
@@ -254,7 +292,7 @@ module hmp_top #(
       .NUM_CPG(NUM_CPG)
   ) u_cfr1 (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_CFR1]),
       .in(interp_out),
       .out(cfr1_out),
       .cfg(cfr1_cfg),
@@ -265,7 +303,7 @@ module hmp_top #(
       .NUM_CPG(NUM_CPG)
   ) u_cfr2 (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_CFR2]),
       .in(cfr1_out),
       .out(cfr2_out),
       .cfg(cfr2_cfg),
@@ -277,7 +315,7 @@ module hmp_top #(
       .LUT_ENTRIES(LUT_ENTRIES)
   ) u_dpd_act (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_DPD_ACT]),
       .in(cfr2_out),
       .out(act_out),
       .ref_out(act_ref),
@@ -288,15 +326,15 @@ module hmp_top #(
 
   hmp_guard u_guard (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_GUARD]),
       .in(act_out),
       .cfr_out(cfr2_out),
       .cfg(guard_cfg),
       .cfr1_cfg(cfr1_cfg),
       .cfr2_cfg(cfr2_cfg),
       .dpd_cfg(dpd_cfg),
-      .dac_data(dac_data),
-      .dac_valid(dac_valid),
+      .dac_data(guard_dac_data),
+      .dac_valid(guard_dac_valid),
       .pa_mute(pa_mute)
   );
 
@@ -304,7 +342,7 @@ module hmp_top #(
       .CAPTURE_LEN(CAPTURE_LEN)
   ) u_obs (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_OBS]),
       .obs_data(obs_data),
       .obs_valid(obs_valid),
       .tdd_tx_on(tdd_tx_on),
@@ -325,7 +363,7 @@ module hmp_top #(
       .CAPTURE_LEN(CAPTURE_LEN)
   ) u_align (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_ALIGN]),
       .phase(align_phase),
       .cfg(adapt_cfg),
       .ref_ram(align_ref_ram),
@@ -338,7 +376,7 @@ module hmp_top #(
       .CAPTURE_LEN(CAPTURE_LEN)
   ) u_gram (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_GRAM]),
       .phase(gram_phase),
       .cfg(adapt_cfg),
       .ref_ram(gram_ref_ram),
@@ -356,7 +394,7 @@ module hmp_top #(
       .MEM_DEPTH(MEM_DEPTH)
   ) u_solve (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_SOLVE]),
       .phase(solve_phase),
       .cfg(adapt_cfg),
       .gram_ram(solve_gram_ram),
@@ -368,7 +406,7 @@ module hmp_top #(
       .LUT_ENTRIES(LUT_ENTRIES)
   ) u_lutgen (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_LUTGEN]),
       .phase(build_phase),
       .cfg(adapt_cfg),
       .gram_ram(lutgen_gram_ram),

@@ -347,19 +347,53 @@ def print_timing(title, summary):
     print(f"worst setup slack {paths[0][0]:.3f} ns")
 
 
+def parse_placed_area(path):
+    """Read the standard-cell area per unit instance that timing.tcl writes after resize."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    placed = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 4 or fields[0] != "unit":
+            raise ReportError(f"unexpected line in {path}: {line}")
+        instance = fields[1]
+        unit = UNIT_INSTANCES.get(instance, REST)
+        area, buffer_area = placed.get(unit, (0.0, 0.0))
+        placed[unit] = (area + float(fields[2]), buffer_area + float(fields[3]))
+    missing = [unit for unit in REQUIRED_UNITS if unit not in placed]
+    if missing:
+        raise ReportError(f"no placed cells for {', '.join(missing)}")
+    return placed
+
+
+def print_placed_area(placed, std_area, buffers):
+    print("Standard-cell area per unit after placement and resize, beside make synth (mm2)")
+    print()
+    print(f"{'unit':<22}{'synth':>9}{'no buf':>9}{'placed':>9}{'buffers':>9}")
+    units = list(REQUIRED_UNITS) + [REST]
+    for unit in units:
+        synth = std_area.get(unit, 0.0)
+        area, buffer_area = placed.get(unit, (0.0, 0.0))
+        print(f"{unit:<22}{synth * MM2:>9.3f}{(synth - buffers(unit)) * MM2:>9.3f}"
+              f"{area * MM2:>9.3f}{buffer_area * MM2:>9.3f}")
+    synth_total = sum(std_area.values())
+    bare_total = synth_total - sum(buffers(unit) for unit in std_area)
+    placed_total = sum(area for area, _ in placed.values())
+    placed_buffers = sum(buffer_area for _, buffer_area in placed.values())
+    print(f"{'total':<22}{synth_total * MM2:>9.3f}{bare_total * MM2:>9.3f}"
+          f"{placed_total * MM2:>9.3f}{placed_buffers * MM2:>9.3f}")
+    print()
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("work_home", type=Path, help="the flow's WORK_HOME")
-    parser.add_argument("--placed", action="store_true", help="report timing after placement and resize only")
+    parser.add_argument("--placed", action="store_true",
+                        help="report area and timing after placement and resize beside the synthesis area")
     args = parser.parse_args()
 
     reports = args.work_home / "reports" / PLATFORM / DESIGN / "base"
     results = args.work_home / "results" / PLATFORM / DESIGN / "base"
-
-    if args.placed:
-        summary = parse_timing(reports / "placed_timing_paths.txt")
-        print_timing("after global placement and resize, ideal clock", summary)
-        return 0
 
     modules, chip_area, top_area = parse_stat(reports / "synth_stat.txt")
     counts = instance_counts(modules)
@@ -417,6 +451,12 @@ def main():
 
     def buffers(unit):
         return class_area.get((unit, "buffer"), 0.0)
+
+    if args.placed:
+        print_placed_area(parse_placed_area(reports / "placed_area.txt"), std_area, buffers)
+        summary = parse_timing(reports / "placed_timing_paths.txt")
+        print_timing("after global placement and resize, ideal clock", summary)
+        return 0
 
     units = list(REQUIRED_UNITS) + sorted(unit for unit in std_area if unit not in REQUIRED_UNITS and unit != REST)
     units.append(REST)

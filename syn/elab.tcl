@@ -8,6 +8,7 @@ yosys opt_clean
 
 yosys check -assert
 
+file mkdir build/elab
 yosys tee -q -o build/elab/latches.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$_DLATCH_*
 set handle [open build/elab/latches.txt r]
 set unintended 0

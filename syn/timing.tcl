@@ -1,17 +1,57 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
+proc value_or_zero { values key } {
+  if { [dict exists $values $key] } {
+    return [dict get $values $key]
+  }
+  return 0
+}
+
 set stage $::env(HMP_TIMING_STAGE)
 if { $stage eq "synth" } {
   load_design 1_synth.odb 1_synth.sdc
 
-  # The synchronous reset reaches every flop through one unbuffered net before placement,
-  # so its paths are cut here and timed after the reset tree is built.
-  set_false_path -from [get_ports rst_n]
+  # Each reset tree register reaches a whole unit through one unbuffered net before
+  # placement, so its paths are cut here and timed after resize has buffered them.
+  set reset_tree [get_cells -quiet u_reset_sync*]
+  if { [llength $reset_tree] == 0 } {
+    puts "warning: no reset tree cells u_reset_sync*, reset paths stay in the synthesis timing"
+  } else {
+    set_false_path -from $reset_tree
+  }
 } elseif { $stage eq "placed" } {
   load_design 3_4_place_resized.odb 2_floorplan.sdc
   estimate_parasitics -placement
 } else {
   error "unknown timing stage $stage"
+}
+
+# standard-cell area per unit after placement and resize, for area.py
+if { $stage eq "placed" } {
+  set block [ord::get_db_block]
+  set dbu [$block getDbUnitsPerMicron]
+  set cell_area [dict create]
+  set buffer_area [dict create]
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if { [$master isBlock] } {
+      continue
+    }
+    set area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+    set unit [lindex [split [$inst getName] /] 0]
+    if { ![string match u_* $unit] || [string first . $unit] >= 0 } {
+      set unit top
+    }
+    dict set cell_area $unit [expr {[value_or_zero $cell_area $unit] + $area}]
+    if { [regexp {^sg13g2_(buf_|dlygate)} [$master getName]] } {
+      dict set buffer_area $unit [expr {[value_or_zero $buffer_area $unit] + $area}]
+    }
+  }
+  set area_file [open $::env(REPORTS_DIR)/placed_area.txt w]
+  dict for {unit area} $cell_area {
+    puts $area_file [format "unit %s %.1f %.1f" $unit $area [value_or_zero $buffer_area $unit]]
+  }
+  close $area_file
 }
 
 set corner slow
@@ -40,12 +80,6 @@ foreach path $paths {
 }
 
 # worst endpoint, failing endpoints and total negative slack of every unit
-proc value_or_zero { values key } {
-  if { [dict exists $values $key] } {
-    return [dict get $values $key]
-  }
-  return 0
-}
 
 set worst_pin [dict create]
 set failing [dict create]

@@ -131,6 +131,7 @@ void Bench::reset(int cycles) {
   reset_n_ = false;
   for (int index = 0; index < cycles; index++) step();
   reset_n_ = true;
+  for (int index = 0; index < kResetDelay; index++) step();
 }
 
 void Bench::run(int64_t cycles) {
@@ -218,8 +219,16 @@ ApbResult Bench::apb(bool write, uint32_t address, uint32_t data, uint32_t strob
 
 // one cycle: drive the inputs, look at the outputs, then the rising edge that ends the cycle
 void Bench::step() {
-  int64_t this_cycle = previous_edge_reset_ ? (reset_n_ ? 0 : -1) : cycle_ + 1;
-  if (!reset_n_) this_cycle = -1;
+  // Until the first rst_n value has passed the synchronizer and the tree, the reset of the
+  // units is unknown, so the cycle counts as reset and the assertions are off.
+  reset_known_ = powerup_cycles_ >= kResetDelay;
+  unit_reset_n_ = reset_known_ && ((reset_history_ >> (kResetDelay - 1)) & 1u) != 0;
+  context_->assertOn(reset_known_);
+  if (!reset_known_) powerup_cycles_++;
+  reset_history_ = (reset_history_ << 1) | (reset_n_ ? 1u : 0u);
+
+  int64_t this_cycle = previous_edge_reset_ ? (unit_reset_n_ ? 0 : -1) : cycle_ + 1;
+  if (!unit_reset_n_) this_cycle = -1;
   cycle_ = this_cycle;
   if (cycle_ == 0) clear_records();
 
@@ -239,7 +248,7 @@ void Bench::step() {
   // carriers
   for (int index = 0; index < 2; index++) {
     carrier[index].drive(tvalid_[index], tdata_[index]);
-    if (!reset_n_ && !offer_in_reset_) tvalid_[index] = false;
+    if (!(reset_n_ && unit_reset_n_) && !offer_in_reset_) tvalid_[index] = false;
   }
 
   top_->rst_n = reset_n_;
@@ -257,7 +266,7 @@ void Bench::step() {
   bool tdd = false;
   bool obs_valid = false;
   uint64_t obs_data = 0;
-  if (drive_observation && reset_n_) drive_observation(cycle_, tdd, obs_valid, obs_data);
+  if (drive_observation && unit_reset_n_) drive_observation(cycle_, tdd, obs_valid, obs_data);
   top_->obs_data = obs_data;
   top_->obs_valid = obs_valid;
   top_->frame_strobe = strobe;
@@ -275,7 +284,7 @@ void Bench::step() {
     checks().miss("assertion", format("cycle %lld: %d assertion failure(s), message above",
                                       static_cast<long long>(cycle_), context_->errorCount() - errors_before));
   }
-  previous_edge_reset_ = !reset_n_;
+  previous_edge_reset_ = !unit_reset_n_;
 }
 
 void Bench::observe() {
@@ -289,15 +298,15 @@ void Bench::observe() {
   bool dac_valid = top_->dac_valid;
   uint64_t dac_data = top_->dac_data;
 
-  // reset values, held in every cycle that follows an edge sampling rst_n low
-  if (previous_edge_reset_) {
+  // reset values, held in every cycle of the units' reset and in cycle 0
+  if (reset_known_ && (previous_edge_reset_ || !unit_reset_n_)) {
     bool quiet = !pready_ && !pslverr_ && !irq_ && !tready_[0] && !tready_[1] && !dac_valid && prdata_ == 0 &&
                  dac_data == 0;
     checks().expect(quiet, "reset", format("cycle %lld (%s): pready=%d pslverr=%d irq=%d tready=%d%d dac_valid=%d prdata=0x%08x dac_data=0x%016llx, all expected zero",
-                                           static_cast<long long>(cycle_), reset_n_ ? "cycle 0" : "in reset", pready_, pslverr_,
+                                           static_cast<long long>(cycle_), unit_reset_n_ ? "cycle 0" : "in reset", pready_, pslverr_,
                                            irq_, tready_[0], tready_[1], dac_valid, prdata_,
                                            static_cast<unsigned long long>(dac_data)));
-    if (reset_n_) {
+    if (unit_reset_n_) {
       checks().expect(!pa_mute_, "reset", format("cycle 0: pa_mute high, expected low"));
     } else {
       checks().expect(pa_mute_, "reset", format("cycle %lld in reset: pa_mute low, expected high",
@@ -307,12 +316,12 @@ void Bench::observe() {
 
   // prdata is zero outside the completing cycle of a read
   bool read_completing = psel_ && penable_ && pready_ && !pwrite_;
-  if (!read_completing && prdata_ != 0) {
+  if (reset_known_ && !read_completing && prdata_ != 0) {
     checks().miss("apb", format("cycle %lld: prdata 0x%08x outside a completing read", static_cast<long long>(cycle_),
                                 prdata_));
   }
 
-  if (!reset_n_) {
+  if (!unit_reset_n_) {
     for (int index = 0; index < 2; index++) carrier[index].complete(false);
     previous_mute_ = pa_mute_;
     return;

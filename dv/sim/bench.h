@@ -76,6 +76,7 @@ class Bench {
   const hmp::Params& params() const { return params_; }
   int64_t cycle() const { return cycle_; }
 
+  // rst_n low for the given cycles, then high until cycle 0, the first cycle out of reset
   void reset(int cycles);
   void step();
   void run(int64_t cycles);
@@ -135,11 +136,18 @@ class Bench {
   void resolve_commits(int64_t strobe_edge);
   static bool in_slot(int64_t cycle) { return cycle >= 0 && (cycle % 5 == 0 || cycle % 5 == 2); }
 
+  // the units see rst_n through a two-stage synchronizer and one tree register
+  static constexpr int kResetDelay = 3;
+
   hmp::Params params_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vhmp_top> top_;
   int64_t cycle_ = -1;
   bool reset_n_ = false;
+  uint32_t reset_history_ = 0;  // rst_n driven in earlier cycles, bit 0 the last one
+  int powerup_cycles_ = 0;
+  bool reset_known_ = false;
+  bool unit_reset_n_ = false;   // reset of the units in the current cycle
   bool previous_edge_reset_ = false;
   bool previous_mute_ = true;
   bool offer_in_reset_ = true;

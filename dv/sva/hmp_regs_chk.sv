@@ -10,6 +10,8 @@ module hmp_regs_chk (
     input logic pready,
     input logic pslverr,
     input logic irq,
+    input logic decoding,
+    input logic held,
 
     // windows and swap
     input logic [3:0] request,
@@ -49,7 +51,9 @@ module hmp_regs_chk (
   // reset values
   assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && prdata == '0 && !irq);
 
-  // apb rules
+  // apb rules, with a register access answered in the cycle after its decode
+  assert property (@(posedge clk) disable iff (!rst_n) decoding && !held |=> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
   assert property (@(posedge clk) disable iff (!rst_n) prdata != '0 |-> pready && !pwrite && !pslverr);
@@ -65,7 +69,7 @@ module hmp_regs_chk (
     ) && $stable(
         request_wdata[port]
     ));
-    assert property (@(posedge clk) disable iff (!rst_n) request[port] && ack[port] |-> pready);
+    assert property (@(posedge clk) disable iff (!rst_n) request[port] && ack[port] |=> pready && !request[port]);
   end
 
   // interrupt line
@@ -73,9 +77,7 @@ module hmp_regs_chk (
 
   // commit
   assert property (@(posedge clk) disable iff (!rst_n) commit_state inside {[2'd0 : 2'd2]});
-  assert property (@(posedge clk) disable iff (!rst_n) commit_state != COMMIT_IDLE |=> $stable(
-      shadow
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) commit_state != COMMIT_IDLE |=> $stable(shadow));
   assert property (@(posedge clk) disable iff (!rst_n) commit_start |=> !commit_start);
   assert property (@(posedge clk) disable iff (!rst_n) commit_start |-> commit_state == COMMIT_IN_FLIGHT);
 
@@ -91,7 +93,9 @@ module hmp_regs_chk (
   // refused writes
   assert property (@(posedge clk) disable iff (!rst_n)
       pready && pwrite && paddr == hmp_pkg::REG_CTRL && pwdata[hmp_pkg::CTRL_COMMIT_BIT]
-      && commit_state != COMMIT_IDLE |-> pslverr);
+      && $past(
+      commit_state
+  ) != COMMIT_IDLE |-> pslverr);
   assert property (@(posedge clk) disable iff (!rst_n)
       pready && pwrite && paddr == hmp_pkg::REG_GUARD_CTRL && pwdata[hmp_pkg::GUARD_MUTE_BIT]
       && pwdata[hmp_pkg::GUARD_RELEASE_BIT] |-> pslverr);
@@ -125,11 +129,13 @@ bind hmp_regs hmp_regs_chk u_regs_chk (
     .pready(pready),
     .pslverr(pslverr),
     .irq(irq),
+    .decoding(decoding),
+    .held(held_target),
     .request({swap_request, pulse2_request, pulse1_request, lut_request}),
     .ack({dpd_cfg.swap_ack, pulse2_win.ack, pulse1_win.ack, lut_win.ack}),
-    .request_write({pwrite, pulse2_win.write, pulse1_win.write, lut_win.write}),
+    .request_write({write_q, pulse2_win.write, pulse1_win.write, lut_win.write}),
     .request_addr({hmp_pkg::WIN_ADDR_WIDTH'(0), pulse2_win.addr, pulse1_win.addr, lut_win.addr}),
-    .request_wdata({pwdata, pulse2_win.wdata, pulse1_win.wdata, lut_win.wdata}),
+    .request_wdata({wdata_q, pulse2_win.wdata, pulse1_win.wdata, lut_win.wdata}),
     .irq_status(irq_status_q),
     .irq_enable(irq_enable_q),
     .commit_state(commit_state_q),

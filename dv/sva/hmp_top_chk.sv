@@ -1,8 +1,12 @@
 module hmp_top_chk #(
-    parameter int unsigned MEM_DEPTH = 4
+    parameter int unsigned MEM_DEPTH = 4,
+    parameter int unsigned RESET_LEAVES = 1,
+    parameter int unsigned RESET_DELAY = 3
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
+    input logic [RESET_LEAVES-1:0] unit_rst_n,
     input logic build_start,
     input logic build_write,
     input logic window_write,
@@ -30,6 +34,10 @@ module hmp_top_chk #(
   function automatic logic in_current(logic [GRAM_ADDR_WIDTH-1:0] addr);
     return (32'(addr) >= CUR_FIRST) && (32'(addr) < CUR_FIRST + COEFS);
   endfunction
+
+  // every unit leaves and enters reset on the same cycle, a fixed delay after the port
+  assert property (@(posedge clk) unit_rst_n == '0 || unit_rst_n == '1);
+  assert property (@(posedge clk) unit_rst_n[0] == $past(port_rst_n, RESET_DELAY));
 
   // a passing build not yet followed by a reject or abort, and its swap acknowledge
   always_ff @(posedge clk) begin
@@ -68,24 +76,26 @@ module hmp_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) mark_stale |=> !build_swap_req);
 
   current_after_swap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (lutgen_ram_enable && lutgen_ram_write && in_current(
+  assert property (@(posedge clk) disable iff (!rst_n) (lutgen_ram_enable && lutgen_ram_write && in_current(
       lutgen_ram_addr
   )) |-> acked);
 
   solve_keeps_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (solve_ram_enable && solve_ram_write) |-> !in_current(
+  assert property (@(posedge clk) disable iff (!rst_n) (solve_ram_enable && solve_ram_write) |-> !in_current(
       solve_ram_addr
   ));
 
 endmodule
 
 bind hmp_top hmp_top_chk #(
-    .MEM_DEPTH(MEM_DEPTH)
+    .MEM_DEPTH(MEM_DEPTH),
+    .RESET_LEAVES(RESET_LEAVES),
+    .RESET_DELAY(RESET_SYNC_STAGES + 1)
 ) u_top_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(block_rst_n),
+    .port_rst_n(rst_n),
+    .unit_rst_n(unit_rst_n),
     .build_start(build_phase.start),
     .build_write(lut_build.write),
     .window_write(u_dpd_act.lut_write),

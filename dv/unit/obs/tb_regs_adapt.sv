@@ -237,9 +237,11 @@ module tb_regs_adapt;
     end
   end
 
-  // one apb transfer, returns the data and the error
-  task automatic apb(logic write, logic [15:0] address, logic [31:0] data,
-                     output logic [31:0] rdata, output logic error);
+  // one apb transfer, returns the data and the error and leaves its wait states here
+  int last_waits;
+
+  task automatic apb(logic write, logic [15:0] address, logic [31:0] data, output logic [31:0] rdata,
+                     output logic error);
     int waited;
     @(negedge clk);
     psel = 1'b1;
@@ -257,6 +259,7 @@ module tb_regs_adapt;
       waited++;
     end
     if (!pready) fail($sformatf("no answer at 0x%h", address));
+    last_waits = waited;
     rdata = prdata;
     error = pslverr;
     @(posedge clk);
@@ -273,6 +276,7 @@ module tb_regs_adapt;
     if (error || data != value) begin
       fail($sformatf("%s: read 0x%h error %0d, expected 0x%h", name, data, error, value));
     end
+    if (last_waits != 1) fail($sformatf("%s: %0d wait states, expected 1", name, last_waits));
   endtask
 
   task automatic expect_write(logic [15:0] address, logic [31:0] value, logic refused, string name);
@@ -280,6 +284,7 @@ module tb_regs_adapt;
     logic error;
     apb(1'b1, address, value, data, error);
     if (error != refused) fail($sformatf("%s: PSLVERR %0d, expected %0d", name, error, refused));
+    if (last_waits != 1) fail($sformatf("%s: %0d wait states, expected 1", name, last_waits));
   endtask
 
   task automatic expect_window(logic [15:0] address, logic write, logic refused, logic [31:0] value,
@@ -290,6 +295,10 @@ module tb_regs_adapt;
     if (error != refused) fail($sformatf("%s: PSLVERR %0d, expected %0d", name, error, refused));
     if (!refused && !write && data != value)
       fail($sformatf("%s: read 0x%h, expected 0x%h", name, data, value));
+
+    // a refusal answers after the decode, an owner's answer one cycle after it comes
+    if (last_waits != (refused ? 1 : WINDOW_DELAY + 2))
+      fail($sformatf("%s: %0d wait states", name, last_waits));
   endtask
 
   task automatic pulse(ref logic signal);
@@ -359,10 +368,8 @@ module tb_regs_adapt;
                  "ADAPT and BUILD");
     expect_write(REG_DPD_CTRL, (1 << DPD_ADAPT_BIT) | (1 << DPD_ABORT_BIT) | 32'h200, 1'b1,
                  "ADAPT and ABORT");
-    expect_write(REG_DPD_CTRL, (1 << DPD_LUT_SWAP_BIT) | (1 << DPD_BUILD_BIT), 1'b1,
-                 "LUT_SWAP and BUILD");
-    if (adapt_starts != 0 || build_starts != 0 || aborts != 0)
-      fail("a refused write raised a command");
+    expect_write(REG_DPD_CTRL, (1 << DPD_LUT_SWAP_BIT) | (1 << DPD_BUILD_BIT), 1'b1, "LUT_SWAP and BUILD");
+    if (adapt_starts != 0 || build_starts != 0 || aborts != 0) fail("a refused write raised a command");
 
     // accepted commands
     expect_write(REG_DPD_CTRL, 1 << DPD_BUILD_BIT, 1'b0, "BUILD");
@@ -411,8 +418,7 @@ module tb_regs_adapt;
     expect_window(WIN_REF_CAPTURE_BASE + 16'd4 * 16'd1024, 1'b0, 1'b1, '0,
                   "reference sample beyond the capture");
     expect_window(WIN_OBS_CAPTURE_BASE, 1'b1, 1'b1, '0, "capture window write");
-    expect_window(WIN_GRAM_BASE + 16'h2FFC, 1'b0, 1'b0, {18'h3, 2'b00, 2'd2, 10'h3FF},
-                  "last Gram word");
+    expect_window(WIN_GRAM_BASE + 16'h2FFC, 1'b0, 1'b0, {18'h3, 2'b00, 2'd2, 10'h3FF}, "last Gram word");
     expect_window(16'hF000, 1'b0, 1'b1, '0, "beyond the Gram window");
     expect_window(WIN_GRAM_BASE, 1'b1, 1'b1, '0, "Gram window write");
     expect_window(WIN_COEF_BASE + 16'h100 + 16'd8 * 16'd31 + 16'd4, 1'b0, 1'b0, {
@@ -447,8 +453,7 @@ module tb_regs_adapt;
     @(negedge clk);
     capture_start = 1'b0;
     apb(1'b0, REG_CAPTURE_TS, '0, data, error);
-    if (error || longint'(data) != stamp)
-      fail($sformatf("CAPTURE_TS %0d, expected %0d", data, stamp));
+    if (error || longint'(data) != stamp) fail($sformatf("CAPTURE_TS %0d, expected %0d", data, stamp));
 
     if (errors == 0) begin
       $display("tb_regs_adapt: PASS");

@@ -337,11 +337,11 @@ void set_event(Events& events, int bit) {
 
 // tests
 
-// reset values, and an access set up in cycle 0 completes in cycle 1
+// reset values, and an access set up in cycle 0 completes in cycle 2
 void test_reset_values(Bench& bench) {
   bench.reset(3);
   const Access first = bench.access(false, kId, 0);
-  if (first.setup_cycle != 0 || first.complete_cycle != 1 || first.rdata != 0x484D5031u || first.slverr) {
+  if (first.setup_cycle != 0 || first.complete_cycle != 2 || first.rdata != 0x484D5031u || first.slverr) {
     bench.fail("ID read set up in cycle " + std::to_string(first.setup_cycle) + " completed in cycle " +
                std::to_string(first.complete_cycle) + " with 0x" + Bench::hex(first.rdata));
   }
@@ -390,11 +390,11 @@ void test_irq_clear_same_cycle(Bench& bench) {
     bench.run(3);
     expect_equal(bench, bench.read(kIrqStatus), 1u << bit, "IRQ_STATUS after one event");
 
-    // the write completes in the cycle after its setup, together with a second event of the same bit
-    set_event(bench.at(bench.epoch_cycle + 1), bit);
+    // the write completes two cycles after its setup, together with a second event of the same bit
+    set_event(bench.at(bench.epoch_cycle + 2), bit);
     const Access clear = bench.access(true, kIrqStatus, 1u << bit);
-    if (clear.slverr || clear.complete_cycle != clear.setup_cycle + 1) {
-      bench.fail("W1C write of IRQ_STATUS did not complete without a wait state");
+    if (clear.slverr || clear.complete_cycle != clear.setup_cycle + 2) {
+      bench.fail("W1C write of IRQ_STATUS did not complete with one wait state");
     }
     bench.run(1);
     expect_equal(bench, bench.read(kIrqStatus), 1u << bit, "IRQ_STATUS after a W1C and an event in one cycle");
@@ -418,7 +418,7 @@ void test_clear_same_cycle(Bench& bench) {
   }
   bench.run(12);
   expect_equal(bench, bench.read(kUnderflow0), 5, "UNDERFLOW0 after five underflows");
-  bench.at(bench.epoch_cycle + 1).underflow = 1;
+  bench.at(bench.epoch_cycle + 2).underflow = 1;
   const Access clear = bench.access(true, kCtrl, kClearCounters);
   if (clear.slverr) {
     bench.fail("CLEAR_COUNTERS got PSLVERR");
@@ -439,8 +439,8 @@ void test_commit_frame_edge(Bench& bench) {
   bench.write(kIrqEnable, 1u << kCommitDone);
   bench.write(kCar0Freq, 0x12345678);
 
-  // the write completes in the cycle after its setup, where the strobe rises
-  bench.strobe(bench.epoch_cycle + 1, 3);
+  // the write completes two cycles after its setup, where the strobe rises
+  bench.strobe(bench.epoch_cycle + 2, 3);
   const Access commit = bench.access(true, kCtrl, kCommit);
   if (commit.slverr) {
     bench.fail("COMMIT got PSLVERR");
@@ -519,7 +519,7 @@ void test_mute_release(Bench& bench) {
   }
 }
 
-// SAMPLE_COUNT is the index of the pair leaving the predistorter in the cycle of the read
+// SAMPLE_COUNT is the index of the pair leaving the predistorter in the completing cycle of the read
 void test_sample_count(Bench& bench) {
   bench.reset(2);
   bench.out_valid_on = true;
@@ -527,9 +527,39 @@ void test_sample_count(Bench& bench) {
     bench.run(static_cast<int64_t>(bench.rng() % 7));
     const uint64_t before = bench.out_valid_count;
     const Access read = bench.access(false, kSampleCount, 0);
-    // the count at the completing cycle is the one before it, plus the setup cycle's pair
-    const uint64_t setup_pair = (read.setup_cycle % 3 != 1) ? 1 : 0;
-    expect_equal(bench, read.rdata, static_cast<uint32_t>(2 * (before + setup_pair)), "SAMPLE_COUNT");
+    // the count at the completing cycle adds the pairs of the setup and first access cycles
+    uint64_t pairs = before;
+    for (int64_t cycle = read.setup_cycle; cycle < read.complete_cycle; ++cycle) {
+      pairs += (cycle % 3 != 1) ? 1 : 0;
+    }
+    expect_equal(bench, read.rdata, static_cast<uint32_t>(2 * pairs), "SAMPLE_COUNT");
+  }
+}
+
+// a read returns the value of its first access cycle, and accesses run back to back
+void test_read_cycle(Bench& bench) {
+  bench.reset(2);
+  for (int bit = 0; bit < kTransmitIrqs; ++bit) {
+    // an event in the setup cycle is seen, one in the first access cycle is not
+    set_event(bench.at(bench.epoch_cycle), bit);
+    const Access seen = bench.access(false, kIrqStatus, 0);
+    expect_equal(bench, seen.rdata, 1u << bit, "IRQ_STATUS with an event in the setup cycle");
+    bench.write(kIrqStatus, 1u << bit);
+    set_event(bench.at(bench.epoch_cycle + 1), bit);
+    const Access unseen = bench.access(false, kIrqStatus, 0);
+    expect_equal(bench, unseen.rdata, 0, "IRQ_STATUS with an event in the first access cycle");
+    if (unseen.complete_cycle != unseen.setup_cycle + 2) {
+      bench.fail("register read did not complete two cycles after its setup");
+    }
+    expect_equal(bench, bench.read(kIrqStatus), 1u << bit, "IRQ_STATUS read after the event");
+    bench.write(kIrqStatus, 1u << bit);
+  }
+
+  // a write is seen by a read set up in the next cycle
+  const Access write = bench.access(true, kGuardPeakCount, 0x1234);
+  const Access read = bench.access(false, kGuardPeakCount, 0);
+  if (write.slverr || read.slverr || read.setup_cycle != write.complete_cycle + 1 || read.rdata != 0x1234u) {
+    bench.fail("back-to-back write and read of GUARD_PEAK_COUNT gave 0x" + Bench::hex(read.rdata));
   }
 }
 
@@ -542,6 +572,7 @@ const tb::Test<Bench> kTests[] = {
     {"commit_refusals", test_commit_refusals, 6, false},
     {"mute_release", test_mute_release, 7, false},
     {"sample_count", test_sample_count, 8, false},
+    {"read_cycle", test_read_cycle, 10, false},
     {"random_init", test_read_write, 9, true},
 };
 
