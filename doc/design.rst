@@ -2,7 +2,8 @@ Hampstead-DFE design
 ====================
 
 Hampstead-DFE is a single-clock transmit front end. Every register runs on
-``clk`` at 76.8 MHz and is reset synchronously. The transmit path is a
+``clk`` at 76.8 MHz and is reset synchronously by the reset register of its
+unit. The transmit path is a
 fixed-latency stream without backpressure: two carriers enter at
 30.72 Msample/s, are filtered, mixed, scaled and summed, then interpolated by
 five to 153.6 Msample/s and carried two samples per clock through two CFR
@@ -33,12 +34,12 @@ The latency is the same in every mode, bypass included.
 ===============  =========  ===================================================
 unit             cycles     main contents
 ===============  =========  ===================================================
-hmp_carrier      11         cadence, channel filter, NCO, mixer, gains, sum
-hmp_interp       4          five polyphase outputs, rate buffer
-CFR stage (x2)   86         peak pipeline and scale unit, main delay, pulse sum
+hmp_carrier      10         cadence, channel filter, NCO, mixer, gains, sum
+hmp_interp       5          five polyphase outputs of I, then of Q, rate buffer
+CFR stage (x2)   79         peak pipeline and scale unit, main delay, pulse sum
 hmp_dpd_act      21         magnitude (10), lookup, interpolation, products
 hmp_guard        8          power measurement, gain, rounding
-total            216        carrier slot to the DAC pair
+total            202        carrier slot to the DAC pair
 ===============  =========  ===================================================
 
 The total is measured by ``hmp_sim`` and printed with every run.
@@ -47,70 +48,136 @@ Carrier unit
 ------------
 
 A cadence counter, started by reset, defines two accept slots in every five
-clocks. Both carriers share one symmetric channel filter engine with 63
+clocks. Both carriers share one symmetric channel filter engine with 47
 constant taps. Each tap pair is folded before its constant multiply, and the
 constant multiplies are shift-and-add networks (``hmp_csd_mult``) whose
 canonical signed digits are computed at elaboration from the generated table.
-The digits are added in groups of up to eight, and only each group's sum is
-registered, at the width its result can occupy (``hmp_carrier_csd_pkg``
-works out the grouping).
+Digit terms below bit 10 are floored to bit 10 before they are added, as the
+specification defines, so every sum in the engine is 10 bits narrower at the
+bottom. The digits are added in groups of up to eight, and only each group's
+sum is registered, at the width its result can occupy
+(``hmp_carrier_csd_pkg`` works out the grouping).
+
+The generator searches the coefficients for the fewest signed digits that
+meet the specified response. It tries every filter length from 31 taps up,
+and for each length several stopband weights of the float design, removes
+digits one at a time while the response holds (with 0.3 dB of stopband and
+0.004 dB of ripple margin for the finer grid of the final check), and keeps
+the shortest length that passes with the fewest digits.
+
+=============================  ==========  ==========
+channel filter                 before      after
+=============================  ==========  ==========
+taps                           63          47
+signed digits                  125         58
+digits truncated below bit 10  0           35
+stopband from 11 MHz (dB)      61.44       60.81
+passband ripple to 9 MHz (dB)  0.0132      0.0436
+=============================  ==========  ==========
+
 The engine filters carrier 0 in the clock after a slot and carrier 1 in the
-clock after that, from per-carrier delay lines. The delay lines shift only in
-slots, so they run on a clock gated by ``hmp_clock_gate`` (open in slots and
-in reset) instead of holding through an enable multiplexer per flop. The
-carrier select of the engine is registered once per tap, so no net drives
-the multiplexers of a whole line. One quarter-wave table gives
-sine and cosine for both NCOs, and one three-multiplier complex mixer and two
-gain multipliers are shared by the carriers. New enables and frequency words
-apply at the marked slot, and new gains when the marker reaches the gain
-stage.
+clock after that, from one delay line of 93 samples that holds both carriers
+interleaved. Carrier 0 shifts in at the slot and carrier 1, held for one
+clock, in the clock after it. The even positions then hold the 47 taps of
+carrier 0 in the clock after a slot and those of carrier 1 one clock later,
+so the engine reads fixed positions and needs no carrier multiplexer in
+front of it. The line shifts in four clocks of five, so it runs on a clock
+gated by ``hmp_clock_gate`` (also open in reset) instead of holding through
+an enable multiplexer per flop. With one carrier the line holds 47 samples
+and shifts in slots only.
+
+One octant table of 512 words gives sine and cosine for both NCOs in one
+read. The engine reads it once per carrier sample, in three stages: the
+octant fold of the angle is registered, then the table word, then the
+swapped and negated pair, which lines up with the filter result. By octant
+symmetry the table gives exactly the values of a 1,024-entry quarter-wave
+sine table at the same angles, from half the entries and one port instead of
+two tables. One three-multiplier complex mixer takes each pre-add in the
+stage of its product, and two gain multipliers are shared by the carriers.
+Frequency words, phases and gains are clocked through gates that open when
+they change and in reset. New enables and frequency words apply at the
+marked slot, and new gains when the marker reaches the gain stage.
+
+Areas from ``make unit-area UNIT=u_carrier`` (typical-corner library, no
+buffers, so they compare with each other and not with ``make synth``), after
+each group of changes:
+
+==========================================  ========  ========  ========  ========
+hmp_carrier                                 total     flops     muxes     other
+                                            (mm²)     (mm²)     (mm²)     (mm²)
+==========================================  ========  ========  ========  ========
+before                                      0.7763    0.3010    0.0279    0.4471
+coefficients, truncation, octant table      0.4860    0.2010    0.0222    0.2631
+mixer pre-adds in the product stage         0.4797    0.1970    0.0220    0.2610
+interleaved line, gated words and gains     0.4466    0.1940    0.0021    0.2499
+==========================================  ========  ========  ========  ========
+
+The flop count fell from 6,142 to 3,967, and the adder result bits of the
+elaborated unit from 12,048 to 3,898. Synthesized alone against the
+slow-corner library and timed in OpenSTA without buffers or wire load, as for
+the interpolator below, the unit meets 13.02 ns with 2.14 ns of slack on its
+worst path, so the NCO stages meet it too.
 
 Interpolator
 ------------
 
 The interpolator has 55 taps, 11 per phase, and computes all five phases of
-one input in one clock from constant shift-and-add products. Phases 0 and 4,
-and phases 1 and 3, are mirror images, so each pair is formed as a sum and a
-difference, which needs 28 constant products per component instead of 55.
-The generator quantizes the coefficients to a budget of signed digits against
-the specified response, and the 28 products hold 98 digits. The products are
-added in groups of up to eight digits as in the channel filter, and each
-group sum is registered without the zero bits below its lowest digit. The
-next stage adds the groups of each phase, rounds, saturates and writes the
-rate buffer. Every sum is taken modulo the width of the rounded phase output
-before saturation, which is exact because only the final value must fit.
+one component of one input in one clock from constant shift-and-add
+products. Phases 0 and 4, and phases 1 and 3, are mirror images, so each pair
+is formed as a sum and a difference, which needs 28 constant products instead
+of 55. The generator quantizes the coefficients to a budget of signed digits
+against the specified response, and the 28 products hold 98 digits. The
+products are added in groups of up to eight digits as in the channel filter,
+and each group sum is registered without the zero bits below its lowest
+digit. The next stage adds the groups of each phase, rounds, saturates and
+writes the rate buffer. Every sum is taken modulo the width of the rounded
+phase output before saturation, which is exact because only the final value
+must fit.
+
+Inputs arrive at most two in five clocks and never in adjacent clocks, so
+one engine serves both components: it filters I in the clock after an input
+and Q in the clock after that, while the history holds. The component select
+has one register per tap, so no net drives all 176 history multiplexers, and
+a checker asserts the spacing of the inputs. The rate buffer takes
+the I results one clock before the Q results. That clock is safe because the
+half of the buffer being written was read out completely at least one clock
+earlier, which the occupancy pattern below guarantees.
 
 The input history shifts on a clock gated by the input valid, so that valid
 drives one clock gate instead of an enable multiplexer on each of the 352
-history flops, and each half of the rate buffer is written through its own
-clock gate. A ten-entry rate buffer emits one pair per clock. After priming
-its occupancy repeats the pattern 5, 3, 6, 4, 2, which a bound assertion
-checks.
+history flops. Each half of the rate buffer holds its samples for five
+clocks, and its I and Q fields are written through clock gates of their own.
+A ten-entry rate buffer emits one pair per clock. After priming its occupancy
+repeats the pattern 5, 3, 6, 4, 2, which a bound assertion checks.
 
-The unit's area was measured before and after the change to the ±10.5 MHz
-band with Yosys 0.69 against the typical-corner library
-(``sg13g2_stdcell_typ_1p20V_25C``): ``read_slang`` of ``rtl/hmp.f`` with
-``HMP_IHP_CELLS`` defined and ``hmp_top`` as top with the hierarchy kept,
-``hierarchy -top`` on the interpolator (``hmp_interp$hmp_top.u_interp``),
-``synth -flatten -booth``, ``dfflibmap`` and ``abc`` against that library,
-and ``stat -liberty``. No buffers are inserted, so the figures compare only
-with each other and not with ``make synth``.
+The elaborated netlist held 6,597 adder result bits in ``hmp_interp`` outside
+the constant products and 5,046 inside them. Of the 6,597, 4,510 were
+additions of constant zero: each group sum ran over every product of its phase
+sum with the products of other groups tied to zero, and every product and
+phase sum started from zero. Synthesis removes those, so they cost no area,
+but they hid the real count. The sums now run over their own members only,
+which leaves 2,087 bits outside the products (folds, group sums, phase sums
+and the early and late outputs) and 3,768 inside. Sharing the engine between
+I and Q then halves both, to 1,065 and 1,884 bits. No output changed.
 
-===================================  ==========  ==========
-hmp_interp                           before      after
-===================================  ==========  ==========
-taps                                 115         55
-signed digits in the products        287         98
-flops                                4,453       1,585
-standard-cell area (mm²)             0.820       0.281
-of which flops (mm²)                 0.218       0.078
-===================================  ==========  ==========
+Areas from ``make unit-area UNIT=u_interp``, which synthesizes the unit alone
+against the typical-corner library without buffers, so the figures compare
+with each other and not with ``make synth``:
 
-Synthesized the same way against the slow-corner library
+==============================  ==========  ==========
+hmp_interp                      before      after
+==============================  ==========  ==========
+standard-cell area (mm²)        0.2808      0.1656
+flops (mm²)                     0.0776      0.0579
+flop count                      1,585       1,181
+multiplexers (mm²)              0.0001      0.0030
+other logic (mm²)               0.2031      0.1047
+==============================  ==========  ==========
+
+Synthesized alone against the slow-corner library
 (``sg13g2_stdcell_slow_1p08V_125C``, ``abc`` with a 13.02 ns delay target)
 and timed in OpenSTA without buffers or wire load, the unit meets 13.02 ns
-with 3.2 ns of slack. Apart from the clocks and the reset, no net in it
-drives more than 68 loads.
+with 4.07 ns of slack.
 
 CFR stages
 ----------
@@ -118,15 +185,20 @@ CFR stages
 Each stage is ``hmp_cfr_stage``, holding ``hmp_cfr_peak`` and
 ``hmp_cfr_cpg``. The peak unit squares both lanes, qualifies local maxima
 across the lane and clock boundaries and passes at most one peak per clock to
-the scale unit (``hmp_cfr_scale``). The scale unit seeds the inverse square
-root from a table, refines it with one Newton step and forms the clip value
-and the pulse amplitude, one peak per clock. The seed square of the Newton
-step is a constant table derived from the seed table at elaboration, which
-saves a multiplier per stage. The allocator gives the peak to the
-lowest-numbered free generator, or replaces the sample by its clip value when
-none is free. A peak reaches the allocation register 13 clocks after it
-enters the stage. The scale unit takes 7 of them, because its Newton step
-and its clip value each hold one product and a short add in one clock.
+the scale unit (``hmp_cfr_scale``). The input of a stage is a registered unit
+output, so the powers are formed in the first clock. The scale unit seeds the
+inverse square root from a 24-entry table of 9-bit values, refines it with
+one Newton step and forms the clip value and the pulse amplitude, one peak
+per clock. The seed square of the Newton step is a constant table derived
+from the seed table at elaboration, and the 9-bit seed keeps the second
+Newton product at 9 by 18 bits. The seed leaves an error of about 3 %, which
+the Newton step brings to 1.3e-3, far below what the 10-bit pulse amplitude
+resolves. The allocator gives the peak to the lowest-numbered free generator,
+or replaces the sample by its clip value when none is free. A peak reaches
+the allocation register 10 clocks after it enters the stage. The scale unit
+takes 6 of them, because its Newton step and its clip value each hold one
+product and a short add in one clock, and the normalization shares a clock
+with the seed lookup.
 
 ``hmp_cfr_cpg`` holds the main delay (67 words of a 256-word two-port RAM
 built from two 256x32 macros), the generators and the pulse sum. Each
@@ -141,12 +213,12 @@ generator in the clock after the start, when the last product of the
 previous pulse has been formed. A generator forms its three products per lane
 (11-bit tap or tap sum by 10-bit amplitude or amplitude sum) in the clock
 after the table word is registered, with the pre-adders in front of the
-multipliers. The two differences of each complex term are formed in front of
-the first adder level. The terms are summed in an adder tree with as many
-levels as NUM_CPG needs, each level only as wide as its sum, and subtracted
-from the delayed main path with the rounding constant folded into the main
-term. The tree carries the 4 fractional bits of the products, which the
-final rounding needs to be exact. Only the lane that is
+multipliers. Every product is exact, so the main term (with the rounding
+constant folded in) and all products of a component are summed in one
+carry-save tree with a single carry-propagate adder and registered once. The
+sum carries the 4 fractional bits of the products, which the final rounding
+needs to be exact, and is rounded and saturated into the output register.
+The sum takes the same two clocks for every NUM_CPG. Only the lane that is
 not the peak candidate travels beside the scale unit, and the main-path pair
 is rebuilt at the allocation register. A stage has ``10 + 6 NUM_CPG`` multipliers, 34
 in the default build.
@@ -181,12 +253,25 @@ Guard
 
 The guard measures the power of each pair six clocks ahead of its gain stage,
 so a trip decided on a pair changes the gain from the next pair on. The
-window sum is split into a 32-bit and a 20-bit part with a registered carry,
-so no adder is wider than 48 bits. After RELEASE the gain holds until the
-first pair of the new window reaches the gain stage, so a fault that is still
-present trips again before the gain has risen by more than one step. The
-histogram has 32 bins of 24 bits and counts both lanes of a pair in one
-clock.
+squares, the pair power and the peak comparisons share one clock. The window
+sum is split into a 32-bit and a 20-bit part with a registered carry, so no
+adder is wider than 48 bits. At the end of a window the whole sum is shifted
+right by the window size and compared with the limit in the clock that adds
+the high part, so neither a scaled threshold nor a copy of the sum is
+registered.
+
+A RELEASE marks the pairs that are already between the guard input and the
+gain stage. They keep ramping down, and the last of them sets the gain of the
+first new pair one step above its own, so the ramp turns without a step.
+``pa_mute`` is set only while tripped. The gain product carries the rounding
+constant in its partial products. Because the gain never exceeds unity, the
+rounded product lies within the magnitude of the input, and only -32768
+needs the symmetric clamp.
+
+The histogram has 32 bins of 24 bits and counts both lanes of a pair in one
+clock. The bins have no enable: a clock without a counted pair adds zero. A
+bin saturates by limiting its increment when its upper 23 bits are all ones,
+which the counters share.
 
 Observation and sequencer
 -------------------------
@@ -197,8 +282,11 @@ timing: a span counter runs from the first reference pair, the reference pair
 of a cycle is written into its RAM in the same cycle, and the observation pair
 enters a three-stage pipeline. The first stage registers the raw pair, the
 second subtracts the rounded DC estimate and saturates, and the third writes
-the RAM and forms ``I^2 + Q^2`` of both lanes. The fourth stage adds both
-powers into a 40-bit sum and keeps the peak. The sum is shifted by the
+the RAM and forms ``I^2 + Q^2`` of both lanes from folded squares of the
+13-bit magnitudes. The fourth stage adds both powers into a 40-bit sum and
+keeps the peak. The statistics run on gated clocks, so they hold from the
+end of a capture to the start of the next without an enable multiplexer per
+flop. The sum is shifted by the
 capture length when read, so CAPTURE_POWER needs no register of its own. The
 capture ends four cycles after its last observation pair, when the sum is
 complete, and the verdict is registered with the end event.
@@ -461,20 +549,42 @@ unit copies ``c_new`` into ``c_cur`` in four clocks per word.
 Register file
 -------------
 
-``hmp_regs`` answers register accesses in the first access cycle and window
-accesses when the owning unit acknowledges. It refuses every PSLVERR case
-itself before any request is raised, so an error has no side effect. The
-commit state machine (idle, armed, in flight) drives ``commit_start`` for one
-clock after the frame strobe edge and ends the commit when the marker leaves
-the predistorter.
+``hmp_regs`` takes the APB request into a register in the setup phase, on a
+clock gated by ``psel`` while no transfer is open, and decodes it from that
+register in the first access cycle. A four-state machine (idle, decode, held,
+done) then either answers in the next cycle or raises one registered window
+request and waits for the owner's acknowledge. The decode drives nothing
+outside ``hmp_regs`` directly: the window requests come from the state
+register, the action strobes (CLEAR_COUNTERS, MUTE, RELEASE, HIST_START,
+ADAPT, BUILD, ABORT) are registered from the decode and are high in the
+completing cycle, and ``pready``, ``pslverr``, ``prdata`` and ``irq`` come
+from registers. The register writes themselves happen at the end of the
+completing cycle, decoded again from the held request, so units see every
+write and action in the same cycle relative to completion as with a
+combinational decode. ``irq`` is registered from the next interrupt status,
+so it follows IRQ_STATUS without a cycle of delay, and SAMPLE_COUNT reads the
+next count for the same reason.
+
+The registered request, response and strobes add 102 flops. To pay for
+them, the thirteen wide registers that only change on a write (carrier words
+and gains, thresholds, G_out, ITER_COUNT and MU, the guard limits and
+HIST_LEN) run on gated clocks instead of enable multiplexers. With
+``make unit-area UNIT=u_regs`` the unit went from 70,312 µm² (667 flops,
+32,676 µm²) with the combinational decode to 71,520 µm² (769 flops,
+37,672 µm², 14 clock gates).
+
+Every PSLVERR case is refused in the decode cycle before any request is
+raised, so an error has no side effect. The commit state machine (idle, armed,
+in flight) drives ``commit_start`` for one clock after the frame strobe edge
+and ends the commit when the marker leaves the predistorter.
 
 The adaptation registers, the restart counter, CAPTURE_TS and the coefficient,
 capture and Gram windows sit in ``hmp_regs_adapt``, which decodes the offsets
 that ``hmp_regs`` does not map and returns its read data, refusals and window
-answers to it. It turns DPD_CTRL writes into the ``adapt_start``,
-``build_start`` and ``abort`` pulses in the completing cycle. The sequencer's
-busy flags are registered, so they are high from the cycle after the write,
-before any further APB access can complete.
+answers to it. It registers the ``adapt_start``, ``build_start`` and
+``abort`` pulses from the decode of a DPD_CTRL write, so they are high in its
+completing cycle. The sequencer's busy flags are registered, so they are high
+from the cycle after the write, before any further APB access can complete.
 
 Word widths
 -----------
@@ -691,15 +801,29 @@ gram, align, solve and LUT build       0.64      1.726       2.530
 total                                  4.5       7.541       11.000
 =====================================  ========  ==========  ===========
 
+The reset and the APB inputs no longer reach the units. ``rst_n`` passes the
+two-stage synchronizer ``hmp_reset_sync`` in ``hmp_top``, whose last stage
+drives one reset register per unit (12 in all). The units' reset nets are the
+only nets with tens of thousands of loads, and each starts at its own register
+that placement puts beside its unit, so no path runs from the ``rst_n`` port
+to more than one flop. The synchronizer stages and the tree registers are
+library flops instantiated in the wrapper, because synthesis merges
+equivalent behavioural flops into one. Before placement, ``make synth`` cuts
+the paths from the tree registers, whose nets are not yet buffered. The APB
+inputs reach only the request register and, for ``psel``, its clock gate and
+the state register. Every output port comes from a register through at most
+the gate that holds it at its reset value during reset. The constraints give each port a
+minimum and a maximum delay of 0.2 ns and 30 % of the period.
+
 Timing is judged at the slow corner after the high-fanout nets have been
 buffered, which ``make timing`` does with the flow's floorplan, global
 placement and resize steps. Before placement, a select with thousands of
 loads shows tens of nanoseconds, so the selects that would fan out across a
 whole datapath are duplicated in the RTL:
 
-* the carrier select of the channel filter engine has one register per tap,
-  and the delay lines run on a gated clock, so the slot decode drives one
-  clock-gate enable instead of 4,032 enable multiplexers,
+* the component select of the interpolator engine has one register per
+  history tap (the channel filter engine needs no carrier select, because it
+  reads fixed positions of one interleaved delay line on a gated clock),
 * every LUT read port of the predistorter has its own index and entry-order
   register, and the two entries are put in order as they are registered, so
   the interpolation subtraction has no select in front of it.

@@ -2,9 +2,10 @@ Hampstead-DFE interface specification
 ======================================
 
 Hampstead-DFE is a synchronous block with one clock, ``clk``, at 76.8 MHz and
-one synchronous active-low reset, ``rst_n``, which the integrator delivers
-already synchronized to ``clk``. Every input is sampled on the rising edge of
-``clk``. There is one clock domain, so a reset always resets the whole block.
+one active-low reset, ``rst_n``. Every input is sampled on the rising edge of
+``clk``. ``rst_n`` passes a synchronizer inside the block, so it need not be
+synchronous to ``clk``. There is one clock domain, so a reset always resets the
+whole block.
 
 This document defines everything that can be observed at the ports and in
 the registers. The arithmetic is defined exactly, so a reference model
@@ -15,8 +16,8 @@ Terms
 
 Cycle *k* is the interval that ends with rising edge *k*. A signal is
 "sampled high in cycle *k*" when it is high at edge *k*. Cycle 0 is the first
-cycle after reset: ``rst_n`` was sampled low at the edge that began it and is
-high during it. Every register holds its reset value during cycle 0.
+cycle after reset, defined in the Reset section from the cycles in which
+``rst_n`` is sampled. Every register holds its reset value during cycle 0.
 
 The 153.6 Msample/s stream is indexed by the sample index *n*. The carrier
 and composite samples at 30.72 Msample/s are indexed by *c*. Sample *n* of the
@@ -44,7 +45,7 @@ Ports
 port               dir  width  description
 =================  ===  =====  ===============================================================
 clk                in   1      clock, 76.8 MHz
-rst_n              in   1      synchronous reset, active low
+rst_n              in   1      reset, active low, synchronized inside the block
 paddr              in   16     APB byte address
 psel               in   1      APB select
 penable            in   1      APB enable
@@ -77,23 +78,35 @@ every observation sample 14-bit I and Q, I in the low half.
 Reset
 -----
 
-While ``rst_n`` is sampled low, ``pready``, ``pslverr``, ``irq``, both
-``tready`` outputs and ``dac_valid`` are low, ``prdata`` and ``dac_data`` are
-zero and ``pa_mute`` is high. No port accepts a transfer in a cycle whose
-ending edge samples ``rst_n`` low.
+``rst_n`` passes a two-stage synchronizer and then one register per unit, so
+every unit enters and leaves reset on the same cycle, three cycles after the
+port. The block is in reset in cycle *c* when ``rst_n`` is sampled low in cycle
+``c - 3``. When ``rst_n`` is sampled low in cycle *k* and high in cycle
+``k + 1``, cycle ``k + 4`` is cycle 0, so the block leaves reset three cycles
+after ``rst_n`` is first sampled high. One cycle with ``rst_n`` sampled low is
+enough for a complete reset.
 
-In cycle 0 the outputs hold their reset values, except that ``pa_mute`` is
-low. An APB access whose setup phase is cycle 0 completes normally in cycle 1.
-Both carriers are disabled after reset, so ``tready`` stays low until a commit
-enables a carrier. All registers take the reset values given in the register
-map, the transmit path holds zeros and every counter is zero. The LUT banks
-and the pulse tables are RAM and latch arrays without reset, so their contents
-are unknown, and the status bits LUT_STALE, LUT_ACTIVE_VALID and TABLE_VALID
-record that.
+In every cycle in reset, ``pready``, ``pslverr``, ``irq``, both ``tready``
+outputs and ``dac_valid`` are low, ``prdata`` and ``dac_data`` are zero and
+``pa_mute`` is high, so no port accepts a transfer while the logic behind it
+is in reset. In cycle 0 the outputs hold their reset values, except that
+``pa_mute`` is low. Both carriers are disabled after reset, so ``tready``
+stays low until a commit enables a carrier. All registers take the reset
+values given in the register map, the transmit path holds zeros and every
+counter is zero. The LUT banks and the pulse tables are RAM and latch arrays
+without reset, so their contents are unknown, and the status bits LUT_STALE,
+LUT_ACTIVE_VALID and TABLE_VALID record that.
 
-A reset in the middle of traffic drops every sample in flight. Carrier samples
-offered during reset are not accepted, and a transfer offered in cycle 0 is
-not accepted either, because ``tready`` is low.
+A reset that starts in the middle of traffic takes effect three cycles after
+``rst_n`` is sampled low. In the two cycles before, the block runs on, and
+transfers completed in them are accepted and then lost with every other
+sample, access and run in flight. Carrier samples offered in reset are not
+accepted, and a transfer offered in cycle 0 is not accepted either, because
+``tready`` is low. An APB transfer that has not completed when the reset
+takes effect is held with ``pready`` low through the reset and is taken again
+in cycle 0 as a new transfer, as if its setup phase were cycle 0, so a
+register access then completes in cycle 2. An APB access whose setup phase is
+cycle 0 also completes in cycle 2.
 
 Carrier inputs
 --------------
@@ -129,20 +142,26 @@ it is accepted at the carrier inputs.
 Coefficient tables
 ~~~~~~~~~~~~~~~~~~
 
-The channel filter, the interpolator and the quarter-wave sine table are
-constants generated by ``rtl/gen/hmp_coef.py`` and committed as
-``rtl/hmp_coef_pkg.sv``, with the same values in ``dv/model/hmp_coef.h`` for
-the reference model. Filter coefficients are 18-bit signed integers with 17
-fractional bits.
+The channel filter, the interpolator, the NCO table and the inverse square
+root seed table are constants generated by ``rtl/gen/hmp_coef.py`` and
+committed as ``rtl/hmp_coef_pkg.sv``, with the same values in
+``dv/model/hmp_coef.h`` for the reference model. Filter coefficients are
+18-bit signed integers with 17 fractional bits.
 
 =====================  ===============================================================
 table                  content
 =====================  ===============================================================
 ``CHAN_COEF[k]``       channel filter, ``CHAN_TAPS`` taps, odd length, symmetric
 ``INTERP_COEF[k]``     interpolator, ``5 * INTERP_PHASE_TAPS`` taps, symmetric
-``SINE_QUARTER[i]``    ``round(32767 sin(2 pi (i + 0.5) / 4096))`` for *i* from 0 to 1023
-``RSQRT_SEED[i]``      ``round(65536 / sqrt((i + 0.5) / 256))`` for *i* from 64 to 255
+``NCO_OCTANT[j]``      ``C[j] 2^15 + S[j]`` for *j* from 0 to 511, with
+                       ``S[j] = round(32767 sin(theta_j))``,
+                       ``C[j] = round(32767 cos(theta_j))`` and
+                       ``theta_j = 2 pi (j + 0.5) / 4096``
+``RSQRT_SEED[i]``      ``round(256 / sqrt((i + 0.5) / 32))`` for *i* from 8 to 31, 9 bits
 =====================  ===============================================================
+
+Here ``round(v)`` is ``floor(v + 0.5)``. ``S[j]`` lies from 25 to 23,152
+and ``C[j]`` from 23,188 to 32,767, so each fits 15 unsigned bits.
 
 Both filters are linear phase, and their coefficients as quantized meet the
 responses below. The ripple is the largest deviation of the passband gain from
@@ -165,26 +184,65 @@ Carrier path
 ~~~~~~~~~~~~
 
 For carrier *q* with input sample ``x_q[c]`` (zero when disabled or
-underflowed):
+underflowed), every step is taken per component:
 
-* filter: ``a_q[c] = sat(round(sum_k CHAN_COEF[k] x_q[c-k], 17))`` per
-  component, with ``x_q[c] = 0`` for every *c* before reset ended,
+* filter: ``a_q[c] = sat(round(F_q[c], 17))``, with ``x_q[c] = 0`` for every
+  *c* before reset ended and the sum ``F`` defined below,
 * phase: ``ph_q[c] = (ph_q[c-1] + f_q[c]) mod 2^32`` with ``ph_q[-1] = 0``,
   where ``f_q[c]`` is the frequency word in force for composite sample *c*,
-* sine and cosine: with ``u = ph[31:20]``, quadrant ``u[11:10]`` and index
-  ``i = u[9:0]``, ``sin(u)`` is ``SINE_QUARTER[i]``, ``SINE_QUARTER[1023-i]``,
-  ``-SINE_QUARTER[i]`` and ``-SINE_QUARTER[1023-i]`` in quadrants 0 to 3, and
-  ``cos(u) = sin((u + 1024) mod 4096)``,
+* sine and cosine: from the angle ``u = ph[31:20]`` as defined below,
 * mixer: ``m_I = sat(round(a_I cos - a_Q sin, 15))`` and
   ``m_Q = sat(round(a_I sin + a_Q cos, 15))``, a shift to the positive
   frequency ``f 76.8 MHz * 2/5 / 2^32``,
-* gain and sum: ``s[c] = sat(round(g_0[c] m_0[c] + g_1[c] m_1[c], 14))`` per
-  component, where ``g_q`` is the signed 16-bit carrier gain (16384 is unity).
+* gain and sum: ``s[c] = sat(round(g_0[c] m_0[c] + g_1[c] m_1[c], 14))``,
+  where ``g_q`` is the signed 16-bit carrier gain (16384 is unity).
   With NUM_CARRIERS set to 1 the second term is absent.
 
-The table is sampled at half-step offsets, so even frequency word 0 applies a
-constant rotation of half a table step (0.044 degrees). The phase accumulators
-step in every slot whether the carrier is enabled or
+Filter sum. With ``N = CHAN_TAPS`` and ``H = (N - 1) / 2``, the folded samples
+are ``v_k = x[c-k] + x[c-(N-1-k)]`` for *k* from 0 to ``H - 1`` and
+``v_H = x[c-H]``. Each coefficient ``CHAN_COEF[k]``, *k* from 0 to *H*, is
+written in its canonical signed-digit form (the non-adjacent form, which is
+unique) as ``sum_d e_{k,d} 2^d`` with digits ``e_{k,d}`` of -1, 0 or +1. Digit
+terms at bit 10 or above are exact, and those below it are truncated before
+the sum:
+
+``F = sum_k sum_d e_{k,d} t(v_k, d)``, with ``t(v, d) = v 2^d`` for
+``d >= 10`` and ``t(v, d) = floor(v / 2^(10-d)) 2^10`` for ``d < 10``.
+
+The sign of a digit applies after the truncation. Each truncated term is off
+by less than ``2^10`` in either direction, and the generator keeps the count
+of digits below bit 10 at 64 or less, so ``F`` differs from the exact sum
+``sum_k CHAN_COEF[k] x[c-k]`` by less than ``2^16``, half an output LSB.
+
+NCO lookup. The quadrant is ``u[11:10]`` and the index ``i = u[9:0]``. In
+the first octant of the quadrant (``i[9]`` low) the table index is
+``j = i``, and ``s0 = S[j]``, ``c0 = C[j]``. In the second (``i[9]`` high)
+it is ``j = 1023 - i`` (the complement of ``i[8:0]``), and ``s0 = C[j]``,
+``c0 = S[j]``. Then
+
+=========  ===========  ===========
+quadrant   ``sin``      ``cos``
+=========  ===========  ===========
+0          ``s0``       ``c0``
+1          ``c0``       ``-s0``
+2          ``-s0``      ``-c0``
+3          ``-c0``      ``s0``
+=========  ===========  ===========
+
+One lookup gives both values of one carrier, so both carriers share one table
+with one read per composite sample and carrier. The values are those of a
+sine table sampled at half-step offsets, so even frequency word 0 applies a
+constant rotation of half a table step (0.044 degrees).
+
+Spur level. With a constant carrier input and any frequency word, every
+spectral line of the composite other than the tone lies at least 66 dB below
+the tone (the 12-bit angle gives about -68.3 dBc at worst, and the 16-bit
+values add little). The phase truncation spurs are copies of the whole
+carrier at other frequencies, so they can land in the adjacent channel. At
+-66 dBc they stay 6 dB below the channel filter's 60 dB stopband and add less
+than 0.05 % to the EVM. An 11-bit angle would give about -62 dBc.
+
+The phase accumulators step in every slot whether the carrier is enabled or
 not, so a carrier that is re-enabled keeps its phase. A disabled carrier feeds
 zeros into its channel filter, so its contribution decays over the filter
 length rather than stopping at once.
@@ -224,11 +282,15 @@ For a peak the scale ``q = T / |x|`` is computed as follows, every operation
 on unsigned integers and every shift a truncation.
 
 1. Choose *k* from 0 to 15 so that ``P = p 4^k`` lies in ``[2^30, 2^32)``.
-2. Seed: ``y0 = RSQRT_SEED[P >> 24]`` for the table index from 64 to 255,
+2. Seed: ``y0 = RSQRT_SEED[P >> 27]`` for the table index from 8 to 31,
    from the table of that name.
-3. One Newton step: ``m = P >> 16``, ``s = (y0 y0) >> 16``,
-   ``t = (m s) >> 16``, ``u = 3 * 65536 - t``, ``y1 = (y0 u) >> 17``.
+3. One Newton step: ``m = P >> 18``, ``t = (m y0 y0) >> 14``,
+   ``u = 3 * 65536 - t``, ``y1 = (y0 u) >> 9``.
 4. ``q = min((T y1) >> (16 - k), 65535)``.
+
+The seed is good to about 3 % and the Newton step leaves ``y1`` between
+1.33e-3 below and 1.3e-4 above ``2^32 / sqrt(P)``, which moves the clipped
+magnitude by less than 0.012 dB.
 
 The clip value is ``clip_I = round(x_I q, 16)`` and ``clip_Q = round(x_Q q,
 16)`` on signed products, and the pulse amplitude is ``c = x - clip``. The
@@ -310,22 +372,44 @@ RELEASE took effect.
   window, and the guard trips in the pair in which the count first exceeds
   GUARD_PEAK_COUNT.
 
-A trip in pair *j* sets GUARD_STATUS.TRIPPED with its cause, increments
+The conditions of a pair are decided when it reaches the gain stage, six
+cycles after it enters the guard (the cycle in which it is on the
+predistorter output). A trip in pair *j* that entered in cycle *e* sets
+GUARD_STATUS.TRIPPED with its cause from cycle ``e + 7``, increments
 GUARD_TRIP_COUNT and sets IRQ_STATUS.GUARD_TRIP. From pair ``j + 1`` on,
 ``g`` falls by GUARD_RAMP_STEP per pair, to no less than zero. ``pa_mute`` rises
-in the cycle in which the first pair with ``g = 0`` is on ``dac_data``. While
-tripped, no further trip is counted. A write of GUARD_CTRL.MUTE does the same
-as a trip, with cause FIRMWARE and without a count. While tripped, every
-further trip condition and MUTE adds its cause to CAUSE, so a power and a peak
-condition in one window show both causes.
+in the cycle in which the first pair with ``g = 0`` is on ``dac_data``, if
+TRIPPED is set in that cycle. While tripped, no further trip is counted. A
+write of GUARD_CTRL.MUTE that completes in cycle *w* does the same as a trip
+in the first pair that enters the guard in or after cycle ``w - 6``, with
+cause FIRMWARE and without a count, and TRIPPED is set from cycle ``w + 1``.
+While tripped, every further trip condition and MUTE adds its cause to CAUSE,
+so a power and a peak condition in one window show both causes.
 
-A write of GUARD_CTRL.RELEASE clears TRIPPED and the cause and drops
-``pa_mute`` in the next cycle. The pair that enters the guard in the cycle
-after the write starts the new measurement window, and it is also the first
-pair whose gain is raised: ``g`` holds until that pair and then rises by
-GUARD_RAMP_STEP per pair up to 16384. RELEASE while not tripped has no
-effect. A trip condition met in the pair in which RELEASE takes effect trips
-again, so the gain falls from the next pair.
+A write of GUARD_CTRL.RELEASE that completes in cycle *c* while tripped clears
+TRIPPED and CAUSE and drops ``pa_mute`` in cycle ``c + 1``. The first pair
+*r* that enters the guard after cycle *c* (in cycle ``c + 1`` while the stream
+is continuous) starts the new measurement window, and it is the first pair
+whose gain is raised:
+``g[r] = min(g[r-1] + GUARD_RAMP_STEP, 16384)``, and every later pair adds
+one more step until the gain is 16384. The pairs before *r* keep the gain of
+the ramp to mute. A RELEASE during that ramp therefore turns it around at
+pair *r* from the gain it has reached, without a step. The gain may still
+reach zero in a pair before *r*, but ``pa_mute`` rises only in a cycle in
+which TRIPPED is set, so a zero-gain pair that is on ``dac_data`` after cycle
+*c* leaves it low. RELEASE while not tripped has no effect. A trip condition
+met in pair *r* trips again, so the gain falls from pair ``r + 1``. A RELEASE
+that completes before TRIPPED is set, for example in the six cycles between
+the entry of a trip pair and its decision, has no effect, and that trip then
+takes its course.
+
+GUARD_STATUS describes the gain of the latest pair whose gain is decided,
+which is on ``dac_data`` two cycles later. RAMPING is set while tripped with
+that gain above zero, and while not tripped with it below 16384. UNITY is set
+while not tripped with that gain at 16384. MUTED follows ``pa_mute`` outside
+reset. After a RELEASE in cycle *c*, TRIPPED, MUTED and CAUSE read zero from
+cycle ``c + 1``, RAMPING stays set until the gain of the ramp up reaches
+16384, and UNITY is set from then on.
 
 Histogram
 ~~~~~~~~~
@@ -404,10 +488,23 @@ than the last swap that completed before it.
 APB
 ---
 
-The slave follows APB4. Registers answer with no wait state: ``pready`` is
-high in the first access cycle. The LUT window answers within two cycles, and
-the pulse-table windows within 130 cycles. ``prdata`` is zero except in the
-completing cycle of a read.
+The slave follows APB4. It registers the request in the setup phase and
+decodes it in the first access cycle. A register access has one wait state:
+with its setup phase in cycle *s*, ``pready`` is high in cycle ``s + 2``. A
+read returns the value that the register holds in the first access cycle,
+``s + 1``, except SAMPLE_COUNT, which is defined at the completing cycle. A
+write, its action bits included, takes effect at the edge that ends its
+completing cycle, so the units see the new value or the action from the next
+cycle on. Every rule of this document that names the cycle in which an access
+completes refers to that completing cycle. The refusals below are judged on
+the state in the first access cycle.
+
+A window access, and a DPD_CTRL write with LUT_SWAP, is passed to the owning
+unit in the cycle after the first access cycle and held with wait states
+until the unit answers, and ``pready`` is high in the cycle after the answer. The
+LUT window completes within five access cycles, the pulse-table windows
+within 132 and the capture, Gram and coefficient windows within 10.
+``prdata`` is zero except in the completing cycle of a read.
 
 PSLVERR is given, always with no side effect at all, for:
 
@@ -444,7 +541,8 @@ offset   name                 type  reset         fields
 0x010    IRQ_STATUS           W1C   0             one bit per interrupt, see below
 0x014    IRQ_ENABLE           RW    0             same bits
 0x018    SAMPLE_COUNT         RO    0             index of the lane-0 sample leaving the
-                                                  predistorter in the cycle of the read
+                                                  predistorter in the completing cycle of the
+                                                  read
 0x01C    COMMIT_TS            RO    0             index of the last marked sample
 0x020    SWAP_TS              RO    0             index of the first sample of the last swap
 0x024    CAPTURE_TS           RO    0             index of the first reference sample of the
@@ -559,6 +657,8 @@ CTRL.COMMIT completes in the cycle of a frame strobe edge  the edge is not taken
 a second CTRL.COMMIT while armed or in flight              PSLVERR
 committed register or table write while armed/in flight    PSLVERR
 IRQ_STATUS write-one-to-clear and a new event, same cycle  the bit stays set
+register read and a change in its first access cycle      the read returns the value before the change
+APB transfer not complete when a reset takes effect       held, taken again in cycle 0 as a new transfer
 CLEAR_COUNTERS and an event in the same cycle              the counter restarts from the events of that cycle
 pulse-table write while generators read their copies       each copy takes it in a cycle without a read;
                                                            ``pready`` waits for the last copy
@@ -667,7 +767,15 @@ running updates it once, per component:
 
 with an arithmetic shift. The update by the pair of cycle *c* applies from
 the pair of cycle ``c + 1`` on, and the estimate stays frozen while a capture
-runs. A stored observation sample is ``sat(y - round(d, 16))`` per component,
+runs. A capture that is not discarded runs last in cycle
+``k0 + D + W - 1``. A discarded capture runs last in the cycle in which it is
+discarded (the running cycle with ``tdd_tx_on``, ``obs_valid`` or the valid
+of *v* low). A capture ended by ABORT runs last in the cycle in which the
+DPD_CTRL write completes, and one ended by a guard trip or MUTE in the first
+cycle in which GUARD_STATUS.TRIPPED is set. In every case the pair of the
+next cycle, when valid, is the first to update the estimate again. A capture
+that is armed but has not reached *k0* is not running and freezes nothing.
+A stored observation sample is ``sat(y - round(d, 16))`` per component,
 with the rounding of the transmit path and symmetric saturation to -8191 to
 8191, sign-extended to 16 bits in the capture RAM.
 
@@ -939,7 +1047,7 @@ windows are busy during a run, and the Gram and coefficient windows during a
 run or build, because the build reads ``c_new`` from the Gram RAM and writes
 ``c_cur`` into it. A busy window answers PSLVERR, and so does a write to a
 read-only window. Window reads are held with wait states until the owner
-answers, at most 8 cycles.
+answers, within the limit of the APB section.
 
 While a run or build is active, writes of OBS_DELAY, SETTLE, RESTART_LIMIT,
 SOLVE_CTRL, GAIN_BOUND, OBS_CTRL, SAT_LIMIT and SILENT_LIMIT and writes to the

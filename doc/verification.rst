@@ -75,8 +75,9 @@ guard               reset state, power and peak trips in one pair and in one
                     window, CLEAR_COUNTERS in the cycle of a trip, a clip and
                     a saturation, HIST_START while busy, histograms started
                     after reset and across gaps in both sources (HIST_TS and
-                    bins), random trips and releases with gaps from random
-                    initial state
+                    bins), RELEASE in the ramp to mute with and without gaps,
+                    random trips and releases with gaps from random initial
+                    state
 register file       reset values and an access in cycle 0, read-back of the
                     transmit registers, W1C of IRQ_STATUS in the cycle of an
                     event for every transmit interrupt, CLEAR_COUNTERS in the
@@ -115,6 +116,22 @@ cfr_overflow               more coincident peaks than generators
 guard, guard_retrip        power and peak trips, ramp, ``pa_mute``, RELEASE,
                            firmware MUTE, histogram, RELEASE into a standing
                            fault
+guard_release_in_ramp      a peak trip placed on a known pair (peak limit zero
+                           and a count of 39), GUARD_STATUS.TRIPPED read back
+                           to back around it, then RELEASE one cycle before
+                           TRIPPED is set (no effect, the ramp runs on to a
+                           mute), in the first cycle with TRIPPED set, in the
+                           middle of the ramp, on the pair that would reach
+                           zero gain and two pairs after it; the turn-round
+                           pair is checked against the RELEASE cycle, every
+                           gain against the model, and ``pa_mute`` must stay
+                           low after every RELEASE that takes
+nco_spur, min_nco_spur     a constant carrier input mixed to a tone of 4,001
+                           and of -10,923 cycles in 65,536 composite samples, so
+                           the phase stays on whole steps of 2^16 and the angle
+                           visits every table entry; the largest other line of
+                           an FFT of the composite (``analyze.py --tone``) must
+                           lie 66 dB below the tone
 hist_gap                   histograms started after a reset in gapped traffic,
                            before the stage-2 output and before the
                            predistorter output are valid, HIST_TS exact
@@ -179,9 +196,15 @@ observation         the harness keeps every pair it drove on ``obs_data``,
                     CAPTURE_PEAK must equal the replay, and ALIGN_DELAY,
                     ALIGN_GAIN, ALIGN_RANGE and every sample of ``y'`` must
                     equal the specified alignment of the replayed observation
-                    against the read-back reference capture. The replay is
-                    skipped after a discarded capture, whose cycles are not
-                    visible.
+                    against the read-back reference capture. Every earlier
+                    capture freezes the replayed estimate up to its last
+                    running cycle, which the harness takes from the cycles
+                    it drove ``tdd_tx_on`` and ``obs_valid`` low, the valid of
+                    *v*, the completion of ABORT writes and the first TRIPPED
+                    cycle of a MUTE write, and OBS_CTRL is taken as written
+                    cycle by cycle. A capture that guard limits could have
+                    ended stops at a cycle the harness does not place, and a
+                    replay across one fails.
 PRESCALE            equal to the fields that the peak of ``y'`` over
                     ALIGN_RANGE gives, and each field puts the largest scaled
                     component of its power in [2^15, 2^17) where the range
@@ -250,10 +273,12 @@ port, and the scoreboard confirms at the end that the actuator never used a
 rejected bank. ADAPT_REJECT must follow an ABORT write within 72 cycles, the
 64 in which the phase stops and 8 for the handshake. The build and swap phases
 are placed by reading ADAPT_STATUS back to back. After an ABORT in CAPTURE
-the next run starts 100,000 cycles later, because the ports only bound the
-cycle in which the aborted capture stops and the DC estimate resumes, and the
-harness replays the next capture exactly. Tests that need whole iterations run
-on the smallest build, where a capture is 1,024 samples.
+the next run starts at once, and its capture is replayed with the DC estimate
+resumed in the cycle after the ABORT write. The observation DC offset steps at
+the start of the aborted run (and of the run with discarded captures), so the
+estimate is still moving when the capture stops and a replay that resumes it
+in any other cycle misses. Tests that need whole iterations run on the
+smallest build, where a capture is 1,024 samples.
 
 =================================  ===========================================
 test                               what it exercises
@@ -278,9 +303,11 @@ adapt_saturated                    SATURATED, also under the highest
 adapt_silent                       SILENT, and the same observation taken at
                                    SILENT_LIMIT 0
 min_adapt_tdd_restart              ``tdd_tx_on`` and ``obs_valid`` low during
-                                   captures, RESTART_COUNT, CAPTURE_TS and the
+                                   captures, RESTART_COUNT, CAPTURE_TS, the
                                    reference capture of the capture that
-                                   completes the iteration
+                                   completes the iteration and its observation
+                                   replayed with the DC estimate resumed after
+                                   each discarded capture
 adapt_restart_limit                a fall of ``tdd_tx_on`` during the settle
                                    time (no restart), RESTART_LIMIT 2 and 0
                                    against periodic transmit bursts
@@ -291,6 +318,16 @@ min_adapt_abort_build              and BUILD, each followed by a whole
                                    iteration checked against the reference
 min_adapt_abort_after_grant        ABORT in SWAP accepts that iteration, then
                                    rejects the run
+min_adapt_guard_trip_grant         a measured peak trip (the guard enabled
+                                   with a peak limit of zero at a cycle
+                                   counted from the build's first LUT write)
+                                   early in the build and after the swap
+                                   acknowledge, then bisection for the last
+                                   cycle that rejects and a run on each side
+                                   of it: GUARD with no swap before the
+                                   grant, the swap and a GUARD reject of the
+                                   next iteration after it, every outcome on
+                                   its side of one boundary
 min_adapt_guard_grant              firmware mute late in BUILD (GUARD, stale
                                    shadow, no swap) and in SWAP (iteration
                                    accepted, the next one rejected)
@@ -338,8 +375,14 @@ draw, the outcomes and the run time.
 Not yet covered
 ---------------
 
-The adaptation tests stay in ``dv/tests/known_failures.txt`` until the
-adaptation path passes them, each with its reason.
+A test that fails stays in the suite and is listed in
+``dv/tests/known_failures.txt`` with its reason.
+
+The specification places the swap grant by its effect, not by a cycle at the
+ports, so ``min_adapt_guard_trip_grant`` finds the last trip cycle that still
+rejects by bisection and checks that every outcome agrees with that one
+boundary, but not the boundary's position. No test replays a capture after
+one ended by a measured guard trip.
 
 Two trips of both causes in one window, and an IRQ_STATUS write-one-to-clear
 in the same cycle as a new event, cannot be placed at an exact cycle from the

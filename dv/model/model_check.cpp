@@ -38,6 +38,46 @@ int32_t sine_ref(int angle) { return static_cast<int32_t>(std::lround(32767.0 * 
 
 int32_t cosine_ref(int angle) { return static_cast<int32_t>(std::lround(32767.0 * std::cos(2.0 * M_PI * (angle + 0.5) / 4096.0))); }
 
+// signed digits by the 3n xor n construction, independent of the model's digit loop: digit d is +1 where
+// bit d+1 of (3n xor n) and of 3n are set, -1 where it is set in (3n xor n) and in n
+std::vector<int> digits_ref(int64_t value) {
+  const int sign = value < 0 ? -1 : 1;
+  const uint64_t n = static_cast<uint64_t>(value < 0 ? -value : value);
+  const uint64_t triple = 3 * n;
+  const uint64_t changed = triple ^ n;
+  std::vector<int> digits(40, 0);
+  for (int d = 0; d < 40; ++d) {
+    const uint64_t bit = uint64_t{1} << (d + 1);
+    if (changed & bit) {
+      digits[d] = sign * ((triple & bit) ? 1 : -1);
+    }
+  }
+  return digits;
+}
+
+// channel filter sum with the truncation rule, in long double floor arithmetic
+int64_t chan_sum_ref(const std::vector<int64_t>& x) {
+  const int taps = kChanTaps;
+  const int half = (taps - 1) / 2;
+  long double sum = 0;
+  for (int k = 0; k <= half; ++k) {
+    const int64_t v = k < half ? x[k] + x[taps - 1 - k] : x[k];
+    const std::vector<int> digits = digits_ref(kChanCoef[k]);
+    for (int d = 0; d < 40; ++d) {
+      if (digits[d] == 0) {
+        continue;
+      }
+      const long double term = d >= 10 ? std::ldexp(static_cast<long double>(v), d)
+                                       : std::floor(std::ldexp(static_cast<long double>(v), d - 10)) * 1024.0L;
+      sum += digits[d] * term;
+    }
+  }
+  return static_cast<int64_t>(sum);
+}
+
+// filter output for one component of a history, newest sample first
+int64_t chan_ref(const std::vector<int64_t>& x) { return sat_ref(round_ref(static_cast<long double>(chan_sum_ref(x)), 17)); }
+
 std::vector<Iq> random_stream(size_t length, int32_t amplitude, uint32_t seed) {
   std::mt19937 generator(seed);
   std::uniform_int_distribution<int32_t> value(-amplitude, amplitude);
@@ -102,8 +142,8 @@ void check_tables() {
     sine_errors += kSineQuarter[i] != sine_ref(i);
   }
   int seed_errors = 0;
-  for (int i = 64; i < 256; ++i) {
-    seed_errors += kRsqrtSeed[i] != std::lround(65536.0 / std::sqrt((i + 0.5) / 256.0));
+  for (int i = 8; i < 32; ++i) {
+    seed_errors += kRsqrtSeed[i] != std::lround(256.0 / std::sqrt((i + 0.5) / 32.0));
   }
   report("coefficient tables", sine_errors == 0 && seed_errors == 0,
          std::to_string(sine_errors) + " sine and " + std::to_string(seed_errors) + " seed entries off their definition");
@@ -115,6 +155,36 @@ void check_tables() {
   }
   report("nco quadrants", nco_errors == 0,
          std::to_string(nco_errors) + " of 8192 values off round(32767 sin/cos(2 pi (u + 0.5) / 4096))");
+
+  int octant_errors = 0;
+  for (int j = 0; j < 512; ++j) {
+    const double theta = 2.0 * M_PI * (j + 0.5) / 4096.0;
+    const int64_t sine = static_cast<int64_t>(std::floor(32767.0 * std::sin(theta) + 0.5));
+    const int64_t cosine = static_cast<int64_t>(std::floor(32767.0 * std::cos(theta) + 0.5));
+    octant_errors += static_cast<int64_t>(kNcoOctant[j]) != cosine * 32768 + sine;
+  }
+  report("nco octant table", octant_errors == 0,
+         std::to_string(octant_errors) + " of 512 words off C[j] 2^15 + S[j] at theta = 2 pi (j + 0.5) / 4096");
+
+  // every digit form reproduces its coefficient, and the count of truncated digit terms is within the bound
+  int digit_errors = 0;
+  int low_digits = 0;
+  for (int k = 0; k <= (kChanTaps - 1) / 2; ++k) {
+    const std::vector<int> model = signed_digits(kChanCoef[k]);
+    const std::vector<int> reference = digits_ref(kChanCoef[k]);
+    int64_t value = 0;
+    for (size_t d = 0; d < reference.size(); ++d) {
+      const int digit = d < model.size() ? model[d] : 0;
+      digit_errors += digit != reference[d];
+      digit_errors += d + 1 < reference.size() && reference[d] != 0 && reference[d + 1] != 0;
+      value += reference[d] * (int64_t{1} << d);
+      low_digits += d < 10 && reference[d] != 0;
+    }
+    digit_errors += value != kChanCoef[k];
+  }
+  report("channel filter digits", digit_errors == 0 && low_digits <= 64,
+         std::to_string(digit_errors) + " digit errors against the non-adjacent form, " + std::to_string(low_digits) +
+             " digits below bit 10 (at most 64)");
 }
 
 void check_carrier_impulse() {
@@ -136,7 +206,11 @@ void check_carrier_impulse() {
         slot.sample[carrier] = {static_cast<int32_t>(amplitude), 0};
       }
       const Iq out = model.step(slot);
-      const int64_t a = c < kChanTaps ? sat_ref(round_ref(static_cast<long double>(kChanCoef[c]) * amplitude, 17)) : 0;
+      std::vector<int64_t> history(kChanTaps, 0);
+      if (c < kChanTaps) {
+        history[c] = amplitude;
+      }
+      const int64_t a = chan_ref(history);
       const Iq expected{static_cast<int32_t>(sat_ref(round_ref(static_cast<long double>(a) * cos0, 15))),
                         static_cast<int32_t>(sat_ref(round_ref(static_cast<long double>(a) * sin0, 15)))};
       if (out != expected) {
@@ -172,9 +246,14 @@ void check_carrier_impulse() {
       const int64_t inputs[2][2] = {{30000, -20000}, {-11000, 25000}};
       const long double gains[2] = {-16384, 12000};
       for (int q = 0; q < 2; ++q) {
-        const long double coef = c < kChanTaps ? kChanCoef[c] : 0;
-        const int64_t a_i = sat_ref(round_ref(coef * inputs[q][0], 17));
-        const int64_t a_q = sat_ref(round_ref(coef * inputs[q][1], 17));
+        std::vector<int64_t> history_i(kChanTaps, 0);
+        std::vector<int64_t> history_q(kChanTaps, 0);
+        if (c < kChanTaps) {
+          history_i[c] = inputs[q][0];
+          history_q[c] = inputs[q][1];
+        }
+        const int64_t a_i = chan_ref(history_i);
+        const int64_t a_q = chan_ref(history_q);
         const int64_t m_i = sat_ref(round_ref(static_cast<long double>(a_i) * cos0 - static_cast<long double>(a_q) * sin0, 15));
         const int64_t m_q = sat_ref(round_ref(static_cast<long double>(a_i) * sin0 + static_cast<long double>(a_q) * cos0, 15));
         sum[0] += gains[q] * m_i;
@@ -213,6 +292,51 @@ void check_carrier_impulse() {
   }
   leaks += model.step(silent) != Iq{};
   report("carrier absent and one-carrier build", leaks == 0, std::to_string(leaks) + " nonzero composite samples");
+
+  // random full-scale traffic: the truncated sum against the reference and within 2^16 of the exact sum
+  {
+    Params params;
+    CarrierModel random_model(params);
+    CarrierConfig random_config;
+    random_config.enable[0] = true;
+    random_model.commit(random_config);
+    std::vector<Iq> stream = random_stream(20000, 32767, 29);
+    for (size_t c = 0; c < stream.size(); c += 97) {
+      stream[c] = {-32768, -32768};
+    }
+    std::vector<int64_t> history_i(kChanTaps, 0);
+    std::vector<int64_t> history_q(kChanTaps, 0);
+    int filter_errors = 0;
+    int64_t worst = 0;
+    for (size_t c = 0; c < stream.size(); ++c) {
+      const Iq sample = stream[c];
+      SlotInput slot;
+      slot.present = {true, false};
+      slot.sample[0] = sample;
+      const Iq out = random_model.step(slot);
+      history_i.insert(history_i.begin(), sample.i);
+      history_q.insert(history_q.begin(), sample.q);
+      history_i.pop_back();
+      history_q.pop_back();
+      int64_t exact = 0;
+      for (int k = 0; k < kChanTaps; ++k) {
+        exact += int64_t{kChanCoef[k]} * history_i[k];
+      }
+      worst = std::max<int64_t>(worst, std::llabs(chan_sum_ref(history_i) - exact));
+      // word 0 rotates by half a table step, so compare the filter output through the mixer
+      const int64_t a_i = chan_ref(history_i);
+      const int64_t a_q = chan_ref(history_q);
+      const Iq expected{
+          static_cast<int32_t>(sat_ref(round_ref(static_cast<long double>(a_i) * cosine_ref(0) -
+                                                     static_cast<long double>(a_q) * sine_ref(0), 15))),
+          static_cast<int32_t>(sat_ref(round_ref(static_cast<long double>(a_i) * sine_ref(0) +
+                                                     static_cast<long double>(a_q) * cosine_ref(0), 15)))};
+      filter_errors += out != expected;
+    }
+    report("channel filter truncation", filter_errors == 0 && worst < 65536,
+           std::to_string(filter_errors) + " misses on 20000 random samples, largest |F - exact sum| " +
+               std::to_string(worst) + " (bound 65536)");
+  }
 }
 
 void check_quarter_turn() {
@@ -223,11 +347,7 @@ void check_quarter_turn() {
   model.commit(config);
 
   const int64_t level = 10000;
-  int64_t coef_sum = 0;
-  for (int k = 0; k < kChanTaps; ++k) {
-    coef_sum += kChanCoef[k];
-  }
-  const int64_t a = sat_ref(round_ref(static_cast<long double>(coef_sum) * level, 17));
+  const int64_t a = chan_ref(std::vector<int64_t>(kChanTaps, level));
 
   SlotInput slot;
   slot.present = {true, false};
@@ -340,9 +460,9 @@ void check_cfr_scale() {
     }
   }
 
-  // y1 is within 3.8e-5 of 2^32 / sqrt(P) for every 16-bit m = P >> 16 (the truncations in the newton
-  // step can push it above), which is 2.5 LSB of q near full scale, and the final shift truncates under 1
-  const double bound = 4.0;
+  // y1 lies from 1.33e-3 below to 1.3e-4 above 2^32 / sqrt(P) with the 24-entry seed and a 14-bit m, which is
+  // 87 LSB of q near full scale, and the final shift truncates under 1
+  const double bound = 88.0;
   char detail[160];
   std::snprintf(detail, sizeof detail, "worst |q - 65536 T/|x|| = %.3f LSB at p=%u T=%u, bound %.1f", worst,
                 worst_power, worst_thresh, bound);
@@ -766,7 +886,9 @@ void check_guard() {
     bool ok = result.gain[zero_pair] == 0 && result.gain[zero_pair - 1] > 0 && result.mute[zero_pair] &&
               !result.mute[zero_pair - 1] && result.gain[start - 1] == kUnityGain &&
               result.gain[start] == static_cast<int32_t>(std::max<int64_t>(16384 - int64_t{step}, 0));
-    ok = ok && result.mute[release - 1] && !result.mute[release] &&
+    // the two pairs before the RELEASE pair reach dac_data after TRIPPED cleared
+    ok = ok && result.mute[release - 3] && !result.mute[release - 2] && !result.mute[release - 1] &&
+         !result.mute[release] &&
          result.gain[release + pairs_to_zero - 1] == kUnityGain && result.gain[release + pairs_to_zero - 2] < kUnityGain;
     for (size_t n = 0; n < stream.size() && ok; ++n) {
       const long double g = result.gain[n / 2];
@@ -780,6 +902,35 @@ void check_guard() {
     }
   }
   report("guard ramp", errors == 0, detail);
+
+  // RELEASE in the ramp to mute turns it round at the RELEASE pair from the gain reached there
+  int turn_errors = 0;
+  std::string turn_detail = "RELEASE on the first, a middle and the last pair of the ramp, steps 256 and 1000";
+  for (const uint32_t step : {256u, 1000u}) {
+    const uint64_t start = 40;
+    const uint64_t pairs_to_zero = (16384 + step - 1) / step;
+    for (const uint64_t offset : {uint64_t{1}, pairs_to_zero / 2, pairs_to_zero - 1, pairs_to_zero,
+                                  pairs_to_zero + 1, pairs_to_zero + 2}) {
+      const uint64_t release = start + offset;
+      const GuardResult result =
+          run_guard(z, step, {{start, GuardEvent::kRampDown}, {release, GuardEvent::kRampUp}});
+      bool ok = true;
+      int64_t expected = kUnityGain;
+      for (uint64_t pair = start; pair < release + pairs_to_zero + 4 && ok; ++pair) {
+        expected = pair < release ? std::max<int64_t>(expected - step, 0) : std::min<int64_t>(expected + step, kUnityGain);
+        ok = result.gain[pair] == expected;
+      }
+      // zero gain only on a pair that reaches dac_data while still tripped mutes
+      for (uint64_t pair = start; pair < release + 4 && ok; ++pair) {
+        ok = result.mute[pair] == (pair + 2 < release && result.gain[pair] == 0);
+      }
+      if (!ok) {
+        ++turn_errors;
+        turn_detail = "step " + std::to_string(step) + ", RELEASE " + std::to_string(offset) + " pairs into the ramp";
+      }
+    }
+  }
+  report("guard release in ramp", turn_errors == 0, turn_detail);
 
   // power trip at the end of the first window above the limit
   std::vector<Iq> quiet(4096, Iq{100, 0});

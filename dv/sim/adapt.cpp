@@ -174,6 +174,9 @@ void Adapt::drive(int64_t cycle, bool& tdd, bool& valid, uint64_t& data) {
   if (cycle == 0) {
     obs_data_.clear();
     obs_valid_.clear();
+    tdd_.clear();
+    abort_cycles_.clear();
+    context_.firmware.obs_ctrl_writes.clear();
     capture_ts_seen_.clear();
     dc_ = hmp::DcEstimate();
     dc_cycle_ = 0;
@@ -188,6 +191,7 @@ void Adapt::drive(int64_t cycle, bool& tdd, bool& valid, uint64_t& data) {
   if (cycle == static_cast<int64_t>(obs_data_.size())) {
     obs_data_.push_back(data);
     obs_valid_.push_back(valid);
+    tdd_.push_back(tdd);
   }
 }
 
@@ -514,7 +518,9 @@ bool Adapt::start_build() {
 bool Adapt::abort() {
   Firmware& firmware = context_.firmware;
   uint32_t value = (firmware.dpd_enable ? HMP_DPD_ENABLE : 0u) | HMP_DPD_ABORT;
-  return !firmware.access(true, HMP_DPD_CTRL, value).slverr;
+  ApbResult result = firmware.access(true, HMP_DPD_CTRL, value);
+  if (!result.slverr) abort_cycles_.push_back(result.complete_cycle);
+  return !result.slverr;
 }
 
 uint32_t Adapt::phase() { return HMP_ADAPT_PHASE(context_.firmware.read(HMP_ADAPT_STATUS)); }
@@ -522,6 +528,11 @@ uint32_t Adapt::phase() { return HMP_ADAPT_PHASE(context_.firmware.read(HMP_ADAP
 int Adapt::iteration() { return static_cast<int>(HMP_ADAPT_ITERATION(context_.firmware.read(HMP_ADAPT_STATUS))); }
 
 uint32_t Adapt::last_reject() { return HMP_DPD_STATUS_LAST_REJECT(context_.firmware.read(HMP_DPD_STATUS)); }
+
+void Adapt::record_capture_stamp() {
+  uint32_t stamp = context_.firmware.read(HMP_CAPTURE_TS);
+  if (stamp != 0 && (capture_ts_seen_.empty() || capture_ts_seen_.back() != stamp)) capture_ts_seen_.push_back(stamp);
+}
 
 bool Adapt::busy() {
   return (context_.firmware.read(HMP_STATUS) & (HMP_STATUS_ADAPT_BUSY | HMP_STATUS_BUILD_BUSY)) != 0;
@@ -731,17 +742,45 @@ CoefVector Adapt::damped(const CoefVector& cur, const CoefVector& ls, uint32_t m
   return hmp::damped_update(cur, ls, mu);
 }
 
+// Last running cycle of a capture from k0: the first cycle with tdd_tx_on, obs_valid or the valid of v low, the
+// completion of an ABORT write or the first TRIPPED cycle of a MUTE, else its nominal end. Guard limits that
+// could trip inside the window leave it unknown.
+int64_t Adapt::capture_last_cycle(int64_t k0, int64_t nominal_last, bool& known) const {
+  const Bench& bench = context_.bench;
+  uint64_t pair = bench.act.beats_before(k0);
+  int64_t last = nominal_last;
+  for (int64_t cycle = k0; cycle <= nominal_last; cycle++) {
+    size_t index = static_cast<size_t>(cycle);
+    uint64_t beat = pair + static_cast<uint64_t>(cycle - k0);
+    bool v_valid = beat < bench.act.beats() && bench.act.beat_cycle[beat] == cycle;
+    bool dropped = index >= tdd_.size() || !tdd_[index] || !obs_valid_[index] || !v_valid;
+    if (dropped) {
+      last = cycle;
+      break;
+    }
+  }
+  for (int64_t cycle : abort_cycles_) {
+    if (cycle >= k0 && cycle < last) last = cycle;
+  }
+  // a MUTE write completing in w sets TRIPPED from w + 1, and a measured trip is not placed by the harness
+  known = true;
+  for (const auto& action : context_.firmware.guard_actions) {
+    int64_t tripped = action.complete_cycle + 1;
+    if (action.kind == GuardAction::kMute && tripped >= k0 && tripped < last) last = tripped;
+    if (action.kind != GuardAction::kMute && action.kind != GuardAction::kDisable && action.complete_cycle >= k0 &&
+        action.complete_cycle <= last &&
+        (action.limits.peak_limit != 0x7FFFFFFFu || action.limits.power_limit != 0x7FFFFFFFu)) {
+      known = false;
+    }
+  }
+  return last;
+}
+
 // the stored observation, its statistics and the alignment, replayed from what the bench drove
 bool Adapt::check_observation(const AlignReport& report, const std::vector<hmp::Iq>& reference,
                               const std::vector<hmp::Iq>& observation, int number) {
   const hmp::Params& params = context_.params;
   const Bench& bench = context_.bench;
-  if (report.restarts != 0) {
-    checks().note(format("iteration %d: the observation is not replayed, because %u discarded captures froze the DC "
-                         "estimate at cycles the harness cannot see",
-                         number, report.restarts));
-    return true;
-  }
   uint64_t pair = report.capture_ts / 2;
   int64_t half = params.capture_len / 2;
   uint32_t obs_delay = context_.firmware.read(HMP_OBS_DELAY) & 0xFFEu;
@@ -760,9 +799,15 @@ bool Adapt::check_observation(const AlignReport& report, const std::vector<hmp::
   }
 
   // DC estimate at k0, with every earlier capture frozen
-  uint32_t control = context_.firmware.read(HMP_OBS_CTRL);
-  bool enable = (control & HMP_OBS_DC_ENABLE) != 0;
-  int shift = static_cast<int>(control & 0x1Fu);
+  // OBS_CTRL in force in a cycle: the last write completed before it, else the reset value
+  const auto& writes = context_.firmware.obs_ctrl_writes;
+  auto control_at = [&writes](int64_t cycle) {
+    uint32_t value = 0x10Cu;
+    for (const auto& [completed, data] : writes) {
+      if (completed < cycle) value = data;
+    }
+    return value;
+  };
   auto pair_at = [this](int64_t cycle) {
     hmp::ObsPair value;
     value.valid = obs_valid_[static_cast<size_t>(cycle)];
@@ -773,16 +818,26 @@ bool Adapt::check_observation(const AlignReport& report, const std::vector<hmp::
     }
     return value;
   };
+  // every earlier capture froze the estimate up to its last running cycle
   std::vector<std::pair<int64_t, int64_t>> windows;
   for (uint32_t stamp : capture_ts_seen_) {
     if (stamp >= report.capture_ts || stamp / 2 >= bench.act.beats()) continue;
     int64_t start = bench.act.beat_cycle[stamp / 2];
-    windows.push_back({start, start + delay + half - 1});
+    bool known = true;
+    int64_t end = capture_last_cycle(start, start + delay + half - 1, known);
+    if (!checks().expect(known, "capture",
+                         format("iteration %d: the capture from cycle %lld ended at a guard trip or mute, whose "
+                                "TRIPPED cycle the harness does not place, so the DC replay cannot run",
+                                number, static_cast<long long>(start)))) {
+      return false;
+    }
+    windows.push_back({start, end});
   }
   for (; dc_cycle_ < k0; dc_cycle_++) {
     bool running = false;
     for (const auto& [from, to] : windows) running |= dc_cycle_ >= from && dc_cycle_ <= to;
-    dc_.step(pair_at(dc_cycle_), running, enable, shift);
+    uint32_t control = control_at(dc_cycle_);
+    dc_.step(pair_at(dc_cycle_), running, (control & HMP_OBS_DC_ENABLE) != 0, static_cast<int>(control & 0x1Fu));
   }
 
   std::vector<hmp::Iq> raw;
@@ -857,7 +912,7 @@ std::string Adapt::iteration_directory(int number) const {
   return directory;
 }
 
-void Adapt::check_budgets(const PhaseCycles& cycles, int number) {
+void Adapt::check_budgets(const PhaseCycles& cycles, int number, bool restarted) {
   uint32_t settle = context_.firmware.read(HMP_SETTLE) & 0xFFFFFu;
   uint32_t obs_delay = context_.firmware.read(HMP_OBS_DELAY) & 0xFFEu;
   uint32_t capture_budget = static_cast<uint32_t>(context_.params.capture_len / 2) + obs_delay / 2 + kCaptureSlack;
@@ -878,6 +933,8 @@ void Adapt::check_budgets(const PhaseCycles& cycles, int number) {
       {"iteration", cycles.iteration, kBudgetIteration},
   };
   for (const Line& line : lines) {
+    // CYCLES_ITER also counts the waits and captures that were discarded, which the phase registers do not hold
+    if (restarted && std::string(line.name) == "sequencing") continue;
     checks().expect(line.seen <= line.budget, "budget",
                     format("iteration %d: %s took %u cycles, budget %u", number, line.name, line.seen, line.budget));
   }
@@ -989,7 +1046,15 @@ bool Adapt::check_readback(const CoefVector& before, uint32_t mu, int number, bo
     residual += di * di + dq * dq;
     power += static_cast<double>(reference[n].i) * reference[n].i + static_cast<double>(reference[n].q) * reference[n].q;
   }
-  check_budgets(record.cycles, number);
+  // a restart can fall between two polls of CAPTURE_TS, so RESTART_COUNT decides as well
+  bool restarted = report.restarts != restarts_reported_;
+  restarts_reported_ = report.restarts;
+  for (uint32_t stamp : capture_ts_seen_) {
+    uint64_t pair = stamp / 2;
+    restarted |= stamp < report.capture_ts && pair < context_.bench.act.beats() &&
+                 context_.bench.act.beat_cycle[pair] >= run_start_cycle_;
+  }
+  check_budgets(record.cycles, number, restarted);
   bool observation_ok = check_observation(report, reference, observation, number);
 
   checks().note(format("iteration %d: coefficient error %.2f dB, ALIGN_DELAY %.3f (bench %.3f), ALIGN_GAIN "

@@ -120,6 +120,7 @@ class Adapt {
   bool write_coef(uint32_t vector, const CoefVector& values);  // false if any word got PSLVERR
   std::vector<hmp::Iq> read_capture(bool observation);         // CAPTURE_LEN samples of a capture window
   bool busy();                                      // STATUS.ADAPT_BUSY or BUILD_BUSY
+  void record_capture_stamp();                      // CAPTURE_TS now, for the DC replay of later captures
 
   // tdd_tx_on
   void tdd_always(bool on);                         // held from the next cycle
@@ -189,9 +190,10 @@ class Adapt {
   void record_swap_ts();
   std::string iteration_directory(int number) const;
   void explain_reject(const RunEnd& end, int number);
-  void check_budgets(const PhaseCycles& cycles, int number);
+  void check_budgets(const PhaseCycles& cycles, int number, bool restarted);
   bool check_observation(const AlignReport& report, const std::vector<hmp::Iq>& reference,
                          const std::vector<hmp::Iq>& observation, int number);
+  int64_t capture_last_cycle(int64_t k0, int64_t nominal_last, bool& known) const;
 
   Context& context_;
   std::unique_ptr<ObsPath> path_;
@@ -203,7 +205,10 @@ class Adapt {
   // observation port as driven, per cycle since reset, and the DC estimate replayed from it
   std::vector<uint64_t> obs_data_;
   std::vector<bool> obs_valid_;
+  std::vector<bool> tdd_;                  // tdd_tx_on per cycle since reset
+  std::vector<int64_t> abort_cycles_;      // cycles in which a DPD_CTRL.ABORT write completed
   std::vector<uint32_t> capture_ts_seen_;  // every CAPTURE_TS seen while waiting for runs
+  uint32_t restarts_reported_ = 0;          // RESTART_COUNT at the last iteration report
   hmp::DcEstimate dc_;
   int64_t dc_cycle_ = 0;
   bool expect_build_ = false;

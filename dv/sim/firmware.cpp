@@ -17,24 +17,33 @@ static bool in_lut_window(uint32_t address) { return address >= 0x1000u && addre
 static bool in_pulse_window(uint32_t address) { return address >= 0x2000u && address < 0x2800u; }
 
 void Firmware::check_waits(uint32_t address, bool write, uint32_t data, const ApbResult& result) {
-  int limit = 0;
+  // windows complete within their stated access cycles, registers after exactly one wait state
+  int limit = 1;
+  bool exact = address < 0x200u;
   if (in_lut_window(address)) {
-    limit = 1;
+    limit = 4;
+    exact = false;
   } else if (in_pulse_window(address)) {
-    limit = 129;
+    limit = 131;
+    exact = false;
   } else if (address >= 0x3000u && address < 0xF000u) {
-    limit = 8;
+    limit = 9;
+    exact = false;
   } else if (address == HMP_DPD_CTRL && write && (data & HMP_DPD_LUT_SWAP)) {
     limit = 2000;
+    exact = false;
   }
-  checks().expect(result.waits <= limit, "apb",
-                  format("%s 0x%04x took %d wait states, the limit is %d", write ? "write" : "read", address,
-                         result.waits, limit));
+  checks().expect(exact ? result.waits == limit : result.waits <= limit, "apb",
+                  format("%s 0x%04x took %d wait states, %s %d", write ? "write" : "read", address, result.waits,
+                         exact ? "a register access has" : "the limit is", limit));
 }
 
 ApbResult Firmware::access(bool write, uint32_t address, uint32_t data, uint32_t strobe) {
   ApbResult result = bench_.apb(write, address, data, strobe);
   if (!result.timeout) check_waits(address, write, data, result);
+  if (write && address == HMP_OBS_CTRL && !result.slverr && !result.timeout) {
+    obs_ctrl_writes.push_back({result.complete_cycle, data});
+  }
   return result;
 }
 
@@ -148,8 +157,8 @@ void Firmware::commit(bool on_strobe_edge) {
     next.table[stage] = pulse_shadow[stage];
   }
   if (on_strobe_edge) {
-    int64_t edge = bench_.next_strobe_pattern_edge(bench_.cycle() + 3);
-    bench_.run_until_cycle(edge - 2);
+    int64_t edge = bench_.next_strobe_pattern_edge(bench_.cycle() + 4);
+    bench_.run_until_cycle(edge - 3);
   }
   ApbResult result = access(true, HMP_CTRL, HMP_CTRL_COMMIT);
   checks().expect(!result.slverr, "commit", "CTRL.COMMIT got PSLVERR");
@@ -350,6 +359,7 @@ void Firmware::set_guard_limits(const hmp::GuardLimits& limits, uint32_t ramp_st
 
 void Firmware::guard_action(GuardAction::Kind kind) {
   uint32_t value = HMP_GUARD_ENABLE | HMP_GUARD_WINDOW_LOG2(guard_limits.window_log2);
+  if (kind == GuardAction::kDisable) value = HMP_GUARD_WINDOW_LOG2(guard_limits.window_log2);
   if (kind == GuardAction::kMute) value |= HMP_GUARD_MUTE;
   if (kind == GuardAction::kRelease) value |= HMP_GUARD_RELEASE;
   ApbResult result = access(true, HMP_GUARD_CTRL, value);
@@ -361,7 +371,7 @@ void Firmware::guard_action(GuardAction::Kind kind) {
   action.setup_cycle = result.setup_cycle;
   action.complete_cycle = result.complete_cycle;
   guard_actions.push_back(action);
-  guard_enabled = true;
+  guard_enabled = kind != GuardAction::kDisable;
 }
 
 static const uint32_t kSnapshotRegisters[] = {

@@ -36,7 +36,7 @@ struct HistRequest {
 };
 
 struct GuardAction {
-  enum Kind { kEnable, kRelease, kMute } kind = kEnable;
+  enum Kind { kEnable, kRelease, kMute, kDisable } kind = kEnable;
   hmp::GuardLimits limits;
   uint32_t ramp_step = 0x100;
   int64_t setup_cycle = 0;
@@ -111,6 +111,7 @@ class Firmware {
   uint32_t guard_ramp_step = 0x100;
   bool guard_enabled = false;
   std::vector<std::pair<int64_t, uint32_t>> sample_count_reads;
+  std::vector<std::pair<int64_t, uint32_t>> obs_ctrl_writes;  // completing cycle and value, since the last reset
 
  private:
   void check_waits(uint32_t address, bool write, uint32_t data, const ApbResult& result);

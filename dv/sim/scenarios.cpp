@@ -823,7 +823,7 @@ void reset_traffic(Context& context) {
   context.bench.reset(5);
   Firmware firmware(context.bench);
   ApbResult first = firmware.access(false, HMP_ID);
-  checks().expect(first.setup_cycle == 0 && first.complete_cycle == 1 && first.rdata == 0x484D5031u && !first.slverr,
+  checks().expect(first.setup_cycle == 0 && first.complete_cycle == 2 && first.rdata == 0x484D5031u && !first.slverr,
                   "reset", format("APB read of ID set up in cycle %lld completed in cycle %lld with 0x%08x",
                                   static_cast<long long>(first.setup_cycle), static_cast<long long>(first.complete_cycle),
                                   first.rdata));

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <array>
 #include <cmath>
+#include <map>
 
 #include "adapt.h"
 #include "check.h"
@@ -15,10 +16,9 @@ constexpr uint32_t kMuHalf = 0x4000;
 constexpr int32_t kOne = 1 << HMP_COEF_FRAC;
 constexpr int64_t kRunWatchdog = 1500000;
 constexpr int64_t kBuildWatchdog = 20000;
-constexpr int kWindowWaits = 8;
+constexpr int kWindowWaits = 9;
 constexpr int64_t kVectorInitCycles = 96;
 constexpr uint32_t kSolveDefault = 0x10E;
-constexpr int64_t kDcSettleCycles = 100000;
 
 // 64 cycles for the phase to stop, then the handshake
 constexpr int64_t kAbortCycles = 64;
@@ -454,7 +454,7 @@ void adapt_reset(Context& context) {
   Firmware& firmware = context.firmware;
   bench.reset(8);
   ApbResult first = bench.apb(false, HMP_ADAPT_STATUS, 0);
-  checks().expect(first.setup_cycle == 0 && first.complete_cycle == 1 && first.rdata == 0 && !first.slverr, "reset",
+  checks().expect(first.setup_cycle == 0 && first.complete_cycle == 2 && first.rdata == 0 && !first.slverr, "reset",
                   format("ADAPT_STATUS read set up in cycle %lld completed in cycle %lld with 0x%08x%s",
                          static_cast<long long>(first.setup_cycle), static_cast<long long>(first.complete_cycle),
                          first.rdata, first.slverr ? " and PSLVERR" : ""));
@@ -831,12 +831,19 @@ void tdd_restart(Context& context) {
   Bench& bench = context.bench;
   uint32_t settle = firmware.read(HMP_SETTLE);
   uint32_t restarts = firmware.read(HMP_RESTART_COUNT);
+  CoefVector current = adapt.read_coef(HMP_VEC_CUR);
 
   start_run(adapt, 1, kMuHalf, "TDD restart");
+
+  // a DC step keeps the estimate moving through the discarded captures, as in the abort tests
+  hmp::ObsConfig moved = setup.obs;
+  moved.dc_offset = {80.0, 50.0};
+  adapt.obs_config(moved);
   reach_phase(context, HMP_PHASE_CAPTURE, "first capture");
   int64_t fall = bench.cycle() + 40;
   adapt.tdd_fall(fall, 300);
   bench.run_until_cycle(fall + 20);
+  adapt.record_capture_stamp();
   uint32_t phase = phase_now(context);
   checks().expect(phase == HMP_PHASE_WAIT, "adapt_phase",
                   format("PHASE %u (%s) after tdd_tx_on fell during a capture, expected WAIT", phase,
@@ -849,6 +856,7 @@ void tdd_restart(Context& context) {
   int64_t gap = bench.cycle() + 40;
   adapt.obs_gap(gap, 3);
   bench.run_until_cycle(gap + 20);
+  adapt.record_capture_stamp();
   phase = phase_now(context);
   checks().expect(phase == HMP_PHASE_WAIT, "adapt_phase",
                   format("PHASE %u (%s) after obs_valid dropped during a capture, expected WAIT", phase,
@@ -872,6 +880,9 @@ void tdd_restart(Context& context) {
                          stamp, static_cast<long long>(gap), settle, static_cast<unsigned long long>(earliest),
                          static_cast<unsigned long long>(latest)));
   expect_reference(context, stamp, "TDD restart");
+
+  // the completing capture replayed with the estimate resumed after each discarded one
+  if (end.done) adapt.check_readback(current, kMuHalf, 1);
   adapt.finish();
 }
 
@@ -965,6 +976,14 @@ void abort_in(Context& context, uint32_t phase) {
 
   Kept before = keep(context, adapt);
   start_run(adapt, 1, kMuHalf, what);
+
+  // A DC step at the start of the run keeps the estimate moving through the aborted capture, so the next
+  // capture's stored samples depend on the cycle in which the estimate resumed.
+  if (phase == HMP_PHASE_CAPTURE) {
+    hmp::ObsConfig moved = setup.obs;
+    moved.dc_offset = {80.0, 50.0};
+    adapt.obs_config(moved);
+  }
   if (reach_phase(context, phase, what)) {
     if (phase == HMP_PHASE_WAIT) {
       context.bench.run(2000);
@@ -980,10 +999,9 @@ void abort_in(Context& context, uint32_t phase) {
     adapt.wait_end(kRunWatchdog);
   }
 
-  // An aborted capture stops at a cycle the ports only bound, and the DC estimate resumes there, so the
-  // estimate is left to settle before the next capture, whose stored samples the harness replays exactly.
+  // the next iteration starts at once, and its capture is replayed with the DC estimate resumed after the
+  // cycle of the ABORT write
   if (phase == HMP_PHASE_WAIT) adapt.tdd_always(true);
-  if (phase == HMP_PHASE_CAPTURE) adapt.run(kDcSettleCycles);
   checks().expect(adapt.checked_iteration(kMuHalf, 1), "adapt_end", what + ": the iteration after the abort failed");
   adapt.finish();
 }
@@ -1081,6 +1099,134 @@ void guard_grant(Context& context) {
   firmware.guard_action(GuardAction::kRelease);
   wait_unity(context, "mute after the grant");
   checks().expect(adapt.checked_iteration(kMuHalf, 3), "adapt_end", "iteration after the guard cases failed");
+  adapt.finish();
+}
+
+// A measured peak trip placed at a chosen cycle of the build. The guard is enabled with a peak limit of zero, so it
+// trips on the first pair of its window. Cycles are counted from the build's first LUT write, whose distance to
+// the swap request is the same in every iteration. A trip early in the build must reject with GUARD and no swap,
+// one after the swap request must leave the swap and reject the next iteration. The last cycle that rejects is
+// found by bisection and both of its neighbours are run, and every outcome must agree with one boundary.
+void guard_trip_grant(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  Bench& bench = context.bench;
+  hmp::GuardLimits open;
+  hmp::GuardLimits any_peak;
+  any_peak.peak_limit = 0;
+  any_peak.peak_count = 0;
+  const uint32_t ramp_step = 0x400;
+  firmware.set_guard_limits(open, ramp_step);
+
+  if (!checks().expect(adapt.checked_iteration(kMuHalf, 1), "adapt_end", "timing iteration failed") ||
+      !checks().expect(!adapt.builds().empty() && adapt.builds().back().swap_req_cycle >= 0, "lut_build",
+                       "timing iteration: no swap request on the LUT build port")) {
+    adapt.finish();
+    return;
+  }
+  const BuildRecord timing = adapt.builds().back();
+  const int64_t to_request = timing.swap_req_cycle - timing.first_write_cycle;
+  const int64_t to_ack = timing.swap_ack_cycle - timing.first_write_cycle;
+  checks().note(format("timing iteration: swap request %lld and acknowledge %lld cycles after the first LUT write",
+                       static_cast<long long>(to_request), static_cast<long long>(to_ack)));
+
+  // one run with the ENABLE write completing `offset` cycles from the swap request; true if the swap stood
+  std::map<int64_t, bool> outcomes;
+  auto run_case = [&](int64_t offset) {
+    std::string what = format("peak trip armed %+lld cycles from the swap request", static_cast<long long>(offset));
+    firmware.guard_action(GuardAction::kDisable);
+    firmware.set_guard_limits(any_peak, ramp_step);
+    Kept before = keep(context, adapt);
+    size_t builds_before = adapt.builds().size();
+    if (!start_run(adapt, 2, kMuHalf, what)) return false;
+
+    int64_t start = bench.cycle();
+    while ((adapt.builds().size() == builds_before || adapt.builds().back().first_write_cycle < 0) &&
+           bench.cycle() - start <= kRunWatchdog) {
+      bench.step();
+    }
+    if (!checks().expect(adapt.builds().size() > builds_before, "scenario", what + ": the build never started")) {
+      adapt.wait_end(kRunWatchdog);
+      return false;
+    }
+    int64_t target = adapt.builds().back().first_write_cycle + to_request + offset;
+    const GuardAction& last = firmware.guard_actions.back();
+    int64_t waits = last.complete_cycle - last.setup_cycle - 1;
+    while (bench.cycle() < target - 2 - waits) bench.step();
+    firmware.guard_action(GuardAction::kEnable);
+    int64_t written = firmware.guard_actions.back().complete_cycle;
+    checks().expect(written == target, "scenario",
+                    format("%s: ENABLE completed in cycle %lld, placed for %lld", what.c_str(),
+                           static_cast<long long>(written), static_cast<long long>(target)));
+
+    RunEnd end = adapt.wait_end(kRunWatchdog);
+    bool swapped = end.swaps > 0;
+    if (swapped) {
+      expect_reason(end, HMP_REJECT_GUARD, what + ", after the grant");
+      checks().expect(end.iterations == 1 && end.swaps == 1, "adapt_end",
+                      format("%s: %d iteration(s) accepted and %d swap(s) after the grant, expected 1 and 1",
+                             what.c_str(), end.iterations, end.swaps));
+      const BuildRecord& build = adapt.builds().back();
+      checks().expect(build.swap_req_cycle - build.first_write_cycle == to_request, "scenario",
+                      format("%s: swap request %lld cycles after the first LUT write, %lld in the timing iteration",
+                             what.c_str(), static_cast<long long>(build.swap_req_cycle - build.first_write_cycle),
+                             static_cast<long long>(to_request)));
+      expect_idle(context, what);
+      expect_accepted(context, adapt, before, what);
+    } else {
+      expect_reject(context, adapt, end, HMP_REJECT_GUARD, before, true, what + ", before the grant");
+      checks().expect(end.iterations == 0, "adapt_end",
+                      format("%s: %d iteration(s) accepted before the grant", what.c_str(), end.iterations));
+    }
+    checks().expect(firmware.read(HMP_GUARD_STATUS) & HMP_GUARD_CAUSE_PEAK, "guard_status",
+                    what + ": GUARD_STATUS shows no peak trip");
+
+    wait_muted(context, what);
+    firmware.set_guard_limits(open, ramp_step);
+    firmware.guard_action(GuardAction::kRelease);
+    wait_unity(context, what);
+    outcomes[offset] = swapped;
+    return swapped;
+  };
+
+  // early in the build and after the acknowledge, then bisection between them
+  int64_t low = 32 - to_request;
+  int64_t high = to_ack - to_request + 4;
+  bool low_swapped = run_case(low);
+  bool high_swapped = run_case(high);
+  checks().expect(!low_swapped && high_swapped, "guard_grant",
+                  format("a trip %lld cycles into the build %s, one after the swap acknowledge %s",
+                         static_cast<long long>(low + to_request), low_swapped ? "left the swap" : "rejected",
+                         high_swapped ? "left the swap" : "rejected"));
+  if (!low_swapped && high_swapped) {
+    while (high - low > 1) {
+      int64_t middle = low + (high - low) / 2;
+      if (run_case(middle)) {
+        high = middle;
+      } else {
+        low = middle;
+      }
+    }
+    run_case(low - 1);
+    run_case(high + 1);
+
+    // one boundary: every offset up to it rejected, every one after it swapped
+    std::string text;
+    bool ordered = true;
+    for (const auto& [offset, swapped] : outcomes) {
+      text += format(" %+lld:%s", static_cast<long long>(offset), swapped ? "swap" : "GUARD");
+      ordered &= swapped == (offset > low);
+    }
+    checks().expect(ordered, "guard_grant", "the outcomes do not change once across the build:" + text);
+    checks().note(format("a peak trip armed up to %+lld cycles from the swap request rejects with GUARD and no swap, "
+                         "from %+lld on the swap stands and the next iteration rejects with GUARD:%s",
+                         static_cast<long long>(low), static_cast<long long>(high), text.c_str()));
+  }
+
+  firmware.guard_action(GuardAction::kDisable);
+  checks().expect(adapt.checked_iteration(kMuHalf, 2), "adapt_end", "iteration after the trips failed");
   adapt.finish();
 }
 
@@ -1546,6 +1692,7 @@ ScenarioRegistration registrations[] = {
     {"abort_build", abort_build},
     {"abort_after_grant", abort_after_grant},
     {"guard_grant", guard_grant},
+    {"guard_trip_grant", guard_trip_grant},
     {"mute_capture", mute_capture},
     {"lut_overflow", lut_overflow},
     {"gain_bound", gain_bound},

@@ -268,12 +268,28 @@ void Scoreboard::resolve_guard(Expected& expected) {
     bool tripped = false;
     uint64_t best_pair = first;
     uint64_t best_good = 0;
-    for (uint64_t pair = first; pair <= last && !found; pair++) {
+
+    // The specified pair is tried first, then the others by distance: the pair entering the guard after the
+    // write for ENABLE and RELEASE, and for MUTE the ramp after a trip in the first pair entering in or after
+    // six cycles before it. When the next write follows within the pipeline delay, several candidates fit the
+    // compared stream, and the first one tried is taken.
+    uint64_t specified = action.kind == GuardAction::kMute
+                             ? bench_.act.beats_before(action.complete_cycle - 6) + 1
+                             : bench_.act.beats_before(action.complete_cycle + 1);
+    std::vector<uint64_t> candidates;
+    for (uint64_t pair = first; pair <= last; pair++) candidates.push_back(pair);
+    std::stable_sort(candidates.begin(), candidates.end(), [specified](uint64_t a, uint64_t b) {
+      uint64_t da = a > specified ? a - specified : specified - a;
+      uint64_t db = b > specified ? b - specified : specified - b;
+      return da < db;
+    });
+    for (uint64_t pair : candidates) {
+      if (found) break;
       std::vector<hmp::GuardEvent> events = expected.guard_events;
       bool trip = false;
       if (action.kind == GuardAction::kMute) {
         events.push_back({pair, hmp::GuardEvent::kRampDown});
-      } else {
+      } else if (action.kind != GuardAction::kDisable) {
         if (action.kind == GuardAction::kRelease) events.push_back({pair, hmp::GuardEvent::kRampUp});
         int64_t trip_pair = hmp::guard_first_trip(z, pair, action.limits);
         if (trip_pair >= 0 && static_cast<uint64_t>(trip_pair) + 1 < end_pair + 64) {
@@ -301,7 +317,7 @@ void Scoreboard::resolve_guard(Expected& expected) {
         tripped = trip;
       }
     }
-    const char* names[] = {"enable", "release", "mute"};
+    const char* names[] = {"enable", "release", "mute", "disable"};
     if (found) {
       checks().pass("guard");
       expected.guard_events = chosen;
@@ -344,13 +360,27 @@ void Scoreboard::resolve_guard(Expected& expected) {
   checks().expect(rises == bench_.mute_rise_cycle, "pa_mute",
                   format("pa_mute rose in cycles [%s ], the first zero-gain pairs were on the port in [%s ]",
                          seen_text.c_str(), wanted_text.c_str()));
+  // a RELEASE drops pa_mute in the next cycle when it was high, and a RELEASE in the ramp to mute leaves it low
+  auto high_in = [this](int64_t cycle) {
+    int64_t rise = -1;
+    int64_t fall = -1;
+    for (int64_t value : bench_.mute_rise_cycle) {
+      if (value <= cycle) rise = std::max(rise, value);
+    }
+    for (int64_t value : bench_.mute_fall_cycle) {
+      if (value <= cycle) fall = std::max(fall, value);
+    }
+    return rise > fall;
+  };
   for (const auto& action : actions) {
     if (action.kind != GuardAction::kRelease) continue;
+    bool high = high_in(action.complete_cycle);
     bool fell = std::find(bench_.mute_fall_cycle.begin(), bench_.mute_fall_cycle.end(), action.complete_cycle + 1) !=
                 bench_.mute_fall_cycle.end();
-    checks().expect(fell, "pa_mute",
-                    format("RELEASE completed in cycle %lld, pa_mute did not fall in cycle %lld",
-                           static_cast<long long>(action.complete_cycle), static_cast<long long>(action.complete_cycle + 1)));
+    checks().expect(fell == high, "pa_mute",
+                    format("RELEASE completed in cycle %lld with pa_mute %s, pa_mute %s in cycle %lld",
+                           static_cast<long long>(action.complete_cycle), high ? "high" : "low",
+                           fell ? "fell" : "did not fall", static_cast<long long>(action.complete_cycle + 1)));
   }
 }
 

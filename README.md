@@ -21,7 +21,7 @@ APB ── hmp_regs ── configuration and status of every unit, RAM windows, 
 These work on main and are covered by the tests:
 
 - Two carrier inputs with a five-clock accept cadence, underflow counting, a
-  63-tap shared channel filter from constant shift-and-add products, 32-bit
+  47-tap shared channel filter from constant shift-and-add products, 32-bit
   NCOs with phase-continuous retune, a shared three-multiplier mixer, gains
   and a rounded, saturated sum.
 - A 5x polyphase interpolator (55 constant signed-digit taps) for a
