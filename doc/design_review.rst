@@ -228,3 +228,68 @@ that cannot be met as written.
      - ``make synth`` per unit, and ``make unit-area UNIT=u_carrier`` before
        and after the gated channel-filter delay lines, which include the 63
        added select copies (0.803 to 0.777 mm²)
+
+Review of the area budget after the second synthesis
+----------------------------------------------------
+
+The budget was split again from the measured classes of the whole design and
+reviewed for lines that the named structure changes cannot reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - B1
+     - The adaptation line had no lever on basis generation, 16.7 of the Gram
+       unit's 37 multipliers in 16 by 16 equivalents. Three-multiplier complex
+       MACs save only about 0.03 mm² after their pre-adders and cut the
+       alignment correlation to six or four lags per pass, 55,000 to 78,000
+       cycles against 60,000.
+     - serious
+     - Basis generation forms ``conj(y_b) y_b'`` once per branch pair and
+       sample and scales it by the real power product. The array keeps its 16
+       real multipliers.
+     - ``make unit-area UNIT=u_gram``, the -40 dB coefficient check and the
+       phase cycle counts of ``adapt_phase_cycles``. The basis rebuild is not
+       built yet and is listed as a known issue.
+   * - B2
+     - The actuator's latch banks, read multiplexers, about 40 multipliers and
+       a minimal pipeline leave a floor of about 1.65 mm² against its 1.55 mm²
+       line.
+     - serious
+     - Diagonal branch 0 and the cross terms share one complex product with
+       ``x(n)``, six multipliers fewer, and the plan names pipeline depth and
+       hold multiplexers for the rest of the gap.
+     - ``make unit-area UNIT=u_dpd_act`` (2.073 to 1.267 mm²), the actuator
+       unit testbench and ``one_carrier_pa``, ``one_carrier_pa_strong`` and
+       ``adapt_one_carrier`` in ``make test``
+   * - B3
+     - Adder bits were priced at 45 µm², which overstated the filter cuts, and
+       one NCO table port cannot give eight lookups in five clocks.
+     - serious
+     - Constant-add bits are priced near 28 µm², and the shared NCO table is
+       an octant table that returns sine and cosine in one word, sized to the
+       specified spur level.
+     - ``check_filters.py`` in ``make test``, ``nco_spur`` and
+       ``min_nco_spur``, ``make unit-area UNIT=u_carrier`` (0.776 to
+       0.447 mm²)
+   * - B4
+     - A histogram bin register file needs two read-modify-writes a clock and
+       costs more per bin bit than the counters it would replace.
+     - serious
+     - The bins stay counters in flops, and the power sums are narrowed
+       instead.
+     - ``make unit-area UNIT=u_guard`` (0.261 to 0.242 mm²)
+   * - B5
+     - The ABC area mode mostly moved area into synthesis buffers that
+       placement partly restores, and the split kept 0.4 % of margin.
+     - serious
+     - The ABC area mode counts for nothing, ``make timing`` prints the area
+       after placement and resize beside the ``make synth`` figures, and the
+       split sums to 4.45 mm².
+     - ``make synth`` and ``make timing``
