@@ -36,6 +36,7 @@ all: lint test elab
 -include dv/unit/unit.mk
 -include dv/mutants.mk
 -include syn/synth.mk
+-include syn/pnr.mk
 
 lint: lint-verilator lint-slang
 
