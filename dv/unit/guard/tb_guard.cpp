@@ -22,7 +22,7 @@ using tb::expect_stimulus;
 using tb::pack_pair;
 using tb::unpack_iq;
 
-constexpr int kActLatency = 21;
+constexpr int kActLatency = 10;
 constexpr int kGuardLatency = 8;
 constexpr int kDecisionStage = 6;
 constexpr uint32_t kCausePower = 1;
