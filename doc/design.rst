@@ -623,9 +623,9 @@ because a step finishes after the next round has started. Entries are written
 one a clock in the last round of each branch, and two squarers check the gain
 of each point after the last branch, on the sum scaled by four to the 14
 fractional bits of GAIN_BOUND. In a run the grid point fed to the array is
-clamped to the peak magnitude ``R`` that ``hmp_gram`` found for its prescales
-and holds in ``cfg.peak`` until the next accumulation, which costs one
-comparator and no cycle. The coefficient registers load once or twice per
+clamped to the first grid point at or above the peak magnitude ``R`` that
+``hmp_gram`` found for its prescales and holds in ``cfg.peak`` until the next
+accumulation, which costs a short add, one comparator and no cycle. The coefficient registers load once or twice per
 round and each point's gain sum once per branch, so they run on gated clocks
 rather than through enable multiplexers. With the three-stage array the loop
 holds its value for two clocks after the Horner sum to keep the loop at eight.

@@ -1018,17 +1018,17 @@ arithmetic shifts:
 * the entry is ``e_b[i] = round(a, 12)``, per component, with the rounding of
   the transmit path.
 
-In an adaptation run the point is ``x = min(i S, R)``, where ``S`` is the grid
-step of the predistorter section and ``R`` the peak magnitude of the aligned
+In an adaptation run the point is ``x = min(i S, H)``, where ``S`` is the grid
+step of the predistorter section, ``R`` the peak magnitude of the aligned
 capture that the accumulation of the same iteration measured for its
-prescales. A build started by DPD_CTRL.BUILD evaluates at ``x = i S``. The
-fitted polynomial is only known up to ``R``, and at a low drive level it grows
-quickly above it, so every grid point above ``R`` takes the value at ``R`` and
-the LUT holds that value beyond the capture's peak. Up to ``R`` the
-interpolation keeps following the polynomial, because the segment that
-contains ``R`` still ends at the value at ``R``. Taking the entry of the last
-grid point at or below ``R`` instead would flatten that segment, although the
-capture covered it.
+prescales, and ``H = ceil(R / S) S`` the first grid point at or above ``R``. A
+build started by DPD_CTRL.BUILD evaluates at ``x = i S``. The fitted
+polynomial is only known up to ``R``, and at a low drive level it grows
+quickly above it, so every grid point above ``H`` takes the value at ``H`` and
+the LUT holds that value beyond. Every segment up to the one that contains
+``R`` still interpolates between values of the polynomial at its own grid
+points, so the capture's whole range is served as without the limit, and the
+polynomial is taken at most one grid step beyond the capture.
 
 The entries are signed 14-bit values with 12 fractional bits (the LUT format
 of the predistorter). If any component of any entry lies outside -8192 to

@@ -237,8 +237,8 @@ basis, rows, LAMBDA, MU and iteration count. It captures at the chip's
 CAPTURE_TS positions from the same PA model, with the observation noise
 referred to the PA output, aligns ideally, fits by the loaded least squares
 and applies the damped update, all in double precision. Like the LUT build of
-a run, it evaluates every branch polynomial at ``min(r, R)`` with ``R`` the
-peak magnitude of its last aligned capture. The adapted ACLR must
+a run, it evaluates every branch polynomial at ``min(r, H)`` with ``H`` the
+first grid point at or above the peak magnitude of its last aligned capture. The adapted ACLR must
 lie within 2 dB of the double-precision model's. For one carrier on the
 default PA at 6 dB back-off after six or more iterations it must also improve
 on no predistortion by at least 15 dB. Every run prints ACLR, EVM and the

@@ -122,6 +122,8 @@ module hmp_lutgen #(
   value_t select_im;
   logic [SAMPLE_WIDTH-1:0] grid;
   logic [SAMPLE_WIDTH-1:0] point_x;
+  logic [SAMPLE_WIDTH-GRID_SHIFT:0] peak_step;
+  logic [SAMPLE_WIDTH:0] peak_grid;
   value_t issue_re_q;
   value_t issue_im_q;
   logic [SAMPLE_WIDTH-1:0] issue_grid_q;
@@ -287,9 +289,13 @@ module hmp_lutgen #(
     end
   end
 
-  // a run holds every point above the capture's peak at the peak
+  // A run evaluates up to the first grid point at or above the capture's peak and holds that
+  // value above it, so the segment that holds the peak still interpolates the polynomial.
+  assign peak_step = (SAMPLE_WIDTH - GRID_SHIFT + 1)'((SAMPLE_WIDTH + 1)'(cfg.peak) +
+      (SAMPLE_WIDTH + 1)'((1 << GRID_SHIFT) - 1) >> GRID_SHIFT);
+  assign peak_grid = (SAMPLE_WIDTH + 1)'(peak_step) << GRID_SHIFT;
   assign grid = SAMPLE_WIDTH'({batch_q, point_q}) << GRID_SHIFT;
-  assign point_x = (cfg.adapt_busy && (grid > cfg.peak)) ? cfg.peak : grid;
+  assign point_x = (cfg.adapt_busy && ((SAMPLE_WIDTH + 1)'(grid) > peak_grid)) ? SAMPLE_WIDTH'(peak_grid) : grid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

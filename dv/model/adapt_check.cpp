@@ -121,22 +121,23 @@ void lut_builds() {
     }
     expect(far == 0, std::to_string(far) + " entries more than one LSB from the polynomial");
 
-    // an adaptation build holds every grid point above R at the value of R and keeps the ones at or below
+    // an adaptation build keeps the grid points up to the first one at or above R and holds that value above it
     const int64_t grid_step = int64_t{1} << (15 - static_cast<int>(std::log2(entries)));
     for (const int64_t peak : {int64_t{0}, grid_step * 3 + 17, grid_step * (entries / 2), int64_t{46340}}) {
       const hmp::LutBuildResult held = hmp::lut_build(params, c, 0x3FFFF, peak);
+      const int64_t above = (peak + grid_step - 1) / grid_step * grid_step;
       int wrong = 0;
       for (int branch = 0; branch < 2 * depth; ++branch) {
         const hmp::Iq at_peak = [&] {
           int64_t a_i = c[static_cast<size_t>(4 * branch + 3)].i;
           int64_t a_q = c[static_cast<size_t>(4 * branch + 3)].q;
           for (int order = 2; order >= 0; --order) {
-            a_i = c[static_cast<size_t>(4 * branch + order)].i + ((a_i * peak) >> 15);
-            a_q = c[static_cast<size_t>(4 * branch + order)].q + ((a_q * peak) >> 15);
+            a_i = c[static_cast<size_t>(4 * branch + order)].i + ((a_i * above) >> 15);
+            a_q = c[static_cast<size_t>(4 * branch + order)].q + ((a_q * above) >> 15);
           }
           if (branch >= depth) {
-            a_i = (a_i * peak) >> 15;
-            a_q = (a_q * peak) >> 15;
+            a_i = (a_i * above) >> 15;
+            a_q = (a_q * above) >> 15;
           }
           return hmp::Iq{static_cast<int32_t>(std::floor(a_i / 4096.0 + 0.5)),
                          static_cast<int32_t>(std::floor(a_q / 4096.0 + 0.5))};
@@ -144,11 +145,11 @@ void lut_builds() {
         for (int entry = 0; entry < entries; ++entry) {
           const hmp::Iq& seen = held.bank[static_cast<size_t>(branch)][static_cast<size_t>(entry)];
           const hmp::Iq& free = build.bank[static_cast<size_t>(branch)][static_cast<size_t>(entry)];
-          wrong += entry * grid_step <= peak ? seen != free : seen != at_peak;
+          wrong += entry * grid_step <= above ? seen != free : seen != at_peak;
         }
       }
       expect(wrong == 0, std::to_string(wrong) + " entries of a build held at R " + std::to_string(peak) +
-                             " differ from the free build below R or from the value at R above it");
+                             " differ from the free build up to the grid point above R or from the value there");
     }
   }
 

@@ -35,6 +35,11 @@ constexpr double kCoefHigh = static_cast<double>(INT32_MAX);
 
 bool fits32(int64_t value) { return value >= INT32_MIN && value <= INT32_MAX; }
 
+// first grid point at or above a magnitude
+int64_t grid_above(int64_t magnitude, int shift) {
+  return ((magnitude + (int64_t{1} << shift) - 1) >> shift) << shift;
+}
+
 }  // namespace
 
 LutBuildResult lut_build(const Params& params, const std::vector<FixedCoef>& coefficients, uint32_t gain_bound,
@@ -47,7 +52,7 @@ LutBuildResult lut_build(const Params& params, const std::vector<FixedCoef>& coe
   build.bank.assign(static_cast<size_t>(2 * depth), std::vector<Iq>(static_cast<size_t>(params.lut_entries)));
   for (int entry = 0; entry < params.lut_entries; ++entry) {
     const int64_t grid = static_cast<int64_t>(entry) << shift;
-    const int64_t x = peak >= 0 ? std::min(grid, peak) : grid;
+    const int64_t x = peak >= 0 ? std::min(grid, grid_above(peak, shift)) : grid;
     int64_t sum_i = 0;
     int64_t sum_q = 0;
     for (int branch = 0; branch < 2 * depth; ++branch) {
@@ -200,10 +205,12 @@ AdaptRefResult adapt_reference(const AdaptRefConfig& config, const PaModel& pa, 
     if (!outside) current = updated;
     result.coef_range.push_back(outside);
 
-    // the built LUT holds each polynomial at the peak magnitude of the aligned capture
+    // the built LUT holds each polynomial from the first grid point at or above the capture's peak
     if (!outside) {
       peak = 0.0;
       for (size_t n = first_row; n < y.size(); ++n) peak = std::max(peak, std::abs(y[n]));
+      const double step = 32768.0 / params.lut_entries;
+      peak = std::ceil(peak / step) * step;
     }
     result.coefficients.push_back(current);
     result.peak.push_back(peak);

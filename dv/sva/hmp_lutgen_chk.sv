@@ -22,7 +22,7 @@ module hmp_lutgen_chk #(
     input logic swap_req,
     input logic swap_ack,
     input logic adapt_busy,
-    input logic [hmp_pkg::SAMPLE_WIDTH-1:0] peak,
+    input logic [hmp_pkg::SAMPLE_WIDTH:0] peak_grid,
     input logic [hmp_pkg::SAMPLE_WIDTH-1:0] point_x
 );
 
@@ -139,9 +139,9 @@ module hmp_lutgen_chk #(
   write_while_building :
   assert property (@(posedge clk) disable iff (!rst_n) lut_write |-> building);
 
-  // a run never evaluates above the capture peak
+  // a run never evaluates above the first grid point at or above the capture peak
   point_within_peak :
-  assert property (@(posedge clk) disable iff (!rst_n) adapt_busy |-> point_x <= peak);
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_busy |-> (hmp_pkg::SAMPLE_WIDTH + 1)'(point_x) <= peak_grid);
 
 endmodule
 
@@ -169,6 +169,6 @@ bind hmp_lutgen hmp_lutgen_chk #(
     .swap_req(lut.swap_req),
     .swap_ack(lut.swap_ack),
     .adapt_busy(cfg.adapt_busy),
-    .peak(cfg.peak),
+    .peak_grid(peak_grid),
     .point_x(point_x)
 );

@@ -239,7 +239,8 @@ BuildResult reference_build(const std::vector<Cint>& coef, int gain_bound, int64
   for (int b = 0; b < kBranches; ++b) {
     for (int i = 0; i < kEntries; ++i) {
       const int64_t grid = static_cast<int64_t>(i) << shift;
-      const int64_t x = peak >= 0 ? std::min(grid, peak) : grid;
+      const int64_t above = ((peak + (int64_t{1} << shift) - 1) >> shift) << shift;
+      const int64_t x = peak >= 0 ? std::min(grid, above) : grid;
       int64_t ar = coef[4 * b + 3].real();
       int64_t ai = coef[4 * b + 3].imag();
       for (int o = 2; o >= 0; --o) {
@@ -926,7 +927,7 @@ void test_build_gain_bound(Bench& bench) {
   bench.expect(run.done == exact_passes, "bound above the largest gain rejected");
 }
 
-// an adaptation build holds every grid point above the capture peak at the peak
+// an adaptation build holds every grid point above the first one at or above the capture peak
 void test_build_peak(Bench& bench) {
   const int shift = 15 - static_cast<int>(std::log2(kEntries));
   auto coef = random_coefs(bench.rng, 0.02);
