@@ -320,9 +320,13 @@ void Firmware::set_dpd_enable(bool enable) {
   dpd_enable = enable;
 }
 
-void Firmware::start_histogram(bool dac_source, int shift, uint32_t pairs) {
+void Firmware::program_histogram(bool dac_source, int shift, uint32_t pairs) {
   write(HMP_HIST_CTRL, HMP_HIST_SHIFT(shift) | (dac_source ? HMP_HIST_SRC_DAC : 0u));
   write(HMP_HIST_LEN, pairs);
+}
+
+void Firmware::start_histogram(bool dac_source, int shift, uint32_t pairs, bool programmed) {
+  if (!programmed) program_histogram(dac_source, shift, pairs);
   uint32_t guard = read(HMP_GUARD_CTRL) & (HMP_GUARD_ENABLE | HMP_GUARD_WINDOW_LOG2(31));
   ApbResult result = access(true, HMP_GUARD_CTRL, guard | HMP_GUARD_HIST_START);
   checks().expect(!result.slverr, "apb", "GUARD_CTRL.HIST_START got PSLVERR");

@@ -73,7 +73,8 @@ class Firmware {
   void set_dpd_enable(bool enable);
 
   // histogram
-  void start_histogram(bool dac_source, int shift, uint32_t pairs);
+  void program_histogram(bool dac_source, int shift, uint32_t pairs);
+  void start_histogram(bool dac_source, int shift, uint32_t pairs, bool programmed = false);
   bool wait_histogram(int64_t timeout_cycles);
 
   // guard

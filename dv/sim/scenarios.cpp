@@ -954,7 +954,7 @@ void counters(Context& context) {
   Firmware& firmware = context.firmware;
   Traffic traffic = make_traffic(context, plan, length);
   hmp::LutBank bank = random_bank(context.params, context.options.seed, 200);
-  for (auto& entry : bank[0]) entry.i = 30000;
+  for (auto& entry : bank[0]) entry.i = 7500;
   firmware.load_lut(bank);
   firmware.lut_swap();
   firmware.set_dpd_enable(true);
@@ -1104,13 +1104,16 @@ void hist_gap(Context& context) {
     Firmware firmware(context.bench);
     Scoreboard scoreboard(context.bench, firmware, context.options.text());
     Context again{context.options, context.params, context.bench, firmware, scoreboard, context.random};
+    // The second start must complete between the first stage-2 pair and the first predistorter pair,
+    // so the source and length are written before the stream arrives.
     if (round == 1) {
+      firmware.program_histogram(false, 20, 256);
       // the taps keep the old records until cycle 0 has run
       do {
         context.bench.step();
       } while (context.bench.cfr2.beats() < 2);
     }
-    firmware.start_histogram(false, 20, 256);
+    firmware.start_histogram(false, 20, 256, round == 1);
     const HistRequest& request = firmware.histograms.back();
     uint64_t cfr_beats = context.bench.cfr2.beats_before(request.complete_cycle + 1);
     uint64_t act_beats = context.bench.act.beats_before(request.complete_cycle + 1);

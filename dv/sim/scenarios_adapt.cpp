@@ -1489,11 +1489,10 @@ void constant_envelope(Context& context) {
   expect_vector(adapt.read_coef(HMP_VEC_NEW), candidate, "c_new", "c_new after the PIVOT reject");
   expect_vector(adapt.read_coef(HMP_VEC_LS), solution, "c_ls", "c_ls after the PIVOT reject");
 
-  // Noise traffic. The replay runs the DC estimate with DC_ENABLE as it is now, so it needs the settle time to
-  // forget the tone.
+  // noise traffic
   firmware.write(HMP_OBS_CTRL, 0x10C);
   context.bench.carrier[0].set_source(noise_carrier(65536, -13.0, context.options.seed * 101 + 7));
-  adapt.run(kDcSettleCycles);
+  adapt.run(20000);
   checks().expect(adapt.checked_iteration(kMuHalf, 1), "adapt_end", "iteration on noise after the PIVOT reject failed");
   adapt.finish();
 }
