@@ -37,6 +37,7 @@ all: lint test elab
 -include dv/mutants.mk
 -include syn/synth.mk
 -include syn/pnr.mk
+-include dv/formal.mk
 
 lint: lint-verilator lint-slang
 

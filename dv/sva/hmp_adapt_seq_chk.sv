@@ -19,7 +19,8 @@ module hmp_adapt_seq_chk (
     input hmp_pkg::phase_e phase,
     input logic adapt_done,
     input logic adapt_reject,
-    input hmp_pkg::reject_e last_reason
+    input hmp_pkg::reject_e last_reason,
+    input logic guard_tripped
 );
 
   import hmp_pkg::*;
@@ -110,6 +111,54 @@ module hmp_adapt_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) adapt_reject |-> running == '0 && |abort == 1'b0);
   assert property (@(posedge clk) disable iff (!rst_n) abort_command && phase == PHASE_IDLE |=> phase == PHASE_IDLE);
 
+  // no grant in an iteration that saw an abort, a guard trip or a unit reject
+  logic in_iteration;
+  logic spoiled;
+  logic late_abort;
+  logic reject_open;
+  logic [6:0] reject_wait;
+
+  assign in_iteration = !(phase inside {PHASE_IDLE, PHASE_SWAP});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !in_iteration) begin
+      spoiled <= 1'b0;
+    end else if (abort_command || (guard_tripped && !build_busy) ||
+        (phase == PHASE_ALIGN && reject[0]) || (phase == PHASE_ACCUM && reject[1]) ||
+        (phase == PHASE_SOLVE && reject[2]) || (phase == PHASE_BUILD && reject[BUILD])) begin
+      spoiled <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> !spoiled);
+
+  // an abort before the grant rejects within the phase bound and the handshake
+  always_ff @(posedge clk) begin
+    if (!rst_n || adapt_reject || adapt_done) begin
+      reject_open <= 1'b0;
+      reject_wait <= '0;
+    end else if (reject_open || (abort_command && (adapt_busy || build_busy) && phase != PHASE_SWAP))
+    begin
+      reject_open <= 1'b1;
+      reject_wait <= reject_wait + 7'(reject_wait != 7'h7f);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) reject_wait <= 7'(ABORT_LIMIT + 8));
+
+  // an abort after the grant rejects in the cycle after the swap
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_abort <= 1'b0;
+    end else begin
+      late_abort <= (late_abort || (abort_command && phase == PHASE_SWAP)) && !swapped;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (late_abort || abort_command) && phase == PHASE_SWAP && swapped
+      |=> adapt_reject && last_reason == REJECT_ABORTED);
+
 endmodule
 
 bind hmp_adapt_seq hmp_adapt_seq_chk u_adapt_seq_chk (
@@ -129,5 +178,6 @@ bind hmp_adapt_seq hmp_adapt_seq_chk u_adapt_seq_chk (
     .phase(phase),
     .adapt_done(adapt_done),
     .adapt_reject(adapt_reject),
-    .last_reason(reason)
+    .last_reason(reason),
+    .guard_tripped(guard_tripped)
 );

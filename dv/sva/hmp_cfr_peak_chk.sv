@@ -40,6 +40,26 @@ module hmp_cfr_peak_chk #(
   a_clip_only_when_full :
   assert property (scaled_peak && (free != '0) |=> !clip);
 
+  // a generator takes its next pulse 129 clocks after its last one at the earliest
+  logic [NUM_CPG-1:0][7:0] since_start;
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < NUM_CPG; index++) begin
+      if (!rst_n) begin
+        since_start[index] <= '1;
+      end else if (start[index]) begin
+        since_start[index] <= 8'd1;
+      end else if (since_start[index] != '1) begin
+        since_start[index] <= since_start[index] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NUM_CPG; index++) begin : g_spacing
+    a_start_spacing :
+    assert property (start[index] |-> since_start[index] >= 8'd129);
+  end
+
 endmodule
 
 bind hmp_cfr_peak hmp_cfr_peak_chk #(

@@ -91,6 +91,25 @@ module hmp_guard_chk (
     ));
   end
 
+  // The gain falls only on the ramp to mute, which pairs that entered up to a RELEASE finish,
+  // and pa_mute is high only at zero gain while tripped.
+  logic [5:0] released_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_q <= '0;
+    end else begin
+      released_q <= {released_q[4:0], release_now};
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && gain < $past(
+      gain
+  ) |-> tripped || released_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) pa_mute |-> gain == '0 && tripped);
+
 endmodule
 
 bind hmp_guard hmp_guard_chk u_guard_chk (

@@ -117,6 +117,14 @@ module hmp_regs_chk (
     ));
   end
 
+  // a commit starts only at a frame strobe edge while armed, and table writes wait for it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_start == $past(rst_n && commit_state == COMMIT_ARMED && frame_edge));
+  for (genvar port = 1; port < 3; port++) begin : g_table_idle
+    assert property (@(posedge clk) disable iff (!rst_n)
+        request[port] && request_write[port] |-> commit_state == COMMIT_IDLE);
+  end
+
 endmodule
 
 bind hmp_regs hmp_regs_chk u_regs_chk (

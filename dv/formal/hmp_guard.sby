@@ -1,0 +1,14 @@
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -F rtl/common.f rtl/hmp_guard.sv hmp_guard_fv.sv --top hmp_guard_fv
+prep -top hmp_guard_fv
+
+[files]
+rtl rtl
+hmp_guard_fv.sv dv/formal/hmp_guard_fv.sv

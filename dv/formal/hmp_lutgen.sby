@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -F rtl/common.f rtl/hmp_lutgen.sv hmp_phase_fv_chk.sv hmp_lutgen_fv.sv --top hmp_lutgen_fv
+prep -top hmp_lutgen_fv
+select -set gated w:*_clk %co1:+[CLK] t:$dff %i
+select -assert-any @gated
+cutpoint @gated
+cutpoint c:*u_lutgen.product_* c:*u_lutgen.next_re_q c:*u_lutgen.next_im_q c:*u_lutgen.loop_* c:*u_lutgen.issue_* c:*u_lutgen.square_* c:*u_lutgen.bound_square_q c:*u_lutgen.lut_wdata_q c:*u_lutgen.ram_wdata_q
+
+[files]
+rtl rtl
+hmp_phase_fv_chk.sv dv/formal/hmp_phase_fv_chk.sv
+hmp_lutgen_fv.sv dv/formal/hmp_lutgen_fv.sv

@@ -1,0 +1,105 @@
+module hmp_phase_fv_chk #(
+    parameter int unsigned USES = 1,
+    parameter bit HAS_GRANT = 1'b0,
+    parameter int unsigned ABORT_LIMIT = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic abort,
+    input logic grant,
+    input logic done,
+    input logic reject,
+    input logic abort_ack,
+    input logic swapped,
+    input logic [(USES > 0 ? USES : 1)-1:0] uses
+);
+
+  // checked from the first cycle after a reset
+  logic reset_seen_q = 1'b0;
+  logic check;
+
+  always_ff @(posedge clk) begin
+    reset_seen_q <= reset_seen_q || !rst_n;
+  end
+
+  assign check = reset_seen_q && rst_n;
+
+  // a start not yet answered, and for the build the time from its grant to the swap
+  logic owner_q;
+  logic owner;
+  logic granted_q;
+  logic answer;
+  logic done_seen_q;
+
+  assign owner = owner_q || start;
+  assign answer = HAS_GRANT ? (reject || abort_ack || (swapped && granted_q)) :
+      (done || reject || abort_ack);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner_q <= 1'b0;
+      granted_q <= 1'b0;
+      done_seen_q <= 1'b0;
+    end else begin
+      owner_q <= owner && !answer;
+      granted_q <= (granted_q || grant) && !swapped;
+      done_seen_q <= done;
+    end
+  end
+
+  // the sequencer's side of the handshake, as its own proof shows
+  logic abort_held_q;
+  logic abort_acked_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_held_q  <= 1'b0;
+      abort_acked_q <= 1'b0;
+    end else begin
+      abort_held_q  <= abort && !abort_ack;
+      abort_acked_q <= abort && abort_ack;
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      assume (!start || !owner_q);
+      assume (!start || !abort);
+      assume (!abort_held_q || abort);
+      assume (!abort_acked_q || !abort);
+      assume (!grant || (HAS_GRANT && done_seen_q && owner_q && !abort));
+      assume (!abort || !granted_q);
+    end
+  end
+
+  // abort answered in time
+  logic [6:0] abort_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !abort || abort_ack) begin
+      abort_wait_q <= '0;
+    end else if (abort_wait_q != 7'h7f) begin
+      abort_wait_q <= abort_wait_q + 1'b1;
+    end
+  end
+
+  abort_ack_in_time :
+  assert property (@(posedge clk) !check || (abort_wait_q < 7'(ABORT_LIMIT)));
+
+  // answers only to a start or an abort, resources only while started
+  answer_owned :
+  assert property (@(posedge clk) !check || !(done || reject) || owner_q);
+
+  ack_with_abort :
+  assert property (@(posedge clk) !check || !abort_ack || abort);
+
+  swapped_after_grant :
+  assert property (@(posedge clk) !check || !swapped || granted_q);
+
+  if (USES > 0) begin : g_uses
+    uses_owned :
+    assert property (@(posedge clk) !check || (uses == '0) || owner);
+  end
+
+endmodule
