@@ -372,6 +372,148 @@ min_adapt_coef_range               beyond ±128, at LAMBDA 14 and at LAMBDA 0
                                    the DAC stream on the identity bank
 =================================  ===========================================
 
+Coverage
+--------
+
+Every simulation build counts line, branch and cover-point coverage
+(Verilator ``--coverage-line --coverage-user``). Each top-level test writes
+its own file into its test folder and each unit testbench context one file
+into ``build/unit/coverage``. ``make coverage-report`` merges them after the
+test run and prints per module of ``rtl/`` the lines and branches hit, and
+every bin of the covergroups with its count. It fails only when a top-level
+test or the unit testbenches left no coverage file, or a file cannot be read.
+``make coverage`` applies the targets, at least 95 % of lines and 90 % of
+branches in every module with the exclusions below removed and every bin hit,
+and fails on a miss. CI runs ``make coverage-report``, because the targets are
+not met yet. The mutant copies build without coverage.
+
+The covergroups sit in bound modules (``dv/sva/hmp_*_cov.sv``) that sample
+unit ports and interface signals: peaks in flight against free generators per
+stage and lane, hard clips, carrier enable, retune and commit, every reject
+reason of a run and of a BUILD, each phase aborted and the abort
+acknowledged, ``tdd_tx_on`` falling in each phase, the pair of a swap in the
+cadence and against the commit marker, guard trips by cause and ramp state,
+RELEASE and MUTE in each ramp state, the histogram source and restarts, APB
+errors per register class, and the build parameters.
+
+The last full run on this tree (``make coverage-report`` after ``make test``,
+before the covergroups were added) gave these figures:
+
+====================  =================  =================
+module                lines              branches
+====================  =================  =================
+hmp_adapt_mac         100.0 % (5/5)      100.0 % (10/10)
+hmp_adapt_seq         97.6 % (41/42)     90.9 % (40/44)
+hmp_align             99.0 % (102/103)   98.9 % (174/176)
+hmp_align_divider     100.0 % (5/5)      100.0 % (16/16)
+hmp_carrier           100.0 % (19/19)    100.0 % (44/44)
+hmp_carrier_sum_tree  100.0 % (4/4)      50.0 % (1/2)
+hmp_cfr_cpg           100.0 % (20/20)    96.4 % (54/56)
+hmp_cfr_gen           100.0 % (22/22)    100.0 % (12/12)
+hmp_cfr_peak          100.0 % (18/18)    100.0 % (32/32)
+hmp_cfr_scale         86.7 % (13/15)     100.0 % (6/6)
+hmp_chan_fir          36.8 % (7/19)      0.0 % (0/6)
+hmp_clock_gate        100.0 % (1/1)      100.0 % (2/2)
+hmp_csd_mult          100.0 % (3/3)      100.0 % (6/6)
+hmp_dpd_act           100.0 % (39/39)    97.7 % (43/44)
+hmp_dpd_index         100.0 % (6/6)      100.0 % (6/6)
+hmp_gram              100.0 % (52/52)    100.0 % (68/68)
+hmp_gram_basis        100.0 % (15/15)    87.5 % (14/16)
+hmp_gram_sched        100.0 % (45/45)    100.0 % (50/50)
+hmp_guard             100.0 % (43/43)    89.2 % (66/74)
+hmp_interp            40.4 % (19/47)     40.9 % (27/66)
+hmp_lut_array         100.0 % (7/7)      100.0 % (4/4)
+hmp_lutgen            100.0 % (34/34)    98.9 % (87/88)
+hmp_magnitude         100.0 % (7/7)      100.0 % (4/4)
+hmp_nco               100.0 % (8/8)      100.0 % (6/6)
+hmp_obs               100.0 % (40/40)    97.2 % (35/36)
+hmp_ram_1p            100.0 % (2/2)      100.0 % (6/6)
+hmp_ram_2p            100.0 % (1/1)      50.0 % (2/4)
+hmp_recip             100.0 % (24/24)    93.3 % (28/30)
+hmp_regs              98.8 % (82/83)     100.0 % (68/68)
+hmp_regs_adapt        100.0 % (38/38)    100.0 % (30/30)
+hmp_reset_sync        100.0 % (1/1)      100.0 % (0/0)
+hmp_solve             100.0 % (89/89)    98.1 % (104/106)
+hmp_solve_path        100.0 % (41/41)    100.0 % (38/38)
+hmp_top               100.0 % (0/0)      100.0 % (2/2)
+====================  =================  =================
+
+Modules with no statement of their own (``hmp_cfr_stage``, ``hmp_dpd_csa``)
+are not listed. Most of the points that ``hmp_chan_fir``, ``hmp_interp``,
+``hmp_carrier_sum_tree`` and ``hmp_cfr_scale`` miss are in constant functions
+that size their adder trees, which Verilator instruments but which only run
+during elaboration. They are to be listed as exclusions with that reason, and
+the remaining misses (guard ramp corners, RAM wrapper branches of unused port
+modes, one branch each in several adaptation units) need tests.
+
+In a run of the whole suite with the covergroups, 266 of 296 bins were hit.
+The bins left, with the reason each is not reached yet:
+
+=====================================================  ==========================================
+bins                                                   reason
+=====================================================  ==========================================
+abort and TDD off during the vector reset after reset  no scenario writes ADAPT within the 96
+                                                       cycles of the vector reset
+ABORT during a DPD_CTRL.BUILD, reject ABORTED of a      ``min_adapt_abort_build`` aborts the build
+BUILD                                                  phase of a run, not a firmware BUILD
+GAIN_BOUND and LUT_OVERFLOW rejects of a run           only a BUILD reaches them in the tests
+``tdd_tx_on`` falling in ALIGN, ACCUM, SOLVE, BUILD    ``tdd_tx_on`` falls only in WAIT and
+and SWAP                                               CAPTURE in every scenario
+swap with the commit marker in the same pair           LUT_SWAP and COMMIT are issued apart
+power and peak trip in one window, trips and MUTE in   only the guard unit testbench places them,
+ramp-up, MUTE while tripped by power                   or no scenario reaches them
+=====================================================  ==========================================
+
+Coverage exclusions
+~~~~~~~~~~~~~~~~~~~
+
+No line or branch is excluded yet, so every uncovered point counts against
+its module.
+
+Formal proofs
+-------------
+
+``make formal`` proves the properties below with SymbiYosys on wrappers in
+``dv/formal`` that read the RTL through Yosys ``read_slang``. Each property is
+also a concurrent assertion in the unit's bound checker. A wrapper checks one
+unit from the first cycle after a reset with free inputs, except for the rules
+of its neighbours, which their own wrappers prove. Datapath registers on gated
+clocks are cut into free values, so control is proved for any datapath value.
+The run takes about 2 minutes on four cores and CI runs it.
+
+=============  ================================================================  ==================  =========
+unit           property                                                          mode                result
+=============  ================================================================  ==================  =========
+hmp_adapt_seq  one phase unit at a time owns the array and the Gram RAM, in its  k-induction, 8      pass
+               own phase; a grant follows a passing build, never an abort, trip
+               or reject of the iteration; ABORT rejects within 72 cycles
+hmp_align,     abort acknowledged within 64 cycles, answers only to a start,     k-induction, 12,    pass
+hmp_gram,      array and RAM used only while started (for ``hmp_solve`` only     12, 24 and 6
+hmp_lutgen,    the abort and answer rules)
+hmp_solve
+hmp_gram       array and Gram RAM serve exactly the running phase's client       k-induction, 12     pass
+hmp_dpd_act    no shadow write in a copy cycle, swap mark on the first pair      k-induction, 8      pass
+               read after the copy
+hmp_lut_array  the active bank changes only in a copy cycle, to that cycle's     bounded, 24 cycles  pass
+               shadow bank (every reachable state lies within 14 cycles)
+hmp_regs       a commit starts only at a frame strobe edge after arming, and no  k-induction, 8      pass
+               committed register or pulse-table word is written while armed or
+               in flight
+hmp_cfr_peak   one start per clock to the lowest free generator, never within    k-induction, 132    pass
+               129 clocks of its last, every peak starts a pulse or is clipped
+hmp_guard      the gain falls only on the ramp to mute, ``pa_mute`` only at      k-induction, 8      pass
+               zero gain while tripped, with zero DAC words, and in reset
+=============  ================================================================  ==================  =========
+
+The proofs run at the smallest parameters (NUM_CPG 2, MEM_DEPTH 2,
+LUT_ENTRIES 16, CAPTURE_LEN 1024) and four LUT entries for the latch array.
+Not proved: the array and Gram RAM use of ``hmp_solve``, whose induction needs
+invariants on its pipeline accounting, the bound on a phase's done or reject
+(only the abort answer is bounded), the values of the frequency, gain and
+threshold registers, which sit on gated registers that the register-file proof
+cuts, and the register file's rule that LUT_SWAP never meets a build write,
+which the actuator proof assumes.
+
 Mutation testing
 ----------------
 

@@ -10,6 +10,8 @@ ROOT = Path(__file__).resolve().parents[2]
 LINE_TARGET = 95.0
 BRANCH_TARGET = 90.0
 EXCLUSION_HEADING = "Coverage exclusions"
+# cover properties and covergroup bins
+COVER_KINDS = ("user", "covergroup")
 
 
 class CoverageError(Exception):
@@ -29,7 +31,9 @@ def read_points(path, points):
         try:
             kind = fields["t"]
             module = fields["page"].split("/", 1)[1].split("__", 1)[0]
-            key = (kind, module, fields["f"], int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+            # a covergroup bin is named by its covergroup, coverpoint or cross, and bin
+            comment = fields["h"] if kind == "covergroup" else fields.get("o", "")
+            key = (kind, module, fields["f"], int(fields["l"]), fields.get("n", ""), comment)
         except (KeyError, IndexError, ValueError):
             raise CoverageError(f"{path}:{number}: a point without type, page, file or line")
         points[key] += int(match.group(2))
@@ -115,9 +119,10 @@ def main():
     used_exclusions = set()
     bins = []
     for (kind, module, file, line, column, comment), count in sorted(points.items()):
-        if kind == "user" or file.startswith("dv/"):
-            if kind == "user":
-                bins.append((module, file, line, comment, count))
+        if kind in COVER_KINDS or file.startswith("dv/"):
+            if kind in COVER_KINDS:
+                name = comment if kind == "covergroup" else f"{module}.{comment}"
+                bins.append((name, count))
             continue
         if module not in modules or kind not in ("line", "branch"):
             continue
@@ -153,10 +158,17 @@ def main():
         failed = True
 
     if bins:
+        groups = defaultdict(lambda: [0, 0])
         print("cover points")
-        for module, file, line, comment, count in bins:
-            print(f"  {module}.{comment} {count}")
+        for name, count in sorted(bins):
+            print(f"  {name} {count}")
             failed |= count == 0
+            group = groups[name.split(".", 1)[0]]
+            group[1] += 1
+            group[0] += count > 0
+        for group, (hit, total) in sorted(groups.items()):
+            print(f"  {group}: {hit} of {total} bins hit")
+        print(f"cover points: {sum(hit for hit, _ in groups.values())} of {len(bins)} bins hit")
 
     if args.uncovered:
         args.uncovered.write_text("".join(item + "\n" for item in uncovered))

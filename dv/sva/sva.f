@@ -3,3 +3,4 @@
 -F dpd.f
 -F regs.f
 -F adapt.f
+-F cov.f

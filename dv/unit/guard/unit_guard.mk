@@ -1,4 +1,4 @@
-UNIT_RTL_guard = -F rtl/common.f rtl/hmp_guard.sv dv/sva/hmp_guard_chk.sv
+UNIT_RTL_guard = -F rtl/common.f rtl/hmp_guard.sv dv/sva/hmp_guard_chk.sv dv/sva/hmp_guard_cov.sv
 
 .PHONY: unit-run-guard
 
