@@ -873,17 +873,42 @@ current design.
 unit                                   budget    without     with
                                        (mm²)     buffers     buffers
 =====================================  ========  ==========  ===========
-hmp_regs                               0.12      0.077       0.086
-hmp_carrier                            0.55      0.998       1.579
-hmp_interp                             0.30      0.383       0.515
-CFR stage 1                            0.50      0.679       0.838
-CFR stage 2                            0.50      0.699       1.171
-hmp_dpd_act                            1.55      2.491       3.671
-hmp_guard                              0.20      0.328       0.432
-hmp_obs                                0.05      0.161       0.178
-gram, align, solve and LUT build       0.64      1.726       2.530
-total                                  4.5       7.541       11.000
+hmp_regs                               0.08      0.078       0.086
+hmp_carrier                            0.58      0.605       1.115
+hmp_interp                             0.27      0.222       0.247
+CFR stage 1                            0.475     0.613       0.767
+CFR stage 2                            0.475     0.606       0.748
+hmp_dpd_act                            1.55      1.491       2.257
+hmp_guard                              0.18      0.326       0.428
+hmp_obs                                0.06      0.141       0.159
+gram, align, solve and LUT build       0.78      1.597       2.358
+total                                  4.5       5.680       8.169
 =====================================  ========  ==========  ===========
+
+The levers of the plan's area section, each measured with ``make unit-area``
+before and after it (typical corner, SRAM macros as black boxes, so the
+figures are lower than ``make synth``'s):
+
+=========================================================  ===========  ====================
+lever                                                      built        unit area (mm²)
+=========================================================  ===========  ====================
+actuator: 14-bit entries, 4-bit fraction, shift-and-add    yes          hmp_dpd_act 2.073 to
+interpolation, one shared ``x(n)`` product, index-only                  1.267, in one change
+magnitude, shorter pipeline
+carrier: 58 signed digits, truncated partial products,     yes          hmp_carrier 0.776 to
+one shared octant NCO table, interleaved delay line                     0.447
+interpolator: adder bits outside the constant products     yes          hmp_interp 0.281 to
+                                                                        0.166
+CFR: 24-entry seed table per stage, shorter pipeline       yes          per stage 0.516 to
+                                                                        0.455
+guard: narrower power sums, gated holding registers        partly       0.261 to 0.242
+hmp_obs: one squarer pair for the capture statistics       partly       0.118 to 0.106
+adaptation: MAC_LATENCY 3, gated accumulators, row         partly       gram, solve, lutgen
+exponents in Gram RAM, 16-entry reciprocal seed                         and align 1.363 to
+                                                                        1.278
+adaptation: basis generation from ``conj(y_b) y_b'``       no           not measured
+register file: registered request, gated registers         yes          0.070 to 0.072
+=========================================================  ===========  ====================
 
 The reset and the APB inputs no longer reach the units. ``rst_n`` passes the
 two-stage synchronizer ``hmp_reset_sync`` in ``hmp_top``, whose last stage

@@ -20,23 +20,31 @@ APB ── hmp_regs ── configuration and status of every unit, RAM windows, 
 
 These work on main and are covered by the tests:
 
-- Two carrier inputs with a five-clock accept cadence, underflow counting, a
-  47-tap shared channel filter from constant shift-and-add products, 32-bit
-  NCOs with phase-continuous retune, a shared three-multiplier mixer, gains
-  and a rounded, saturated sum.
+- Two carrier inputs with a five-clock accept cadence and underflow counting,
+  a 47-tap shared channel filter of 58 constant signed digits with partial
+  products truncated below the final rounding, 32-bit NCOs with
+  phase-continuous retune on one octant sine and cosine table shared by both
+  carriers, a shared three-multiplier mixer, gains and a rounded, saturated
+  sum.
 - A 5x polyphase interpolator (55 constant signed-digit taps) for a
   composite of ±10.5 MHz, with a rate buffer to two samples per clock.
-- Two CFR stages with peak qualification across lanes and clocks, a
-  table-seeded inverse square root with a Newton step, allocation to
+- Two CFR stages with peak qualification across lanes and clocks, an inverse
+  square root from a 24-entry seed table and one Newton step, allocation to
   NUM_CPG pulse generators with a counted hard clip on overflow, 255-tap
   pulse tables in per-generator SRAM copies used at 11-bit taps and 10-bit
   amplitudes, and whole-table commits.
 - A predistorter with 2M branches (diagonal and cross-term), latch LUT banks
-  with a hitless swap between two pairs, linear interpolation, output gain,
+  of 14-bit entries with a hitless swap between two pairs, linear
+  interpolation with a 4-bit fraction, one complex product with `x(n)` per
+  lane shared by the first diagonal branch and the cross terms, output gain,
   rounding, saturation and bypass at constant latency.
-- An output guard with power and peak trips, a gain ramp to mute, RELEASE,
-  firmware mute and a 32-bin power histogram from the CFR or DAC output.
-- An APB4 register file with shadowed, frame-committed registers, a commit
+- An output guard with power and peak trips, a gain ramp to mute that a
+  RELEASE turns around without a step, firmware mute and a 32-bin power
+  histogram from the CFR or DAC output.
+- A reset synchronizer and a registered reset tree that releases every unit
+  on the same cycle, three cycles after `rst_n` rises.
+- An APB4 register file with the request registered before its decode (one
+  wait state on registers), shadowed, frame-committed registers, a commit
   marker that switches every unit on the same sample, interrupts, counters
   and timestamps.
 - On-chip adaptation by indirect learning: DC removal, saturation and
@@ -46,10 +54,13 @@ These work on main and are covered by the tests:
   alignment by envelope correlation over ±64 samples with a parabolic
   fraction, an 8-tap Farrow filter and complex gain normalization, Gram
   accumulation with four complex MACs into SRAM, a block-floating-point
-  diagonally loaded LDL^H solve with a damped update, and a Horner LUT build
-  with overflow and gain-bound checks into the shadow bank, swapped
-  hitlessly. Alignment, solve and build borrow the four MACs of the Gram unit.
-  DPD_CTRL.BUILD builds a LUT from coefficients written over APB.
+  diagonally loaded LDL^H solve with a damped update and a COEF_RANGE reject
+  for a solution outside the coefficient format, and a Horner LUT build with
+  overflow and gain-bound checks into the shadow bank, swapped hitlessly. A
+  run builds the LUT up to the first grid point at or above the capture's
+  peak and holds it beyond, so a low drive level adapts. Alignment, solve and
+  build borrow the four MACs of the Gram unit. DPD_CTRL.BUILD builds a LUT
+  from coefficients written over APB.
 
 ## Layout
 
@@ -59,28 +70,34 @@ These work on main and are covered by the tests:
 | `sw/hmp_regs.h` | register header for firmware and the harness |
 | `dv/` | reference model, harness `hmp_sim`, unit testbenches, checkers, analysis scripts, tests and mutants |
 | `doc/` | interface specification, design, verification, design review |
-| `syn/` | synthesis configuration, constraints and reports |
+| `syn/` | synthesis, timing and layout configuration, constraints and report scripts |
 
 ## Running
 
 The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab coverage-report formal mutants
 ```
 
 `.ci/run` installs what this needs (Debian and pip packages, ccache for the
 mutant builds) and runs it. It expects Verilator 5.052, slang, Yosys with
-`read_slang`, eqy and sby on PATH. The shipped builds are default, min
-(NUM_CARRIERS 1, MEM_DEPTH 2, LUT_ENTRIES 16, NUM_CPG 2, CAPTURE_LEN 1024),
-mid (MEM_DEPTH 3, CAPTURE_LEN 2048) and max (LUT_ENTRIES 64, NUM_CPG 8).
+`read_slang`, eqy, sby and bitwuzla on PATH. The shipped builds are default,
+min (NUM_CARRIERS 1, MEM_DEPTH 2, LUT_ENTRIES 16, NUM_CPG 2, CAPTURE_LEN
+1024), mid (MEM_DEPTH 3, CAPTURE_LEN 2048) and max (LUT_ENTRIES 64, NUM_CPG
+8). Every simulation build counts coverage, and `make coverage-report` prints
+the line, branch and cover-point figures of the last test run per module.
+`make coverage` applies the coverage targets and fails on a miss, which it
+does today (see Known issues). `make formal` runs the SymbiYosys proofs.
 `make mutants` runs the mutation table for the units whose tests pass, which
-is now every unit. Further targets are `make mutants-all` (the whole table),
+is every unit. Further targets are `make mutants-all` (the whole table),
 `make synth` (OpenROAD flow synthesis for IHP SG13G2 with per-unit area),
 `make timing` (synthesis, floorplan and global placement with resize, then
-timing after buffering), `make unit-area UNIT=u_carrier` (a quick per-unit
-area), `make width-sweep-cfr` and `make width-sweep-act` (the word-width
-sweeps), and single runs of the harness, for example:
+timing after buffering and the placed area), `make unit-area UNIT=u_carrier`
+(a quick per-unit area with the SRAM macros as black boxes), `make pnr`
+(layout through detailed routing and a report of both corners, prepared and
+not yet run), `make width-sweep-cfr` and `make width-sweep-act` (the
+word-width sweeps), and single runs of the harness, for example:
 
 ```
 make sim-default
@@ -97,75 +114,86 @@ the requirements' figures.
 
 | quantity | target | measured | measured by |
 |---|---|---|---|
-| ACLR improvement over no predistortion after six adaptation iterations, default PA at 6 dB back-off, one 18 MHz 64-QAM carrier, CFR at 8.0 dB | at least 15 dB | 24.28 dB (-34.52 to -58.80 dBc) | `make test` (test `adapt_one_carrier`) |
-| ACLR against the double-precision model of the same structure, same run | within 2 dB | 0.68 dB (model -59.48 dBc) | `make test` (test `adapt_one_carrier`) |
-| coefficient error against `numpy.linalg.lstsq` of the same regularized problem, every iteration | at most -40 dB | -53.8 to -70.1 dB | `make test` (test `adapt_one_carrier`) |
-| cycles per adaptation iteration, default build, 4,096-sample capture | at most 768,000 | 648,510 (capture 2,080, alignment 44,483, accumulation 577,030, solve 22,839, build and swap 1,053, wait 1,025) | `make test` (tests `adapt_one_carrier`, `adapt_phase_cycles`) |
-| CFR, 0.01 % PAPR at the stage-2 output, one 18 MHz carrier, programmed 8.0 dB | 8.0 dB within 0.3 dB | 8.01 dB | `make test` (test `one_carrier_cfr_target`) |
+| ACLR improvement over no predistortion after six adaptation iterations, default PA at 6 dB back-off, one 18 MHz 64-QAM carrier, CFR at 8.0 dB | at least 15 dB | 23.89 dB (-34.50 to -58.39 dBc) | `make test` (test `adapt_one_carrier`) |
+| ACLR against the double-precision model of the same structure, same run | within 2 dB | 0.44 dB (model -57.95 dBc) | `make test` (test `adapt_one_carrier`) |
+| coefficient error against `numpy.linalg.lstsq` of the same regularized problem, every iteration | at most -40 dB | -46.5 to -56.8 dB | `make test` (test `adapt_one_carrier`) |
+| cycles per adaptation iteration, default build, 4,096-sample capture | at most 768,000 | 648,712 (capture 2,080, alignment 44,460, accumulation 577,026, solve 23,068, build and swap 1,053, wait 1,025) | `make test` (tests `adapt_one_carrier`, `adapt_phase_cycles`) |
+| CFR, 0.01 % PAPR at the stage-2 output, one 18 MHz carrier, programmed 8.0 dB | 8.0 dB within 0.3 dB | 8.00 dB | `make test` (test `one_carrier_cfr_target`) |
 | CFR, rms EVM at the stage-2 output, same run | at most 4 % | 1.89 % | `make test` (test `one_carrier_cfr_target`) |
 | CFR, 0.01 % PAPR and EVM, two 9 MHz carriers at ±6 MHz | as above | 8.02 dB, 1.93 % | `make test` (test `two_carrier_cfr_target`) |
-| standard-cell area without synthesis buffers, whole design | at most 4.5 mm² | 7.54 mm² (11.00 mm² with the 3.46 mm² of synthesis buffers and delay cells that the floorplan step removes) | `make synth` |
+| standard-cell area without synthesis buffers, whole design | at most 4.5 mm² | 5.68 mm² (8.17 mm² with the 2.49 mm² of synthesis buffers and delay cells that the floorplan step removes) | `make synth` |
 | SRAM macros, reported separately | | 8 x 1P 256x64, 4 x 2P 256x32, 2 x 1P 2048x64 and 3 x 1P 1024x32, 2.534 mm² | `make synth` |
-| worst setup slack before placement, slow corner, data pins, 13.02 ns | no negative slack | -7.58 ns (predistorter), -5.01 ns (carrier), -2.25 ns (Gram unit), every other unit met | `make synth` |
-| worst setup slack after placement and resize, slow corner, 13.02 ns | no negative slack | not measured on this tree | `make timing` |
-| latency from a carrier slot to the DAC pair | constant | 216 cycles in every mode | `make test` (printed by `hmp_sim`) |
+| worst setup slack before placement, slow corner, data pins, 13.02 ns | no negative slack | -4.08 ns (Gram unit basis products, 111 endpoints), -1.30 ns (predistorter index, 52 endpoints), every other unit met | `make synth` |
+| worst setup slack after placement and resize, slow corner, 13.02 ns | no negative slack | PLACED_SLACK | `make timing` |
+| standard-cell area after placement and resize | | PLACED_AREA | `make timing` |
+| NCO spur level, tone at 1.8755 MHz | at most -66 dBc (specification) | -72.19 dBc | `make test` (tests `nco_spur`, `min_nco_spur`) |
+| latency from a carrier slot to the DAC pair | constant | 191 cycles in every mode | `make test` (printed by `hmp_sim`) |
 | bit-exact match with the reference model at every stream point | every sample | every sample of every test | `make test` |
 
-Standard-cell area per unit without synthesis buffers, from the first
-whole-design synthesis of the transmit path and from `make synth` on the
-design as it stands:
+The synthesis and timing figures come from the tree before the last change to
+the LUT build's hold point, which adds one short add and one comparator to
+`hmp_lutgen`.
 
-| unit | first synthesis (mm²) | budget (mm²) | now (mm²) |
-|---|---|---|---|
-| hmp_dpd_act | 2.29 to 2.50 | 1.55 | 2.49 |
-| CFR, two stages | 2.0 to 2.1 | 1.00 | 1.38 |
-| hmp_carrier | 1.0 to 1.14 | 0.55 | 1.00 |
-| hmp_interp | 0.85 to 1.07 | 0.30 | 0.38 |
-| hmp_guard | 0.30 to 0.33 | 0.20 | 0.33 |
-| hmp_regs | 0.06 | 0.12 | 0.08 |
-| hmp_gram, hmp_align, hmp_solve, hmp_lutgen | not built | 0.64 | 1.73 |
-| hmp_obs | not built | 0.05 | 0.16 |
-| total | 6.8 to 7.2 (transmit path) | 4.41 (target 4.5) | 7.54 |
+Standard-cell area per unit without synthesis buffers, from the second
+whole-design synthesis and from `make synth` on the design as it stands, with
+the class split of the new figure:
+
+| unit | second synthesis (mm²) | budget (mm²) | now (mm²) | flops | latches | muxes | logic | adder bits | multipliers (16x16 eq.) |
+|---|---|---|---|---|---|---|---|---|---|
+| hmp_dpd_act | 2.49 | 1.55 | 1.49 | 0.164 | 0.390 | 0.016 | 0.913 | 4,048 | 60 (30.1) |
+| CFR, two stages | 1.38 | 0.95 | 1.22 | 0.296 | 0 | 0.035 | 0.888 | 7,988 | 58 (32.2) |
+| hmp_carrier | 1.00 | 0.58 | 0.61 | 0.194 | 0 | 0.011 | 0.399 | 3,898 | 5 (5.2) |
+| hmp_interp | 0.38 | 0.27 | 0.22 | 0.058 | 0 | 0.008 | 0.155 | 2,949 | 0 |
+| hmp_guard | 0.33 | 0.18 | 0.33 | 0.085 | 0 | 0.008 | 0.232 | 5,777 | 4 (4.0) |
+| hmp_regs | 0.08 | 0.08 | 0.08 | 0.038 | 0 | 0.010 | 0.030 | 192 | 0 |
+| hmp_gram, hmp_align, hmp_solve, hmp_lutgen | 1.73 | 0.78 | 1.60 | 0.398 | 0 | 0.128 | 1.071 | 7,491 | 50 (43.8) |
+| hmp_obs | 0.16 | 0.06 | 0.14 | 0.041 | 0 | 0.005 | 0.095 | 2,022 | 0 |
+| total | 7.54 | 4.45 (target 4.5) | 5.68 | 1.276 | 0.390 | 0.222 | 3.783 | 34,365 | 177 (115.3) |
 
 Adaptation in the other builds and scenarios, all at 6 dB back-off on the
 default PA unless named:
 
 | test | build | ACLR adapted | without predistortion | double-precision model |
 |---|---|---|---|---|
-| `adapt_two_carrier` (two 9 MHz carriers, 3 iterations in one run) | default | -58.52 dBc | -31.37 dBc | -58.52 dBc |
-| `adapt_gout_08` (G_out 0.8, 6 iterations in one run) | default | -59.76 dBc | -34.48 dBc | -59.71 dBc |
-| `adapt_pa_step` (PA step in iteration 4 of 8) | min | -60.94 dBc | -33.17 dBc | -61.07 dBc |
-| `min_adapt_one_carrier` (M 2, 16 entries, 1,024 capture) | min | -59.02 dBc | -34.59 dBc | -59.51 dBc |
-| `mid_adapt_one_carrier` (M 3, 2,048 capture, 3 iterations) | mid | -58.13 dBc | -34.66 dBc | -58.63 dBc |
-| `max_adapt_one_carrier` (64 entries, 8 generators, 2 iterations) | max | -56.15 dBc | -34.65 dBc | -56.10 dBc |
+| `adapt_low_drive` (composite at -13 dBFS, 6 iterations) | default | -58.11 dBc | -34.53 dBc | -59.15 dBc |
+| `adapt_very_low_drive` (composite at -20 dBFS, 6 iterations) | default | -59.14 dBc | -34.59 dBc | -59.44 dBc |
+| `adapt_two_carrier` (two 9 MHz carriers, 3 iterations in one run) | default | -57.44 dBc | -31.52 dBc | -57.55 dBc |
+| `adapt_gout_08` (G_out 0.8, 6 iterations in one run) | default | -58.64 dBc | -34.47 dBc | -58.84 dBc |
+| `adapt_pa_step` (PA step in iteration 4 of 8) | min | -60.14 dBc | -33.24 dBc | -61.53 dBc |
+| `min_adapt_one_carrier` (M 2, 16 entries, 1,024 capture) | min | -58.53 dBc | -34.55 dBc | -59.71 dBc |
+| `mid_adapt_one_carrier` (M 3, 2,048 capture, 3 iterations) | mid | -57.33 dBc | -34.57 dBc | -57.45 dBc |
+| `max_adapt_one_carrier` (64 entries, 8 generators, 2 iterations) | max | -52.42 dBc | -34.61 dBc | -52.89 dBc |
 
 Fixed-LUT linearization. The harness also fits a predistorter of the
 specified structure offline, in double precision, from its own PA model,
-loads it over APB and swaps it in, which exercises the actuator on its own.
+quantizes it to the 14-bit LUT format, loads it over APB and swaps it in,
+which exercises the actuator on its own.
 
-| PA model, 6 dB back-off, one 18 MHz carrier | ACLR without predistortion | ACLR with the fixed LUT | measured by |
-|---|---|---|---|
-| default | -34.60 dBc | -64.96 dBc | `make test` (test `one_carrier_pa`) |
-| strong | -33.37 dBc | -71.14 dBc | `make test` (test `one_carrier_pa_strong`) |
+| PA model, 6 dB back-off, one 18 MHz carrier | ACLR without predistortion | ACLR with the fixed LUT | double-precision actuator | measured by |
+|---|---|---|---|---|
+| default | -34.60 dBc | -64.28 dBc | -65.04 dBc | `make test` (test `one_carrier_pa`) |
+| strong | -33.37 dBc | -69.91 dBc | -71.42 dBc | `make test` (test `one_carrier_pa_strong`) |
 
-`.ci/run` (`make lint test elab mutants`) took 1,406 s on a clean clone on an
-8-core machine, with a synthesis run of the same tree going on beside it.
+`.ci/run` (`make lint test elab coverage-report formal mutants`) took CI_TIME
+on a clean clone on an 8-core machine.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| Standard-cell area is over the 4.5 mm² target. | 7.54 mm² without synthesis buffers in `make synth`. The three largest units are the predistorter (2.49 mm² against its 1.55 mm² line), the Gram unit (1.04 mm², part of the 0.64 mm² line it shares with alignment, solve and LUT build) and the carrier (1.00 mm² against 0.55 mm²). The CFR stages are 0.68 and 0.70 mm² against 0.50 mm² each. Per-unit figures are in the design document. |
-| Setup timing fails at 13.02 ns at the slow corner. | Before placement `make synth` gives -7.58 ns on the predistorter's interpolation fraction registers, which synthesis merges to one copy per window position so that each drives several slope multipliers, -5.01 ns on the carrier's NCO table read (quadrant fold, 1,024-entry table and negation in one stage) and -2.25 ns on the sum enable of the Gram unit's array. `make timing` has not completed on this tree. On the transmit-path netlist from before the adaptation units and the fan-out fixes it gave -11.98 ns after resize, on APB address paths into the CFR pulse tables across a 5.6 mm die and on the carrier filter select that is now registered per tap. |
-| The adaptation units are over their area lines. | In `make synth` without buffers the Gram unit is 1.04 mm², alignment 0.19 mm², the solve 0.34 mm² and the LUT build 0.16 mm², 1.73 mm² against their shared 0.64 mm² line, and `hmp_obs` is 0.16 mm² against 0.05 mm². Most of the Gram unit is its arithmetic array (33 multipliers, 37 in 16 by 16 equivalents). |
-| Coverage and formal targets are not set up, and neither is `make pnr`. | Every unit now runs at the top level, so coverage (90 % of lines and branches) and SymbiYosys proofs are due in CI; they were not built in this round. `make pnr` is a release step. |
-| The actuator keeps 16-bit LUT entries. | The model sweep (`make width-sweep-act`) shows 14-bit entries with a 4-bit fraction would hold the linearization figures, but the LUT build, its overflow rule and the adaptation tests are specified on the 16-bit format, so the narrower words were not built. |
-| A drive level well below the default can make a build reject with LUT_OVERFLOW. | At a composite of -13 dBFS the fitted polynomial is evaluated on LUT grid points far above the capture's peak magnitude and overflows there in the second iteration; the specification's arithmetic and the double-precision model agree. The adaptation tests run at -10 dBFS. Holding the polynomial above the capture peak would remove this and is not built. |
-| Coefficients beyond ±128 cannot be represented. | Very low-level or nearly collinear captures can give a least-squares solution outside the 32-bit format with 24 fractional bits; such a capture misses the -40 dB coefficient check (seen in the solve unit testbench, not at the top level). |
-| The exact cycle in which the DC estimate resumes after an aborted capture is not specified. | The harness replay cannot follow it, so `min_adapt_abort_capture` and its neighbours wait 100,000 cycles before the next checked iteration. |
-| A guard RELEASE during the ramp to mute is not tested at the top level. | The harness's guard model kept ramping down until the release pair where the specification holds the gain, and the test now waits for `pa_mute` first. Either the model or the specification's wording needs fixing. |
-| The guard trip around the swap grant is tested with a firmware mute, not a power or peak trip. | The specification says a mute does the same as a trip; a measured trip could not be placed against the grant from the ports. |
-| G_out 0.8 and 1.0 are compared by their figures, not in one test. | `adapt_gout_08` (-59.76 dBc) and `adapt_one_carrier` (-58.80 dBc) each check their own improvement and double-precision margin; no test asserts the difference between the two. |
+| Standard-cell area is over the 4.5 mm² target. | 5.68 mm² without synthesis buffers in `make synth`, from 7.54 mm², after the third round of structure changes. The three largest remaining contributors are the adaptation units (1.60 mm² against their shared 0.78 mm² line: flops 0.40, multiplexers 0.13, logic 1.07 mm², 50 multipliers of 43.8 in 16 by 16 equivalents, most of them in the Gram unit's array and basis generation), the predistorter (1.49 mm², under its 1.55 mm² line: latches 0.39, flops 0.16, logic 0.91 mm², 30.1 multiplier equivalents) and the two CFR stages (1.22 mm² against 0.95: flops 0.30, logic 0.89 mm², 32.2 multiplier equivalents). The guard (0.33 against 0.18) and `hmp_obs` (0.14 against 0.06) are also over their lines. |
+| The basis generation of the Gram unit is not rebuilt. | Forming `conj(y_b) y_b'` once per branch pair and scaling it by the real power product changes the specified Gram arithmetic and the -40 dB check; it was not built in this round. The per-basis exponents of the solve also stay in flops. |
+| Setup timing fails at 13.02 ns at the slow corner. | TIMING_ISSUE |
+| The coverage targets are not met, and no exclusion is listed yet. | `make coverage-report` gives at least 95 % of lines and 90 % of branches in most modules, but `hmp_chan_fir`, `hmp_interp`, `hmp_cfr_scale` and `hmp_carrier_sum_tree` miss mostly in constant functions that only run during elaboration, and `hmp_guard`, `hmp_gram_basis` and the RAM wrappers miss a few branches. 30 of 296 cover bins are not hit. `make coverage`, which applies the targets, fails, so CI runs `make coverage-report`. Figures and the unhit bins are in the verification document. |
+| The mutant table is not yet the full table of 80 rows with six per unit. | The table keeps its 30 rows. Six rows whose lines were rewritten left it and six were drawn anew. The waivers of M19 and M20 are arguments, not proofs. |
+| Not every formal property is proved. | The array and Gram RAM use of `hmp_solve` is not proved (its induction did not converge), the latch array check is bounded at 24 cycles, phase done and reject have no bound, and the proofs run only at the smallest parameters. |
+| `min_adapt_guard_trip_grant` fails on an assertion. | A peak trip armed 11 cycles before the swap request fires the `answer_pulse` assertion of the LUT build checker (two build answers in consecutive cycles, a done and then the abort acknowledge). The outcome, GUARD with no swap, agrees with the specification, which discards an answer in the cycle of an abort; the checker is stricter than the specification. |
+| At 16 LUT entries the 4-bit interpolation fraction is close to the 2 dB margin. | `make width-sweep-act` now also sweeps the 16-entry build and fails there on the strong PA (2.12 dB from the double-precision actuator against 2 dB); a fraction of `(rc - i S) >> 6`, five bits at 16 entries, would give 1.03 dB. The default PA and the tested builds hold. |
+| The adaptation figures move with the capture positions. | A change of latency moves every capture, and the hold of the LUT at the capture's peak depends on that one capture, so a test's ACLR moves by up to about 2 dB between trees on the same seed. Each test runs one seed. |
+| Very low captures can reject with COEF_RANGE. | At low drive the high-order coefficients are barely observable and relative loading does not regularize them; a capture of about 800 LSB rms gave cross-term coefficients near ±2000 in the solve testbench. The -13 and -20 dBFS tests pass. |
+| The latch arrays clear in reset through their reset pins. | The LUT latches take the unit reset on their reset pin, an asynchronous clear inside the latch wrapper, because a tied-off pin costs a tie cell per latch after placement. The specification still calls the LUT contents unknown after reset. |
+| G_out 0.8 and 1.0 are compared by their figures, not in one test. | `adapt_gout_08` and `adapt_one_carrier` each check their own improvement and double-precision margin; no test asserts the difference between the two. |
 | The Gram window is not compared after a run. | The solve factors the matrix in place, so the harness checks the coefficients instead; the Gram words are checked bit-exactly in the `hmp_gram` unit testbench. |
-| `hmp_align` (955 lines), `hmp_regs` (767), `hmp_dpd_act` (741), `hmp_solve` (724) and `hmp_gram` (654) are past the 600-line split guideline. | Not split in this round. |
-| Testbench code is repeated between `tb_align.cpp`, `tb_gram.cpp` and the shared helper header, and between `tb_regs_adapt.sv` and `tb_regs.sv`. | Found by the duplicates check after the adaptation testbenches landed; not merged in this round. |
+| `hmp_regs` (929 lines), `hmp_align` and `hmp_solve` are past the 600-line split guideline. | Not split in this round. |
+| Testbench code is repeated between `tb_align.cpp`, `tb_gram.cpp` and the shared helper header, and between `tb_regs_adapt.sv` and `tb_regs.sv`. | Found by the duplicates check; not merged in this round. |
+| `make pnr` has not run. | The layout configuration, the macro power grid and the report script are prepared; a flat layout of the whole design does not fit in one working session and waits for the area and timing work. |
