@@ -881,7 +881,7 @@ CFR stage 2                            0.475     0.606       0.748
 hmp_dpd_act                            1.55      1.491       2.257
 hmp_guard                              0.18      0.326       0.428
 hmp_obs                                0.06      0.141       0.159
-gram, align, solve and LUT build       0.78      1.597       2.358
+gram, align, solve and LUT build       0.78      1.597       2.360
 total                                  4.5       5.680       8.169
 =====================================  ========  ==========  ===========
 
@@ -902,7 +902,7 @@ interpolator: adder bits outside the constant products     yes          hmp_inte
 CFR: 24-entry seed table per stage, shorter pipeline       yes          per stage 0.516 to
                                                                         0.455
 guard: narrower power sums, gated holding registers        partly       0.261 to 0.242
-hmp_obs: one squarer pair for the capture statistics       partly       0.118 to 0.106
+hmp_obs: capture statistics and gated registers trimmed   partly       0.118 to 0.106
 adaptation: MAC_LATENCY 3, gated accumulators, row         partly       gram, solve, lutgen
 exponents in Gram RAM, 16-entry reciprocal seed                         and align 1.363 to
                                                                         1.278
