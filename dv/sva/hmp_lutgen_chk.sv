@@ -77,10 +77,12 @@ module hmp_lutgen_chk #(
     end
   end
 
-  // phase handshake
+  // Answers are single pulses. An abort that meets an answer is still acknowledged in the next
+  // cycle, because the sequencer discards that answer and waits for the acknowledge.
   answer_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (done || reject || abort_ack || swapped) |=> !(done || reject || abort_ack || swapped));
+      (done || reject || abort_ack || swapped) |=> !(done || reject || swapped) &&
+      (!abort_ack || $past(abort && (done || reject))));
 
   one_answer :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({done, reject, abort_ack}));

@@ -124,8 +124,8 @@ the requirements' figures.
 | standard-cell area without synthesis buffers, whole design | at most 4.5 mm² | 5.68 mm² (8.17 mm² with the 2.49 mm² of synthesis buffers and delay cells that the floorplan step removes) | `make synth` |
 | SRAM macros, reported separately | | 8 x 1P 256x64, 4 x 2P 256x32, 2 x 1P 2048x64 and 3 x 1P 1024x32, 2.534 mm² | `make synth` |
 | worst setup slack before placement, slow corner, data pins, 13.02 ns | no negative slack | -4.08 ns (Gram unit basis products, 111 endpoints), -1.30 ns (predistorter index, 52 endpoints), every other unit met | `make synth` |
-| worst setup slack after placement and resize, slow corner, 13.02 ns | no negative slack | PLACED_SLACK | `make timing` |
-| standard-cell area after placement and resize | | PLACED_AREA | `make timing` |
+| worst setup slack after placement and resize, slow corner, 13.02 ns | no negative slack | -4.94 ns (Gram unit basis products), total negative slack -2,045.6 ns; the reset and APB port paths meet | `make timing` |
+| standard-cell area after placement and resize | | 6.34 mm², 0.44 mm² of it buffers added by resize | `make timing` |
 | NCO spur level, tone at 1.8755 MHz | at most -66 dBc (specification) | -72.19 dBc | `make test` (tests `nco_spur`, `min_nco_spur`) |
 | latency from a carrier slot to the DAC pair | constant | 191 cycles in every mode | `make test` (printed by `hmp_sim`) |
 | bit-exact match with the reference model at every stream point | every sample | every sample of every test | `make test` |
@@ -183,7 +183,7 @@ on a clean clone on an 8-core machine.
 |---|---|
 | Standard-cell area is over the 4.5 mm² target. | 5.68 mm² without synthesis buffers in `make synth`, from 7.54 mm², after the third round of structure changes. The three largest remaining contributors are the adaptation units (1.60 mm² against their shared 0.78 mm² line: flops 0.40, multiplexers 0.13, logic 1.07 mm², 50 multipliers of 43.8 in 16 by 16 equivalents, most of them in the Gram unit's array and basis generation), the predistorter (1.49 mm², under its 1.55 mm² line: latches 0.39, flops 0.16, logic 0.91 mm², 30.1 multiplier equivalents) and the two CFR stages (1.22 mm² against 0.95: flops 0.30, logic 0.89 mm², 32.2 multiplier equivalents). The guard (0.33 against 0.18) and `hmp_obs` (0.14 against 0.06) are also over their lines. |
 | The basis generation of the Gram unit is not rebuilt. | Forming `conj(y_b) y_b'` once per branch pair and scaling it by the real power product changes the specified Gram arithmetic and the -40 dB check; it was not built in this round. The per-basis exponents of the solve also stay in flops. |
-| Setup timing fails at 13.02 ns at the slow corner. | TIMING_ISSUE |
+| Setup timing fails at 13.02 ns at the slow corner. | After global placement and resize `make timing` gives -4.94 ns worst slack and -2,045.6 ns in total, from -12.24 ns, and the reset and APB port paths that failed before now meet. The failing paths are logic depth: the Gram unit's basis products (an 18 by 18 product behind the slot multiplexer, -4.94 ns, 337 endpoints), the solve's range flags (-4.54 ns, 285), the predistorter's shared `x(n)` gain products (-3.54 ns, 1,241), the guard's histogram power sum (-3.16 ns, 88), and smaller misses in the register read multiplexer, the CFR stage-1 power, the sequencer cycle counters, the interpolator and the carrier mixer. Each needs a pipeline stage or a narrower operand. |
 | The coverage targets are not met, and no exclusion is listed yet. | `make coverage-report` gives at least 95 % of lines and 90 % of branches in most modules, but `hmp_chan_fir`, `hmp_interp`, `hmp_cfr_scale` and `hmp_carrier_sum_tree` miss mostly in constant functions that only run during elaboration, and `hmp_guard`, `hmp_gram_basis` and the RAM wrappers miss a few branches. 30 of 296 cover bins are not hit. `make coverage`, which applies the targets, fails, so CI runs `make coverage-report`. Figures and the unhit bins are in the verification document. |
 | The mutant table is not yet the full table of 80 rows with six per unit. | The table keeps its 30 rows. Six rows whose lines were rewritten left it and six were drawn anew. The waivers of M19 and M20 are arguments, not proofs. |
 | Not every formal property is proved. | The array and Gram RAM use of `hmp_solve` is not proved (its induction did not converge), the latch array check is bounded at 24 cycles, phase done and reject have no bound, and the proofs run only at the smallest parameters. |
