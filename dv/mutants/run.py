@@ -25,6 +25,9 @@ MAX_WAIVERS = 2
 CHILD_ENV = {key: value for key, value in os.environ.items()
              if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "BUILD", "HMP_COVERAGE_DIR")}
 CHILD_ENV["COVERAGE_FLAGS"] = ""
+# A mutant operator can widen an operand; the harness build keeps such a warning from stopping
+# the build, as the unit testbench builds do, because make lint checks the source itself.
+CHILD_ENV["SIM_VFLAGS"] = "-Wno-fatal"
 
 
 def use_ccache(build):
