@@ -446,7 +446,8 @@ during elaboration. They are to be listed as exclusions with that reason, and
 the remaining misses (guard ramp corners, RAM wrapper branches of unused port
 modes, one branch each in several adaptation units) need tests.
 
-In a run of the whole suite with the covergroups, 266 of 296 bins were hit.
+In a run of the whole suite with the covergroups (``make coverage-report`` in
+CI), 269 of 296 bins were hit.
 The bins left, with the reason each is not reached yet:
 
 =====================================================  ==========================================
@@ -460,8 +461,10 @@ GAIN_BOUND and LUT_OVERFLOW rejects of a run           only a BUILD reaches them
 ``tdd_tx_on`` falling in ALIGN, ACCUM, SOLVE, BUILD    ``tdd_tx_on`` falls only in WAIT and
 and SWAP                                               CAPTURE in every scenario
 swap with the commit marker in the same pair           LUT_SWAP and COMMIT are issued apart
-power and peak trip in one window, trips and MUTE in   only the guard unit testbench places them,
-ramp-up, MUTE while tripped by power                   or no scenario reaches them
+trips, MUTE and RELEASE while the gain ramps up, MUTE  MUTE and RELEASE come only at unity or
+while muted, RELEASE after a power or a power and      fully muted, ``guard_release_in_ramp``
+peak trip                                              releases in the ramp to mute only, and only
+                                                       a peak trip meets a ramp-up
 =====================================================  ==========================================
 
 Coverage exclusions

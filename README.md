@@ -174,7 +174,7 @@ which exercises the actuator on its own.
 | default | -34.60 dBc | -64.28 dBc | -65.04 dBc | `make test` (test `one_carrier_pa`) |
 | strong | -33.37 dBc | -69.91 dBc | -71.42 dBc | `make test` (test `one_carrier_pa_strong`) |
 
-`.ci/run` (`make lint test elab coverage-report formal mutants`) took CI_TIME
+`.ci/run` (`make lint test elab coverage-report formal mutants`) took 2,337 s
 on a clean clone on an 8-core machine.
 
 ## Known issues
@@ -184,7 +184,7 @@ on a clean clone on an 8-core machine.
 | Standard-cell area is over the 4.5 mm² target. | 5.68 mm² without synthesis buffers in `make synth`, from 7.54 mm², after the third round of structure changes. The three largest remaining contributors are the adaptation units (1.60 mm² against their shared 0.78 mm² line: flops 0.40, multiplexers 0.13, logic 1.07 mm², 50 multipliers of 43.8 in 16 by 16 equivalents, most of them in the Gram unit's array and basis generation), the predistorter (1.49 mm², under its 1.55 mm² line: latches 0.39, flops 0.16, logic 0.91 mm², 30.1 multiplier equivalents) and the two CFR stages (1.22 mm² against 0.95: flops 0.30, logic 0.89 mm², 32.2 multiplier equivalents). The guard (0.33 against 0.18) and `hmp_obs` (0.14 against 0.06) are also over their lines. |
 | The basis generation of the Gram unit is not rebuilt. | Forming `conj(y_b) y_b'` once per branch pair and scaling it by the real power product changes the specified Gram arithmetic and the -40 dB check; it was not built in this round. The per-basis exponents of the solve also stay in flops. |
 | Setup timing fails at 13.02 ns at the slow corner. | After global placement and resize `make timing` gives -4.94 ns worst slack and -2,045.6 ns in total, from -12.24 ns, and the reset and APB port paths that failed before now meet. The failing paths are logic depth: the Gram unit's basis products (an 18 by 18 product behind the slot multiplexer, -4.94 ns, 337 endpoints), the solve's range flags (-4.54 ns, 285), the predistorter's shared `x(n)` gain products (-3.54 ns, 1,241), the guard's histogram power sum (-3.16 ns, 88), and smaller misses in the register read multiplexer, the CFR stage-1 power, the sequencer cycle counters, the interpolator and the carrier mixer. Each needs a pipeline stage or a narrower operand. |
-| The coverage targets are not met, and no exclusion is listed yet. | `make coverage-report` gives at least 95 % of lines and 90 % of branches in most modules, but `hmp_chan_fir`, `hmp_interp`, `hmp_cfr_scale` and `hmp_carrier_sum_tree` miss mostly in constant functions that only run during elaboration, and `hmp_guard`, `hmp_gram_basis` and the RAM wrappers miss a few branches. 30 of 296 cover bins are not hit. `make coverage`, which applies the targets, fails, so CI runs `make coverage-report`. Figures and the unhit bins are in the verification document. |
+| The coverage targets are not met, and no exclusion is listed yet. | `make coverage-report` gives at least 95 % of lines and 90 % of branches in most modules, but `hmp_chan_fir`, `hmp_interp`, `hmp_cfr_scale` and `hmp_carrier_sum_tree` miss mostly in constant functions that only run during elaboration, and `hmp_guard`, `hmp_gram_basis` and the RAM wrappers miss a few branches. 27 of 296 cover bins are not hit. `make coverage`, which applies the targets, fails, so CI runs `make coverage-report`. Figures and the unhit bins are in the verification document. |
 | The mutant table is not yet the full table of 80 rows with six per unit. | The table keeps its 30 rows. Six rows whose lines were rewritten left it and six were drawn anew. The waivers of M19 and M20 are arguments, not proofs. |
 | Not every formal property is proved. | The array and Gram RAM use of `hmp_solve` is not proved (its induction did not converge), the latch array check is bounded at 24 cycles, phase done and reject have no bound, and the proofs run only at the smallest parameters. |
 | At 16 LUT entries the 4-bit interpolation fraction is close to the 2 dB margin. | `make width-sweep-act` now also sweeps the 16-entry build and fails there on the strong PA (2.12 dB from the double-precision actuator against 2 dB); a fraction of `(rc - i S) >> 6`, five bits at 16 entries, would give 1.03 dB. The default PA and the tested builds hold. |
