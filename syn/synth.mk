@@ -11,7 +11,7 @@ SYN_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 SYN_RESULTS = $(SYN_BUILD)/results/ihp-sg13g2/hampstead/base
 HMP_RTL ?= rtl
 
-.PHONY: synth timing unit-area
+.PHONY: synth timing unit-area unit-timing
 
 # the flow rebuilds on source changes only, so a new config or constraint starts afresh
 $(SYN_BUILD)/config.stamp: syn/config.mk syn/constraint.sdc
@@ -42,3 +42,15 @@ unit-area:
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 \
 	  $(YOSYS) -q -l $(BUILD)/unit_area/$(UNIT).log -c syn/unit.tcl
 	@grep -i 'chip area' $(BUILD)/unit_area/$(UNIT).txt
+
+# slow-corner timing of one unit before placement, after high-fanout repair (make unit-timing UNIT=u_gram)
+unit-timing:
+	@mkdir -p $(BUILD)/unit_area
+	HMP_UNIT=$(UNIT) HMP_RTL=$(HMP_RTL) HMP_UNIT_REPORT=$(CURDIR)/$(BUILD)/unit_area/$(UNIT).txt \
+	  HMP_UNIT_NETLIST=$(CURDIR)/$(BUILD)/unit_area/$(UNIT).v \
+	  PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 \
+	  $(YOSYS) -q -l $(BUILD)/unit_area/$(UNIT).log -c syn/unit.tcl
+	HMP_UNIT_NETLIST=$(CURDIR)/$(BUILD)/unit_area/$(UNIT).v HMP_ROOT=$(CURDIR) \
+	  PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 \
+	  openroad -exit -no_init -log $(BUILD)/unit_area/$(UNIT)_timing.log syn/unit_timing.tcl > /dev/null
+	@grep -E '^(worst slack|tns)' $(BUILD)/unit_area/$(UNIT)_timing.log

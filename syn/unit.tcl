@@ -35,3 +35,9 @@ yosys dfflibmap -liberty $liberty {*}$dont_use
 yosys abc -liberty $liberty {*}$dont_use
 yosys opt_clean -purge
 yosys tee -o $report stat -liberty $liberty
+
+# netlist for make unit-timing, under a plain module name
+if {[info exists ::env(HMP_UNIT_NETLIST)]} {
+  yosys rename $unit hmp_unit
+  yosys write_verilog -noattr -noexpr $::env(HMP_UNIT_NETLIST)
+}
