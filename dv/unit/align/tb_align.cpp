@@ -15,7 +15,7 @@
 
 #include "Vtb_align.h"
 #include "hmp_align_farrow.h"
-#include "../common/tb_coverage.h"
+#include "../common/tb_common.h"
 #include "verilated.h"
 
 #ifndef HMP_CAPTURE_LEN
@@ -54,34 +54,15 @@ constexpr double kBurstHalfWidth = 128.0;
 std::string cases_path = "build/unit/cases/align.txt";
 
 using Complex = std::complex<double>;
-
-struct Iq {
-  int32_t i = 0;
-  int32_t q = 0;
-};
-
-struct Abort : std::runtime_error {
-  using std::runtime_error::runtime_error;
-};
-
-int64_t wrap(int64_t value, int bits) {
-  const uint64_t mask = (bits == 64) ? ~0ull : ((1ull << bits) - 1);
-  uint64_t raw = static_cast<uint64_t>(value) & mask;
-  if (bits < 64 && (raw >> (bits - 1)) & 1) {
-    raw |= ~mask;
-  }
-  return static_cast<int64_t>(raw);
-}
+using Iq = hmp::Iq;
+using tb::Abort;
+using tb::get_signed;
+using tb::put_bits;
+using tb::wrap;
 
 int64_t round_shift(int64_t value, int shift) { return (value + (int64_t{1} << (shift - 1))) >> shift; }
 
 int32_t saturate(int64_t value) { return static_cast<int32_t>(std::clamp<int64_t>(value, -32767, 32767)); }
-
-uint32_t pack(const Iq& x) {
-  return static_cast<uint32_t>(static_cast<uint16_t>(x.i)) | (static_cast<uint32_t>(static_cast<uint16_t>(x.q)) << 16);
-}
-
-Iq unpack(uint32_t word) { return Iq{static_cast<int16_t>(word & 0xFFFF), static_cast<int16_t>(word >> 16)}; }
 
 // ---------------------------------------------------------------------------------------------
 // alignment as the specification defines it, written without reference to the RTL structure
@@ -321,29 +302,6 @@ double error_db(const std::vector<Complex>& measured, const std::vector<Complex>
 // ---------------------------------------------------------------------------------------------
 // bench: capture rams, array model and the phase handshake
 
-template <std::size_t N>
-int64_t field(const VlWide<N>& wide, int lsb, int bits) {
-  uint64_t value = 0;
-  for (int b = 0; b < bits; ++b) {
-    const int bit = lsb + b;
-    value |= static_cast<uint64_t>((wide[bit / 32] >> (bit % 32)) & 1u) << b;
-  }
-  return wrap(static_cast<int64_t>(value), bits);
-}
-
-template <std::size_t N>
-void set_field(VlWide<N>& wide, int lsb, int bits, int64_t value) {
-  for (int b = 0; b < bits; ++b) {
-    const int bit = lsb + b;
-    const uint32_t mask = 1u << (bit % 32);
-    if ((static_cast<uint64_t>(value) >> b) & 1) {
-      wide[bit / 32] |= mask;
-    } else {
-      wide[bit / 32] &= ~mask;
-    }
-  }
-}
-
 struct Issue {
   uint64_t due = 0;
   unsigned clear = 0;
@@ -351,12 +309,7 @@ struct Issue {
   std::array<int64_t, kLanes> im{};
 };
 
-struct Bench {
-  std::unique_ptr<VerilatedContext> context;
-  std::unique_ptr<Vtb_align> top;
-  std::mt19937_64 rng;
-  std::vector<std::string> errors;
-  std::string note;
+struct Bench : tb::BenchBase<Vtb_align> {
   uint64_t cycle = 0;
 
   std::vector<uint64_t> ref_mem = std::vector<uint64_t>(kWords);
@@ -378,22 +331,13 @@ struct Bench {
   int reason = 0;
   uint64_t answer_cycle = 0;
 
-  Bench(const std::string& name, uint64_t seed, bool random_init) : rng(seed) {
-    context = std::make_unique<VerilatedContext>();
-    context->randReset(random_init ? 2 : 0);
-    context->randSeed(static_cast<int>(seed));
-    context->fatalOnError(false);
-    top = std::make_unique<Vtb_align>(context.get(), name.c_str());
+  Bench(const std::string& name, uint64_t seed, bool random_init) : BenchBase(seed, random_init, name.c_str()) {
     top->clk = 0;
     top->rst_n = 0;
     top->eval();
   }
 
-  ~Bench() {
-    top->final();
-    tb::write_coverage(context.get());
-  }
-
+  // failures carry their cycle
   void fail(const std::string& message) {
     if (errors.size() < 50) {
       errors.push_back("cycle " + std::to_string(cycle) + ": " + message);
@@ -408,16 +352,16 @@ struct Bench {
 
   void load(const Capture& capture) {
     for (int w = 0; w < kWords; ++w) {
-      ref_mem[w] = pack(capture.v[2 * w]) | (static_cast<uint64_t>(pack(capture.v[2 * w + 1])) << 32);
-      obs_mem[w] = pack(capture.y[2 * w]) | (static_cast<uint64_t>(pack(capture.y[2 * w + 1])) << 32);
+      ref_mem[w] = tb::pack_pair(capture.v[2 * w], capture.v[2 * w + 1]);
+      obs_mem[w] = tb::pack_pair(capture.y[2 * w], capture.y[2 * w + 1]);
     }
   }
 
   std::vector<Iq> observation() const {
     std::vector<Iq> samples(kLen);
     for (int w = 0; w < kWords; ++w) {
-      samples[2 * w] = unpack(static_cast<uint32_t>(obs_mem[w]));
-      samples[2 * w + 1] = unpack(static_cast<uint32_t>(obs_mem[w] >> 32));
+      samples[2 * w] = tb::unpack_iq(static_cast<uint32_t>(obs_mem[w]));
+      samples[2 * w + 1] = tb::unpack_iq(static_cast<uint32_t>(obs_mem[w] >> 32));
     }
     return samples;
   }
@@ -462,13 +406,13 @@ struct Bench {
     }
     top->model_acc_valid = valid;
     for (int l = 0; l < kLanes; ++l) {
-      set_field(top->model_acc_re, kAccBits * l, kAccBits, acc_re[l]);
-      set_field(top->model_acc_im, kAccBits * l, kAccBits, acc_im[l]);
+      put_bits(top->model_acc_re, kAccBits * l, kAccBits, static_cast<uint64_t>(acc_re[l]));
+      put_bits(top->model_acc_im, kAccBits * l, kAccBits, static_cast<uint64_t>(acc_im[l]));
     }
     if (HMP_REAL_ARRAY && valid) {
       for (int l = 0; l < kLanes; ++l) {
-        expect(field(top->acc_re, kAccBits * l, kAccBits) == acc_re[l] &&
-                   field(top->acc_im, kAccBits * l, kAccBits) == acc_im[l],
+        expect(get_signed(top->acc_re, kAccBits * l, kAccBits) == acc_re[l] &&
+                   get_signed(top->acc_im, kAccBits * l, kAccBits) == acc_im[l],
                "array accumulator of lane " + std::to_string(l) + " differs from the interface definition");
       }
     }
@@ -479,12 +423,12 @@ struct Bench {
       issue.clear = top->mac_clear;
       for (int l = 0; l < kLanes; ++l) {
         const int lsb = kOperandBits * l;
-        const int64_t a_re = field(top->mac_a_re, lsb, kOperandBits);
-        const int64_t a_im = field(top->mac_a_im, lsb, kOperandBits);
-        const int64_t b_re = field(top->mac_b_re, lsb, kOperandBits);
-        const int64_t b_im = field(top->mac_b_im, lsb, kOperandBits);
-        const int64_t c_re = field(top->mac_c_re, lsb, kOperandBits);
-        const int64_t c_im = field(top->mac_c_im, lsb, kOperandBits);
+        const int64_t a_re = get_signed(top->mac_a_re, lsb, kOperandBits);
+        const int64_t a_im = get_signed(top->mac_a_im, lsb, kOperandBits);
+        const int64_t b_re = get_signed(top->mac_b_re, lsb, kOperandBits);
+        const int64_t b_im = get_signed(top->mac_b_im, lsb, kOperandBits);
+        const int64_t c_re = get_signed(top->mac_c_re, lsb, kOperandBits);
+        const int64_t c_im = get_signed(top->mac_c_im, lsb, kOperandBits);
         switch (top->mac_op) {
           case 0:
             issue.re[l] = a_re * b_re - a_im * b_im;
@@ -647,7 +591,7 @@ void check_result(Bench& bench, const Capture& capture, const Scene& scene, uint
                "alignment took " + std::to_string(cycles) + " cycles, budget " + std::to_string(kCycleBudget));
 
   const int frac = static_cast<int16_t>(bench.top->align_frac);
-  const Iq gain = unpack(bench.top->align_gain);
+  const Iq gain = tb::unpack_iq(bench.top->align_gain);
   bench.expect(frac == model.frac, "fraction " + std::to_string(frac) + ", specification " + std::to_string(model.frac));
   bench.expect(gain.i == model.gain_i && gain.q == model.gain_q,
                "gain (" + std::to_string(gain.i) + ", " + std::to_string(gain.q) + "), specification (" +
@@ -685,7 +629,9 @@ void check_result(Bench& bench, const Capture& capture, const Scene& scene, uint
     power += std::norm(reference[n]);
   }
   power /= model.n_last - model.n_first + 1;
-  const double gain_power = (double{model.gain_i} * model.gain_i + double{model.gain_q} * model.gain_q) / (4096.0 * 4096.0);
+  const double gain_power =
+      (static_cast<double>(model.gain_i) * model.gain_i + static_cast<double>(model.gain_q) * model.gain_q) /
+      (4096.0 * 4096.0);
   const double double_bound_db = 10.0 * std::log10(4.0 * (gain_power + 1.0) / 6.0 / power);
   const double truth_db = error_db(measured, truth, model.n_first, model.n_last);
   const double total_delay = delay + frac / 32768.0;
@@ -772,8 +718,28 @@ void test_gain_saturated(Bench& bench) {
   scene.level_y = 200.0;
   scene.rotation = 0.3;
   align_once(bench, scene);
-  const Iq gain = unpack(bench.top->align_gain);
+  const Iq gain = tb::unpack_iq(bench.top->align_gain);
   expect_stimulus(bench, gain.i == 32767, "a saturated gain");
+}
+
+// abort a run some cycles after it enters a state, false where the run never reaches it
+bool abort_in_state(Bench& bench, const Scene& scene, int state, uint64_t offset, const std::string& point) {
+  bench.load(make_capture(scene, bench.rng));
+  bench.start();
+  while (bench.running && bench.top->unit_state != state) {
+    bench.clock();
+  }
+  bench.run(offset);
+  if (!bench.running || bench.top->unit_state != state) {
+    bench.fail("abort point " + point + " missed");
+    if (bench.running) {
+      bench.wait_answer();
+    }
+    return false;
+  }
+  bench.abort();
+  bench.expect_quiet(80);
+  return true;
 }
 
 void test_abort(Bench& bench) {
@@ -789,24 +755,11 @@ void test_abort(Bench& bench) {
                           {5, 0}, {5, 1}, {5, 1500}, {6, 0}, {6, 700}, {7, 0}, {7, 20}, {8, 0}, {8, 1001}};
   int aborted = 0;
   for (const Point& point : points) {
-    const Scene scene = scene_at(-17.4);
-    bench.load(make_capture(scene, bench.rng));
-    bench.start();
-    while (bench.running && bench.top->unit_state != point.state) {
-      bench.clock();
-    }
     const uint64_t offset = point.offset * kLen / 4096;
-    bench.run(offset);
-    if (!bench.running || bench.top->unit_state != point.state) {
-      bench.fail("abort point " + std::to_string(point.state) + "+" + std::to_string(offset) + " missed");
-      if (bench.running) {
-        bench.wait_answer();
-      }
-      continue;
+    const std::string label = std::to_string(point.state) + "+" + std::to_string(offset);
+    if (abort_in_state(bench, scene_at(-17.4), point.state, offset, label)) {
+      ++aborted;
     }
-    bench.abort();
-    ++aborted;
-    bench.expect_quiet(80);
   }
   align_once(bench, scene_at(11.6));
   bench.note = std::to_string(aborted) + " aborts, then " + bench.note;
@@ -818,22 +771,10 @@ void test_abort_filter(Bench& bench) {
   constexpr int kStateFilter = 5;
   int aborted = 0;
   for (uint64_t offset = 2; offset < 6; ++offset) {
-    bench.load(make_capture(scene_at(-9.3), bench.rng));
-    bench.start();
-    while (bench.running && bench.top->unit_state != kStateFilter) {
-      bench.clock();
-    }
-    bench.run(offset);
-    if (!bench.running || bench.top->unit_state != kStateFilter) {
-      bench.fail("abort point filter+" + std::to_string(offset) + " missed");
-      if (bench.running) {
-        bench.wait_answer();
-      }
+    if (!abort_in_state(bench, scene_at(-9.3), kStateFilter, offset, "filter+" + std::to_string(offset))) {
       continue;
     }
-    bench.abort();
     ++aborted;
-    bench.expect_quiet(80);
     align_once(bench, scene_at(2.7 * static_cast<double>(offset)));
   }
   bench.note = std::to_string(aborted) + " aborts in the filter pass, last " + bench.note;
@@ -883,14 +824,7 @@ void test_random(Bench& bench) {
   bench.note = "largest delay error " + std::to_string(worst);
 }
 
-struct Test {
-  const char* name;
-  void (*body)(Bench&);
-  uint64_t seed;
-  bool random_init;
-};
-
-const Test kTests[] = {
+const tb::Test<Bench> kTests[] = {
     {"delay_0", [](Bench& b) { test_delay(b, 0.0); }, 1, false},
     {"delay_plus_40", [](Bench& b) { test_delay(b, 40.0); }, 2, false},
     {"delay_minus_40", [](Bench& b) { test_delay(b, -40.0); }, 3, false},
@@ -917,66 +851,7 @@ const Test kTests[] = {
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::vector<std::string> selected;
-  for (int k = 1; k < argc; ++k) {
-    const std::string arg = argv[k];
-    if (arg == "--test" && k + 1 < argc) {
-      selected.push_back(argv[++k]);
-    } else if (arg == "--cases" && k + 1 < argc) {
-      cases_path = argv[++k];
-    } else if (arg == "--list") {
-      for (const auto& test : kTests) {
-        std::printf("%s\n", test.name);
-      }
-      return 0;
-    } else {
-      std::fprintf(stderr, "unknown argument %s\n", arg.c_str());
-      return 2;
-    }
-  }
-
-  int passed = 0;
-  int failed = 0;
-  for (const auto& test : kTests) {
-    if (!selected.empty() && std::find(selected.begin(), selected.end(), test.name) == selected.end()) {
-      continue;
-    }
-    std::vector<std::string> errors;
-    std::string note;
-    try {
-      Bench bench(test.name, test.seed, test.random_init);
-      try {
-        test.body(bench);
-      } catch (const Abort& abort) {
-        bench.fail(std::string("aborted: ") + abort.what());
-      }
-      errors = bench.errors;
-      note = bench.note.empty() ? "" : ", " + bench.note;
-    } catch (const std::exception& error) {
-      errors.push_back(std::string("exception: ") + error.what());
-    }
-    const char* array = HMP_REAL_ARRAY ? "real array" : "array model";
-    if (errors.empty()) {
-      ++passed;
-      std::printf("PASS %s (CAPTURE_LEN %d, %s%s)\n", test.name, kLen, array, note.c_str());
-    } else {
-      ++failed;
-      std::printf("FAIL %s (CAPTURE_LEN %d, %s): %s%s\n", test.name, kLen, array, errors.front().c_str(),
-                  errors.size() > 1 ? (" (and " + std::to_string(errors.size() - 1) + " more in the cases file)").c_str()
-                                    : "");
-      std::ofstream file(cases_path, std::ios::app);
-      file << "failures of " << test.name << " (CAPTURE_LEN " << kLen << ", " << array << "):\n";
-      for (const auto& error : errors) {
-        file << "  " << error << "\n";
-      }
-      file << "\n";
-    }
-    std::fflush(stdout);
-  }
-  if (!selected.empty() && passed + failed != static_cast<int>(selected.size())) {
-    std::printf("unknown test name\n");
-    ++failed;
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  const std::string build =
+      "CAPTURE_LEN " + std::to_string(kLen) + (HMP_REAL_ARRAY ? ", real array" : ", array model");
+  return tb::run_tests(argc, argv, kTests, cases_path, build);
 }

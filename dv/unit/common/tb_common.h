@@ -51,19 +51,58 @@ inline hmp::Iq polar(double magnitude, double angle) {
   return hmp::Iq{clamp_sample(magnitude * std::cos(angle)), clamp_sample(magnitude * std::sin(angle))};
 }
 
+// two's complement value of the low bits
+inline int64_t wrap(int64_t value, int bits) {
+  const uint64_t mask = (bits == 64) ? ~0ULL : ((1ULL << bits) - 1);
+  uint64_t raw = static_cast<uint64_t>(value) & mask;
+  if (bits < 64 && (raw >> (bits - 1)) & 1) {
+    raw |= ~mask;
+  }
+  return static_cast<int64_t>(raw);
+}
+
+// fields of wide ports
+template <class Wide>
+void put_bits(Wide& port, int offset, int width, uint64_t value) {
+  for (int k = 0; k < width; ++k) {
+    const int bit = offset + k;
+    const uint32_t mask = 1u << (bit % 32);
+    if ((value >> k) & 1) {
+      port[bit / 32] |= mask;
+    } else {
+      port[bit / 32] &= ~mask;
+    }
+  }
+}
+
+template <class Wide>
+uint64_t get_bits(const Wide& port, int offset, int width) {
+  uint64_t value = 0;
+  for (int k = 0; k < width; ++k) {
+    const int bit = offset + k;
+    value |= static_cast<uint64_t>((port[bit / 32] >> (bit % 32)) & 1u) << k;
+  }
+  return value;
+}
+
+template <class Wide>
+int64_t get_signed(const Wide& port, int offset, int width) {
+  return wrap(static_cast<int64_t>(get_bits(port, offset, width)), width);
+}
+
 // Verilated testbench top with its own context, failures and note; random_init starts every
 // register from a random value of the seed.
 template <class Top>
 class BenchBase {
  public:
-  BenchBase(uint64_t seed, bool random_init) : rng(seed) {
+  BenchBase(uint64_t seed, bool random_init, const char* name = "tb") : rng(seed) {
     context = std::make_unique<VerilatedContext>();
     context->fatalOnError(false);
     if (random_init) {
       context->randReset(2);
       context->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
     }
-    top = std::make_unique<Top>(context.get(), "tb");
+    top = std::make_unique<Top>(context.get(), name);
   }
 
   ~BenchBase() {
@@ -161,7 +200,7 @@ int run_tests(int argc, char** argv, const Test<Bench> (&tests)[N], std::string&
                   errors.size() > 1 ? (" (and " + std::to_string(errors.size() - 1) + " more in the cases file)").c_str()
                                     : "");
       std::ofstream file(cases_path, std::ios::app);
-      file << "failures of " << test.name << ":\n";
+      file << "failures of " << test.name << " (" << build << "):\n";
       for (const auto& error : errors) {
         file << "  " << error << "\n";
       }

@@ -13,7 +13,7 @@
 #include <vector>
 
 #include "Vtb_gram.h"
-#include "../common/tb_coverage.h"
+#include "../common/tb_common.h"
 #include "verilated.h"
 
 #ifndef HMP_MEM_DEPTH
@@ -57,9 +57,10 @@ constexpr int kOpCorr = 2;
 
 std::string cases_path = "build/unit/cases/gram.txt";
 
-struct Abort : std::runtime_error {
-  using std::runtime_error::runtime_error;
-};
+using tb::Abort;
+using tb::get_signed;
+using tb::put_bits;
+using tb::wrap;
 
 struct Complex {
   int64_t re = 0;
@@ -69,39 +70,6 @@ struct Complex {
 
 std::string text(const Complex& value) {
   return "(" + std::to_string(value.re) + ", " + std::to_string(value.im) + ")";
-}
-
-int64_t wrap(int64_t value, int width) {
-  const uint64_t mask = (width == 64) ? ~0ULL : ((1ULL << width) - 1);
-  uint64_t bits = static_cast<uint64_t>(value) & mask;
-  if (width < 64 && (bits >> (width - 1)) & 1) {
-    bits |= ~mask;
-  }
-  return static_cast<int64_t>(bits);
-}
-
-// wide port helpers
-template <typename Wide>
-void put_bits(Wide& port, int offset, int width, uint64_t value) {
-  for (int k = 0; k < width; ++k) {
-    const int bit = offset + k;
-    const uint32_t mask = 1u << (bit % 32);
-    if ((value >> k) & 1) {
-      port[bit / 32] |= mask;
-    } else {
-      port[bit / 32] &= ~mask;
-    }
-  }
-}
-
-template <typename Wide>
-uint64_t get_bits(const Wide& port, int offset, int width) {
-  uint64_t value = 0;
-  for (int k = 0; k < width; ++k) {
-    const int bit = offset + k;
-    value |= static_cast<uint64_t>((port[bit / 32] >> (bit % 32)) & 1) << k;
-  }
-  return value;
 }
 
 // ---------------------------------------------------------------------------
@@ -139,10 +107,7 @@ uint32_t floor_sqrt(uint64_t value) {
   return static_cast<uint32_t>(root);
 }
 
-struct Sample {
-  int32_t i = 0;
-  int32_t q = 0;
-};
+using Sample = hmp::Iq;
 
 struct Scale {
   int peak = 0;
@@ -240,29 +205,9 @@ Reference reference_model(const std::vector<Sample>& y, const std::vector<Sample
 
 // ---------------------------------------------------------------------------
 
-class Bench {
+class Bench : public tb::BenchBase<Vtb_gram> {
  public:
-  Bench(const std::string& name, uint64_t seed, bool random_init) : name_(name), rng(seed) {
-    context = std::make_unique<VerilatedContext>();
-    context->fatalOnError(false);
-    if (random_init) {
-      context->randReset(2);
-      context->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
-    }
-    top = std::make_unique<Vtb_gram>(context.get(), "tb");
-    clear_inputs();
-  }
-
-  ~Bench() {
-    top->final();
-    tb::write_coverage(context.get());
-  }
-
-  void fail(const std::string& message) {
-    if (errors.size() < 40) {
-      errors.push_back(message);
-    }
-  }
+  Bench(const std::string&, uint64_t seed, bool random_init) : BenchBase(seed, random_init) { clear_inputs(); }
 
   void expect(bool condition, const std::string& message) {
     if (!condition) {
@@ -359,18 +304,11 @@ class Bench {
     top->load_enable = 1;
     top->load_obs = observation ? 1 : 0;
     for (int w = 0; w < kWords; ++w) {
-      const uint64_t low = pack(samples[2 * w]);
-      const uint64_t high = pack(samples[2 * w + 1]);
       top->load_addr = w;
-      top->load_data = low | (high << 32);
+      top->load_data = tb::pack_pair(samples[2 * w], samples[2 * w + 1]);
       cycle();
     }
     top->load_enable = 0;
-  }
-
-  static uint64_t pack(const Sample& sample) {
-    return static_cast<uint64_t>(static_cast<uint16_t>(sample.i)) |
-           (static_cast<uint64_t>(static_cast<uint16_t>(sample.q)) << 16);
   }
 
   // gram ram through the solve port, one read a cycle
@@ -384,8 +322,8 @@ class Bench {
       top->clk = 0;
       top->eval();
       if (k >= 2) {
-        values[k - 2].re = wrap(static_cast<int64_t>(get_bits(top->solve_rdata, 0, 48)), 48);
-        values[k - 2].im = wrap(static_cast<int64_t>(get_bits(top->solve_rdata, 48, 48)), 48);
+        values[k - 2].re = get_signed(top->solve_rdata, 0, 48);
+        values[k - 2].im = get_signed(top->solve_rdata, 48, 48);
       }
       cycle();
     }
@@ -475,12 +413,6 @@ class Bench {
     return elapsed;
   }
 
-  std::unique_ptr<VerilatedContext> context;
-  std::unique_ptr<Vtb_gram> top;
-  std::string name_;
-  std::mt19937_64 rng;
-  std::vector<std::string> errors;
-  std::string note;
   uint64_t cycles = 0;
   uint64_t watchdog = 20'000'000;
   int done_count = 0;
@@ -732,10 +664,8 @@ void test_array(Bench& bench) {
     }
     if (have_visible) {
       for (int lane = 0; lane < kLanes; ++lane) {
-        const Complex got{wrap(static_cast<int64_t>(get_bits(bench.top->mac_acc_re, lane * kAccWidth, kAccWidth)),
-                               kAccWidth),
-                          wrap(static_cast<int64_t>(get_bits(bench.top->mac_acc_im, lane * kAccWidth, kAccWidth)),
-                               kAccWidth)};
+        const Complex got{get_signed(bench.top->mac_acc_re, lane * kAccWidth, kAccWidth),
+                          get_signed(bench.top->mac_acc_im, lane * kAccWidth, kAccWidth)};
         if (!(got == last_visible[lane])) {
           bench.fail("lane " + std::to_string(lane) + " accumulator " + text(got) + ", expected " +
                      text(last_visible[lane]) + " at cycle " + std::to_string(bench.cycles));
@@ -938,89 +868,22 @@ void test_random_init(Bench& bench) {
   run_signal(bench, Signal::uniform, 9, kCapture - 10, "random initial state");
 }
 
-struct Test {
-  const char* name;
-  uint64_t seed;
-  bool random_init;
-  void (*body)(Bench&);
-};
-
-const Test kTests[] = {
-    {"reset_vectors", 1, false, test_reset_vectors},
-    {"windows", 2, false, test_windows},
-    {"array", 3, false, test_array},
-    {"accum_random", 4, false, test_accum_random},
-    {"accum_full_scale", 5, false, test_accum_full_scale},
-    {"accum_small", 6, false, test_accum_small},
-    {"accum_gaussian_edges", 7, false, test_accum_gaussian_edges},
-    {"accum_degenerate", 8, false, test_accum_degenerate},
-    {"abort", 9, false, test_abort},
-    {"random_init", 10, true, test_random_init},
+const tb::Test<Bench> kTests[] = {
+    {"reset_vectors", test_reset_vectors, 1, false},
+    {"windows", test_windows, 2, false},
+    {"array", test_array, 3, false},
+    {"accum_random", test_accum_random, 4, false},
+    {"accum_full_scale", test_accum_full_scale, 5, false},
+    {"accum_small", test_accum_small, 6, false},
+    {"accum_gaussian_edges", test_accum_gaussian_edges, 7, false},
+    {"accum_degenerate", test_accum_degenerate, 8, false},
+    {"abort", test_abort, 9, false},
+    {"random_init", test_random_init, 10, true},
 };
 
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::vector<std::string> selected;
-  for (int k = 1; k < argc; ++k) {
-    const std::string arg = argv[k];
-    if (arg == "--test" && k + 1 < argc) {
-      selected.push_back(argv[++k]);
-    } else if (arg == "--cases" && k + 1 < argc) {
-      cases_path = argv[++k];
-    } else if (arg == "--list") {
-      for (const auto& test : kTests) {
-        std::printf("%s\n", test.name);
-      }
-      return 0;
-    } else {
-      std::fprintf(stderr, "unknown argument %s\n", arg.c_str());
-      return 2;
-    }
-  }
-
-  int passed = 0;
-  int failed = 0;
-  for (const auto& test : kTests) {
-    if (!selected.empty() && std::find(selected.begin(), selected.end(), test.name) == selected.end()) {
-      continue;
-    }
-    std::vector<std::string> errors;
-    std::string note;
-    try {
-      Bench bench(test.name, test.seed, test.random_init);
-      try {
-        test.body(bench);
-      } catch (const Abort& abort) {
-        bench.fail(std::string("aborted: ") + abort.what());
-      }
-      errors = bench.errors;
-      note = bench.note.empty() ? "" : ", " + bench.note;
-    } catch (const std::exception& error) {
-      errors.push_back(std::string("exception: ") + error.what());
-    }
-    if (errors.empty()) {
-      ++passed;
-      std::printf("PASS %s (MEM_DEPTH %d, CAPTURE_LEN %d%s)\n", test.name, kDepth, kCapture, note.c_str());
-    } else {
-      ++failed;
-      std::printf("FAIL %s (MEM_DEPTH %d, CAPTURE_LEN %d): %s%s\n", test.name, kDepth, kCapture,
-                  errors.front().c_str(),
-                  errors.size() > 1 ? (" (and " + std::to_string(errors.size() - 1) + " more in the cases file)").c_str()
-                                    : "");
-      std::ofstream file(cases_path, std::ios::app);
-      file << "failures of " << test.name << " (MEM_DEPTH " << kDepth << ", CAPTURE_LEN " << kCapture << "):\n";
-      for (const auto& error : errors) {
-        file << "  " << error << "\n";
-      }
-      file << "\n";
-    }
-    std::fflush(stdout);
-  }
-  if (!selected.empty() && passed + failed != static_cast<int>(selected.size())) {
-    std::printf("unknown test name\n");
-    ++failed;
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  const std::string build = "MEM_DEPTH " + std::to_string(kDepth) + ", CAPTURE_LEN " + std::to_string(kCapture);
+  return tb::run_tests(argc, argv, kTests, cases_path, build);
 }

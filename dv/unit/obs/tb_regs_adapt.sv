@@ -2,8 +2,11 @@ module tb_regs_adapt;
 
   import hmp_pkg::*;
 
-  localparam int unsigned CAPTURE_LEN = 1024;
+  localparam int unsigned NUM_CARRIERS = 2;
   localparam int unsigned MEM_DEPTH = 4;
+  localparam int unsigned LUT_ENTRIES = 32;
+  localparam int unsigned NUM_CPG = 4;
+  localparam int unsigned CAPTURE_LEN = 1024;
   localparam int unsigned WINDOW_DELAY = 3;
 
   logic clk = 1'b0;
@@ -22,89 +25,25 @@ module tb_regs_adapt;
   logic pslverr;
   logic irq;
 
-  hmp_car_cfg_if car_cfg (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_cfr_cfg_if cfr1_cfg (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_cfr_cfg_if cfr2_cfg (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_dpd_cfg_if dpd_cfg (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_guard_cfg_if guard_cfg (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_win_if lut_win (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_win_if pulse1_win (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_win_if pulse2_win (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_adapt_cfg_if adapt_cfg (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_win_if coef_win (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_win_if cap_win (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_win_if gram_win (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  logic frame_strobe = 1'b0;
 
-  hmp_regs #(
-      .NUM_CARRIERS(2),
-      .MEM_DEPTH(MEM_DEPTH),
-      .LUT_ENTRIES(32),
-      .NUM_CPG(4),
-      .CAPTURE_LEN(CAPTURE_LEN)
-  ) u_regs (
-      .clk(clk),
-      .rst_n(rst_n),
-      .paddr(paddr),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(3'd0),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr),
-      .irq(irq),
-      .frame_strobe(1'b0),
-      .car_cfg(car_cfg),
-      .cfr1_cfg(cfr1_cfg),
-      .cfr2_cfg(cfr2_cfg),
-      .dpd_cfg(dpd_cfg),
-      .guard_cfg(guard_cfg),
-      .lut_win(lut_win),
-      .pulse1_win(pulse1_win),
-      .pulse2_win(pulse2_win),
-      .adapt_cfg(adapt_cfg),
-      .coef_win(coef_win),
-      .cap_win(cap_win),
-      .gram_win(gram_win)
-  );
+  // transmit units idle
+  wire [1:0] underflow = '0;
+  wire [1:0] cfr_clip = '0;
+  wire [1:0] table_error = '0;
+  wire [1:0] table_valid = '0;
+  wire dpd_stale = 1'b0;
+  wire dpd_active_valid = 1'b1;
+  wire [1:0] dpd_saturated = '0;
+  wire dpd_commit_done = 1'b0;
+  wire dpd_swap_mark = 1'b0;
+  wire dpd_out_valid = rst_n;
+  wire guard_trip = 1'b0;
+  wire guard_hist_done = 1'b0;
+  wire guard_hist_busy = 1'b0;
+  wire [31:0] guard_count = '0;
+
+  `include "tb_regs_dut.svh"
 
   int errors = 0;
   longint cycle = 0;
@@ -114,78 +53,6 @@ module tb_regs_adapt;
     errors++;
     $display("error at cycle %0d: %s", cycle, message);
   endtask
-
-  // units around the register file
-  logic adapt_busy = 1'b0;
-  logic build_busy = 1'b0;
-  phase_e phase = PHASE_IDLE;
-  reject_e reason = REJECT_NONE;
-  logic adapt_done = 1'b0;
-  logic adapt_reject = 1'b0;
-  logic restart = 1'b0;
-  logic capture_start = 1'b0;
-  logic guard_tripped = 1'b0;
-  logic guard_muted = 1'b0;
-
-  assign car_cfg.underflow = '0;
-  assign cfr1_cfg.clip = 1'b0;
-  assign cfr1_cfg.table_error = 1'b0;
-  assign cfr1_cfg.table_valid = 1'b0;
-  assign cfr2_cfg.clip = 1'b0;
-  assign cfr2_cfg.table_error = 1'b0;
-  assign cfr2_cfg.table_valid = 1'b0;
-  assign dpd_cfg.swap_ack = dpd_cfg.swap_req;
-  assign dpd_cfg.stale = 1'b0;
-  assign dpd_cfg.active_valid = 1'b1;
-  assign dpd_cfg.saturated = '0;
-  assign dpd_cfg.commit_done = 1'b0;
-  assign dpd_cfg.swap_mark = 1'b0;
-  assign dpd_cfg.out_valid = rst_n;
-  assign guard_cfg.tripped = guard_tripped;
-  assign guard_cfg.muted = guard_muted;
-  assign guard_cfg.ramping = 1'b0;
-  assign guard_cfg.unity = !guard_tripped && !guard_muted;
-  assign guard_cfg.cause = '0;
-  assign guard_cfg.trip = 1'b0;
-  assign guard_cfg.hist_done = 1'b0;
-  assign guard_cfg.hist_busy = 1'b0;
-  assign guard_cfg.hist_stamp = '0;
-  assign guard_cfg.hist_bins = '0;
-  assign guard_cfg.trip_count = '0;
-  assign guard_cfg.sat_count = '0;
-  assign guard_cfg.clip_count = '0;
-  assign lut_win.ack = lut_win.req;
-  assign lut_win.err = 1'b0;
-  assign lut_win.rdata = '0;
-  assign pulse1_win.ack = pulse1_win.req;
-  assign pulse1_win.err = 1'b0;
-  assign pulse1_win.rdata = '0;
-  assign pulse2_win.ack = pulse2_win.req;
-  assign pulse2_win.err = 1'b0;
-  assign pulse2_win.rdata = '0;
-
-  assign adapt_cfg.adapt_busy = adapt_busy;
-  assign adapt_cfg.build_busy = build_busy;
-  assign adapt_cfg.phase = phase;
-  assign adapt_cfg.iteration = 8'd3;
-  assign adapt_cfg.adapt_done = adapt_done;
-  assign adapt_cfg.adapt_reject = adapt_reject;
-  assign adapt_cfg.reason = reason;
-  assign adapt_cfg.restart = restart;
-  assign adapt_cfg.capture_start = capture_start;
-  assign adapt_cfg.capture_power = 28'h0ABCDEF;
-  assign adapt_cfg.capture_peak = 28'h1234567;
-  assign adapt_cfg.capture_sat = 16'd77;
-  for (genvar slot = 0; slot < 7; slot++) begin : g_cycles
-    assign adapt_cfg.cycles[slot] = 32'h1000 + slot;
-  end
-  assign adapt_cfg.align_delay = -8'sd5;
-  assign adapt_cfg.align_frac = 16'sh1234;
-  assign adapt_cfg.align_gain = 32'h0800_0FFF;
-  assign adapt_cfg.n_first = 12'd9;
-  assign adapt_cfg.n_last = 12'd1000;
-  assign adapt_cfg.prescale = 20'h54321;
-  assign adapt_cfg.vec_init = 1'b0;
 
   // window owners answer after a fixed delay with the address in the data
   for (genvar port = 0; port < 3; port++) begin : g_owner
@@ -312,6 +179,21 @@ module tb_regs_adapt;
     logic [31:0] data;
     logic error;
     longint stamp;
+
+    // sequencer results read back over apb
+    iteration = 8'd3;
+    capture_power = 28'h0ABCDEF;
+    capture_peak = 28'h1234567;
+    capture_sat = 16'd77;
+    for (int slot = 0; slot < 7; slot++) begin
+      cycles[slot] = 32'h1000 + slot;
+    end
+    align_delay = -8'sd5;
+    align_frac = 16'sh1234;
+    align_gain = 32'h0800_0FFF;
+    n_first = 12'd9;
+    n_last = 12'd1000;
+    prescale = 20'h54321;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

@@ -194,5 +194,5 @@ on a clean clone on an 8-core machine.
 | G_out 0.8 and 1.0 are compared by their figures, not in one test. | `adapt_gout_08` and `adapt_one_carrier` each check their own improvement and double-precision margin; no test asserts the difference between the two. |
 | The Gram window is not compared after a run. | The solve factors the matrix in place, so the harness checks the coefficients instead; the Gram words are checked bit-exactly in the `hmp_gram` unit testbench. |
 | `hmp_regs` (929 lines), `hmp_align` and `hmp_solve` are past the 600-line split guideline. | Not split in this round. |
-| Testbench code is repeated between `tb_align.cpp`, `tb_gram.cpp` and the shared helper header, between `tb_regs_adapt.sv` and `tb_regs.sv`, and the formal wrappers repeat the interface instances and connections of the unit testbenches and of each other. | Found by the duplicates check; not merged in this round. |
+| The formal wrappers repeat the interface instances and connections of the unit testbenches and of each other. | Found by the duplicates check; not merged in this round. |
 | `make pnr` has not run. | The layout configuration, the macro power grid and the report script are prepared; a flat layout of the whole design takes many hours on these machines, where about 30,000 cells route in an hour, and waits for the area and timing work. |
