@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked concrete cases through it. A second review of the plan added the
 cases S1 to S4. Each row gives the failing case, its severity, the fix and the
-test or run that covers it.
+test or run that covers it. A test is named as in the test list, a unit
+testbench case together with its testbench, and a run by its make target.
 
 First review
 ------------
@@ -24,8 +25,10 @@ First review
        is removed, and at 0.5 ACLR gets worse.
      - serious
      - The capture reference is the branch sum ``v`` before ``G_out``.
-     - ``adapt_gout_08`` and ``adapt_one_carrier`` (each meets the
-       improvement target and the 2 dB margin on its own)
+     - ``adapt_one_carrier`` and ``adapt_gout_08`` each meet the 15 dB
+       improvement and the 2 dB margin to the double-precision model, and
+       ``adapt_gout_08`` also ends within 2 dB of the double-precision model
+       at unity ``G_out``
    * - R2
      - A commit that switched every unit in the same clock left about 190
        old-level samples between the carrier unit and CFR stage 2 facing the
@@ -33,29 +36,40 @@ First review
      - serious
      - A commit marker travels with the stream and each unit switches on the
        marked sample. Committed registers refuse writes until COMMIT_DONE.
-     - ``commit_all``, register file unit test ``commit_refusals`` (present)
+     - ``commit_all``, ``min_commit_all`` and ``max_commit_all`` commit gains,
+       thresholds, pulse tables, NCO words and ``G_out`` in one frame and
+       stay bit-exact with the model's clip counts. Register file testbench
+       case ``commit_refusals``.
    * - R3
      - Checking diagonally loaded coefficients against plain least squares
        misses the -40 dB target by a wide margin.
      - serious
      - The reference is the least-squares solution of the same regularized
        problem on the same aligned capture.
-     - coefficient check in every checked iteration of ``adapt_*``
+     - coefficient check at -40 dB in every iteration of
+       ``adapt_one_carrier``, ``min_adapt_one_carrier``,
+       ``mid_adapt_one_carrier``, ``max_adapt_one_carrier``,
+       ``adapt_pa_step``, ``adapt_low_drive`` and ``adapt_very_low_drive``
    * - R4
      - An unscaled 18-bit basis keeps too few bits in the highest orders, and
        a 24-bit solve mantissa gives only -22 dB coefficient error.
      - serious
      - Power-of-two prescale per basis order, mantissas of at least 32 bits.
-     - coefficient check, solve unit tests ``ill_conditioned`` and
-       ``constant_envelope``
+     - the coefficient check of R3, solve testbench cases
+       ``ill_conditioned`` and ``constant_envelope``
    * - R5
      - ABORT or a guard trip could not stop a running phase, and a trip in the
        clock of the swap acknowledge reported a reject for a live LUT.
      - serious
      - Abort and abort acknowledge in the phase handshake, windows freed only
        after it, and the sequencer alone grants the swap.
-     - ``min_adapt_abort_*`` in each phase, ``min_adapt_abort_after_grant``
-       and ``min_adapt_guard_grant``
+     - ``min_adapt_abort_wait``, ``min_adapt_abort_capture``,
+       ``min_adapt_abort_align``, ``min_adapt_abort_accum``,
+       ``min_adapt_abort_solve`` and ``min_adapt_abort_build``, each followed
+       by a checked iteration. ``min_adapt_abort_after_grant``,
+       ``min_adapt_guard_trip_grant`` (a guard trip on each cycle around the
+       swap request) and ``min_adapt_guard_grant`` (a mute before and after
+       the grant).
    * - R6
      - LUT_SWAP and BUILD could bypass a reject, swapping a rejected or half
        built bank into use.
@@ -63,22 +77,29 @@ First review
      - Stale mark on a rejected or aborted build, LUT_SWAP refused while stale
        or busy, BUILD refused while busy.
      - ``lut_refusals`` for the stale rules, ``adapt_refusals`` for the run
-       and build rules, ``adapt_lut_overflow`` for LUT_SWAP after a rejected
-       build
+       and build rules, ``adapt_lut_overflow`` and ``adapt_gain_bound`` for
+       LUT_SWAP after a rejected build and for a reject that swaps nothing
    * - R7
      - Pulse-table writes pending at a commit left generator copies with
        different tables, and a partly written table mixed two generations.
      - serious
      - Writes refused while a commit is armed or in flight, and a table flips
        only when every word was written since the previous commit.
-     - ``table_commit``, ``table_partial`` and the CFR stage unit tests
-       (present)
+     - ``pulse_tables``, ``min_pulse_tables`` and ``max_pulse_tables``
+       (writes refused while a commit is armed, a partial table that does not
+       flip), CFR stage testbench cases ``apb_race``, ``commit_in_flight``
+       and ``partial_table``
    * - R8
      - Two 18 MHz carriers do not fit the 30.72 Msample/s composite.
      - serious
      - The specification limits the occupied bands after NCO offset to
-       ±13.5 MHz.
-     - ``two_carrier`` and ``retune`` at the edge of the limit (present)
+       ±13.5 MHz, narrowed to ±10.5 MHz by A2.
+     - ``two_carrier_cfr_target`` (two 9 MHz carriers at ±6 MHz, on the
+       edge of the limit, meet the PAPR and EVM targets), ``two_carrier``,
+       ``max_two_carrier``, ``two_carrier_retune`` and
+       ``two_carrier_retune_late`` (bit-exact and the filter check),
+       ``adapt_two_carrier`` (ACLR within 2 dB of the double-precision
+       model). No test checks EVM or ACLR after a retune.
    * - R9
      - The area estimate left out about 180 transmit multipliers.
      - serious
@@ -89,42 +110,52 @@ First review
      - Unbounded TDD restarts hung a run without an interrupt.
      - minor
      - RESTART_LIMIT rejects the iteration.
-     - ``adapt_short_bursts`` and ``adapt_restart_limit``
+     - ``adapt_short_bursts`` and ``adapt_restart_limit`` (reject with
+       RESTART_LIMIT), ``min_adapt_tdd_restart``
    * - R11
      - A mute or a ramp-up during a capture biased the fit.
      - minor
      - Capture waits for unity guard gain, and a mute rejects the iteration.
-     - ``adapt_mute_capture`` and ``min_adapt_guard_grant``
+     - ``adapt_mute_capture`` (a mute during a capture rejects, and a run
+       started during the ramp waits for unity gain) and
+       ``min_adapt_guard_grant``
    * - R12
      - A threshold change between qualification and scaling could give a
        negative pulse amplitude.
      - minor
      - The threshold travels with the peak.
-     - ``commit_all`` and the CFR stage unit tests (present)
+     - ``commit_all``, CFR stage testbench case ``commit_in_flight`` (a new
+       threshold with peaks on both sides of the marker)
    * - R13
      - A histogram after the actuator moves the 0.01% point of the CFR target.
      - minor
      - The CFR target is measured on the stage-2 output and the histogram has
        a source select.
-     - ``one_carrier_cfr_target``, ``hist_gap`` and the guard unit tests
-       (present)
+     - ``one_carrier_cfr_target`` (target at the stage-2 output),
+       ``hist_gap`` (histograms from both sources), guard testbench cases
+       ``hist_gap`` and ``hist_restart``
    * - R14
      - ``c_cur`` had no reset value.
      - minor
      - Identity at reset, and firmware builds the identity LUT before ENABLE.
-     - ``adapt_reset`` and ``min_adapt_reset``
+     - ``adapt_reset`` and ``min_adapt_reset`` (``c_cur`` and ``c_new`` read
+       as identity after reset)
    * - R15
      - The Gram RAM could not hold 560 entries of 96 bits, and four lags per
        pass missed the alignment budget.
      - minor
      - Three 1024x32 macros, eight lags per pass.
-     - ``adapt_phase_cycles``, gram and align unit tests (cycle budgets)
+     - ``make synth`` (three 1P 1024x32 Gram macros), ``adapt_phase_cycles``,
+       Gram testbench case ``accum_random`` and the budget check of every
+       completed alignment in the alignment testbench (for example
+       ``delay_plus_63``)
    * - R16
      - The pulse start parity was stated the wrong way round, and the clip
        counters had two owners.
      - minor
      - Wording fixed, and the guard owns the clip counters.
-     - guard unit test ``clear_same_cycle`` (present)
+     - guard testbench case ``clear_same_cycle`` and ``counters`` for the
+       clip counters. The wording needs no test.
 
 Second review
 -------------
@@ -162,7 +193,8 @@ Second review
        constant-envelope capture is accepted.
      - serious
      - The limit is a multiple, greater than one, of the loading term.
-     - ``min_adapt_constant_envelope``
+     - ``min_adapt_constant_envelope``, solve testbench case
+       ``constant_envelope``
    * - S4
      - A BUILD rejected by the gain check left its coefficients in ``c_cur``,
        and the next damped update blended half of them into a LUT that went
@@ -194,16 +226,20 @@ that cannot be met as written.
      - Entry and fraction widths are chosen from a model sweep against the
        linearization target and its 2 dB margin, then fixed in the
        specification and model.
-     - ``make width-sweep-act`` (recorded, 16-bit entries kept), ``make
-       synth`` per unit
+     - ``make width-sweep-act`` (14-bit entries and a 4-bit fraction, with
+       the tables in the design document), ``make synth`` per unit. The sweep
+       of the 16-entry build misses the 2 dB margin on the strong PA, which
+       is a known issue.
    * - A2
      - A ±13.5 MHz composite needs about 150 interpolator taps and 0.55 to
        0.7 mm² of constant-filter adders.
      - serious
      - The composite limit is ±10.5 MHz and the interpolator stops from
        20.22 MHz.
-     - filter check of the coefficients, two-carrier tests at the new edge,
-       ``make synth`` per unit
+     - ``one_carrier`` and ``two_carrier`` (filter check of both coefficient
+       tables against the specified response and of the outputs against
+       ``upfirdn``), ``two_carrier_cfr_target`` at the new edge, ``make
+       synth`` per unit
    * - A3
      - Alignment, accumulation and the solve each need their own arithmetic,
        which together exceeds their area lines, and ``c_cur`` in flops alone
@@ -212,13 +248,13 @@ that cannot be met as written.
      - The phases share the four complex MACs of ``hmp_gram`` under one
        0.64 mm² line, and the coefficient vectors live in spare Gram RAM
        words.
-     - ``make synth`` per unit, cycle count per phase in the adaptation tests
+     - ``make synth`` per unit, ``adapt_phase_cycles``
    * - A4
      - The guard's ramp, squarers, window accumulators and histogram exceed
        its 0.12 mm² line.
      - serious
      - The guard line is 0.20 mm², and the histogram bins stay in flops.
-     - ``make synth`` per unit
+     - ``make unit-area UNIT=u_guard``, ``make synth`` per unit
    * - A5
      - Dropping resets saves no area in this library, and fewer flops save
        only about 0.45 mm².
@@ -254,9 +290,9 @@ reviewed for lines that the named structure changes cannot reach.
      - Basis generation forms ``conj(y_b) y_b'`` once per branch pair and
        sample and scales it by the real power product. The array keeps its 16
        real multipliers.
-     - ``make unit-area UNIT=u_gram``, the -40 dB coefficient check and the
-       phase cycle counts of ``adapt_phase_cycles``. The basis rebuild is not
-       built yet and is listed as a known issue.
+     - ``make unit-area UNIT=u_gram``, the coefficient check of R3 and
+       ``adapt_phase_cycles``. The basis rebuild is not built yet and is
+       listed as a known issue.
    * - B2
      - The actuator's latch banks, read multiplexers, about 40 multipliers and
        a minimal pipeline leave a floor of about 1.65 mm² against its 1.55 mm²
@@ -266,8 +302,8 @@ reviewed for lines that the named structure changes cannot reach.
        ``x(n)``, six multipliers fewer, and the plan names pipeline depth and
        hold multiplexers for the rest of the gap.
      - ``make unit-area UNIT=u_dpd_act`` (2.073 to 1.267 mm²), the actuator
-       unit testbench and ``one_carrier_pa``, ``one_carrier_pa_strong`` and
-       ``adapt_one_carrier`` in ``make test``
+       testbench and ``one_carrier_pa``, ``one_carrier_pa_strong`` and
+       ``adapt_one_carrier``
    * - B3
      - Adder bits were priced at 45 µm², which overstated the filter cuts, and
        one NCO table port cannot give eight lookups in five clocks.
@@ -275,8 +311,8 @@ reviewed for lines that the named structure changes cannot reach.
      - Constant-add bits are priced near 28 µm², and the shared NCO table is
        an octant table that returns sine and cosine in one word, sized to the
        specified spur level.
-     - ``check_filters.py`` in ``make test``, ``nco_spur`` and
-       ``min_nco_spur``, ``make unit-area UNIT=u_carrier`` (0.776 to
+     - the filter check of ``one_carrier`` and ``two_carrier``, ``nco_spur``
+       and ``min_nco_spur``, ``make unit-area UNIT=u_carrier`` (0.776 to
        0.447 mm²)
    * - B4
      - A histogram bin register file needs two read-modify-writes a clock and
