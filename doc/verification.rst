@@ -478,44 +478,82 @@ Formal proofs
 
 ``make formal`` proves the properties below with SymbiYosys on wrappers in
 ``dv/formal`` that read the RTL through Yosys ``read_slang``. Each property is
-also a concurrent assertion in the unit's bound checker. A wrapper checks one
+also a concurrent assertion in the unit's bound checker, and only the
+induction helpers of the wrappers are not repeated there. A wrapper checks one
 unit from the first cycle after a reset with free inputs, except for the rules
-of its neighbours, which their own wrappers prove. Datapath registers on gated
-clocks are cut into free values, so control is proved for any datapath value.
-The run takes about 2 minutes on four cores and CI runs it.
+of its neighbours, which their own wrappers prove. Datapath registers are cut
+into free values (the registers on gated clocks, and the wide arithmetic of the
+solve, the LUT build and the peak scale unit), so control is proved for any
+datapath value. Every proof but one is a full proof by k-induction, and an
+induction that does not close fails the run, as does a failed base case.
+CI runs ``make formal``.
 
-=============  ================================================================  ==================  =========
-unit           property                                                          mode                result
-=============  ================================================================  ==================  =========
-hmp_adapt_seq  one phase unit at a time owns the array and the Gram RAM, in its  k-induction, 8      pass
-               own phase; a grant follows a passing build, never an abort, trip
-               or reject of the iteration; ABORT rejects within 72 cycles
-hmp_align,     abort acknowledged within 64 cycles, answers only to a start,     k-induction, 12,    pass
-hmp_gram,      array and RAM used only while started (for ``hmp_solve`` only     12, 24 and 6
-hmp_lutgen,    the abort and answer rules)
-hmp_solve
-hmp_gram       array and Gram RAM serve exactly the running phase's client       k-induction, 12     pass
-hmp_dpd_act    no shadow write in a copy cycle, swap mark on the first pair      k-induction, 8      pass
-               read after the copy
-hmp_lut_array  the active bank changes only in a copy cycle, to that cycle's     bounded, 24 cycles  pass
-               shadow bank (every reachable state lies within 14 cycles)
-hmp_regs       a commit starts only at a frame strobe edge after arming, and no  k-induction, 8      pass
+=============  ==================================================================  ==================  =======
+unit           property                                                            mode                time
+=============  ==================================================================  ==================  =======
+hmp_adapt_seq  One phase unit at a time owns the array and the Gram RAM, and only  k-induction, 8      5 s
+               in its own phase. A grant follows a passing build and never an
+               abort, trip or reject of the iteration. ABORT rejects within 72
+               cycles.
+hmp_align      The phase rules: an abort is acknowledged within 64 cycles, a done  k-induction, 12     7 s
+               or reject answers only a start, and the array and RAM ports are
+               used only between a start and its answer.
+hmp_gram       The phase rules, and the array and the Gram RAM serve exactly the   k-induction, 12     60 s
+               running phase's client.
+hmp_solve      The phase rules. The induction helpers fix a group's result at      k-induction, 12     52 s
+               ``RAM_READ_LATENCY + MAC_LATENCY + 5`` cycles after its last
+               product (a pivot one cycle earlier) and equate the outstanding
+               count with the groups in flight.
+hmp_lutgen     The phase rules, and a build start is answered by done, reject or   k-induction, 12     17 s
+               abort acknowledge within ``7 MEM_DEPTH LUT_ENTRIES + 23`` cycles
+               (247 here). The swap request is held until its acknowledge, and no
+               shadow write follows the request or the grant.
+hmp_dpd_act    No shadow write in a copy cycle, and the swap mark on the first     k-induction, 8      9 s
+               pair read after the copy.
+hmp_lut_array  The active bank changes only in a copy cycle, to that cycle's       bounded, 24 cycles  23 s
+               shadow bank, and reads return the active bank.
+hmp_regs       A commit starts only at a frame strobe edge after arming, and no    k-induction, 8      2 s
                committed register or pulse-table word is written while armed or
-               in flight
-hmp_cfr_peak   one start per clock to the lowest free generator, never within    k-induction, 132    pass
-               129 clocks of its last, every peak starts a pulse or is clipped
-hmp_guard      the gain falls only on the ramp to mute, ``pa_mute`` only at      k-induction, 8      pass
-               zero gain while tripped, with zero DAC words, and in reset
-=============  ================================================================  ==================  =========
+               in flight.
+hmp_cfr_peak   One start per clock to the lowest free generator, never within 129  k-induction, 8      3, 4 and 4 s
+               clocks of its last start, and every peak starts a pulse or is
+               clipped and counted. Proved at NUM_CPG 2, 4 and 8.
+hmp_guard      The gain falls only on the ramp to mute, and ``pa_mute`` is         k-induction, 8      11 s
+               asserted only at zero gain while tripped, with zero DAC words, or
+               in reset.
+=============  ==================================================================  ==================  =======
 
-The proofs run at the smallest parameters (NUM_CPG 2, MEM_DEPTH 2,
-LUT_ENTRIES 16, CAPTURE_LEN 1024) and four LUT entries for the latch array.
-Not proved: the array and Gram RAM use of ``hmp_solve``, whose induction needs
-invariants on its pipeline accounting, the bound on a phase's done or reject
-(only the abort answer is bounded), the values of the frequency, gain and
-threshold registers, which sit on gated registers that the register-file proof
-cuts, and the register file's rule that LUT_SWAP never meets a build write,
-which the actuator proof assumes.
+The times are those of one ``make formal FORMAL_JOBS=2`` run, which took 1
+minute 55 seconds on a shared machine with a load average of about 45. The
+solve, accumulation and build proofs start first because they take longest.
+
+The proofs run at the smallest parameters (MEM_DEPTH 2, LUT_ENTRIES 16 and
+CAPTURE_LEN 1024) and at four LUT entries for the latch array, except the peak
+allocator, which is proved at NUM_CPG 2, 4 and 8, the whole tested range. A property proved at MEM_DEPTH 2 and LUT_ENTRIES 16 says nothing
+by itself about MEM_DEPTH 3 and 4 or 32 and 64 entries, where the simulations
+of the mid, default and max builds run the same properties as assertions.
+
+The latch array check is bounded. It needs the two-phase clock model, and in
+the induction step of this flow the clock of that model does not toggle. At
+four entries every reachable state of the array and its input registers is
+reached within 14 cycles of reset, and the check runs 24 cycles.
+
+The solve's induction closes on an accounting invariant. The result path has
+no stall, so the wrapper keeps the cycles since each group's last product,
+checks the fixed result latency and equates the outstanding count with the
+groups in flight. The build's bound is proved by tying the cycles since its
+start to its fixed schedule of setup, prefetch, eight points for every round of
+every branch and batch, drain and decision.
+
+Not proved:
+
+* a bound on the done or reject of alignment, accumulation and solve (their
+  abort acknowledge is bounded at 64 cycles, and the cycle budgets are checked
+  in simulation),
+* the values of the frequency, gain and threshold registers, which sit on gated
+  registers that the register-file proof cuts,
+* the register file's rule that LUT_SWAP never meets a build write, which the
+  actuator proof assumes.
 
 Mutation testing
 ----------------

@@ -6,9 +6,10 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -F rtl/common.f rtl/hmp_adapt_seq.sv hmp_adapt_seq_fv.sv --top hmp_adapt_seq_fv
+read_slang -F rtl/common.f rtl/hmp_adapt_seq.sv hmp_fv_reset.sv hmp_adapt_seq_fv.sv --top hmp_adapt_seq_fv
 prep -top hmp_adapt_seq_fv
 
 [files]
 rtl rtl
+hmp_fv_reset.sv dv/formal/hmp_fv_reset.sv
 hmp_adapt_seq_fv.sv dv/formal/hmp_adapt_seq_fv.sv

@@ -16,14 +16,9 @@ module hmp_align_fv #(
 
   import hmp_pkg::*;
 
-  hmp_phase_if phase (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_adapt_cfg_if cfg (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  `include "hmp_adapt_fv_client.svh"
+
+  // capture ram ports
   hmp_ram_port_if ref_ram (
       .clk  (clk),
       .rst_n(rst_n)
@@ -32,20 +27,10 @@ module hmp_align_fv #(
       .clk  (clk),
       .rst_n(rst_n)
   );
-  hmp_mac_if mac (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
 
-  assign phase.start = start;
-  assign phase.abort = abort;
-  assign phase.grant = 1'b0;
-  assign cfg.phase = cfg_phase;
+  assign phase.grant   = 1'b0;
   assign ref_ram.rdata = ref_rdata;
   assign obs_ram.rdata = obs_rdata;
-  assign mac.acc_valid = acc_valid;
-  assign mac.acc_re = acc_re;
-  assign mac.acc_im = acc_im;
 
   hmp_align #(
       .CAPTURE_LEN(CAPTURE_LEN)
@@ -59,7 +44,7 @@ module hmp_align_fv #(
       .mac(mac)
   );
 
-  // The array and RAM use of the alignment is checked in simulation only (hmp_adapt_own_chk).
+  // handshake, and the array and RAM used only while started
   hmp_phase_fv_chk #(
       .USES(3)
   ) u_phase_chk (
@@ -72,26 +57,8 @@ module hmp_align_fv #(
       .reject(phase.reject),
       .abort_ack(phase.abort_ack),
       .swapped(phase.swapped),
+      .idle(u_align.state == 4'd0),
       .uses({mac.enable, ref_ram.enable, obs_ram.enable})
   );
-
-  // induction helpers: the alignment runs only after a start
-  logic [3:0] state;
-
-  assign state = u_align.state;
-
-  busy_when_started :
-  assert property (@(posedge clk) !u_phase_chk.check || (state == 4'd0) || u_phase_chk.owner_q);
-
-  idle_after_answer :
-  assert property (@(posedge clk) !u_phase_chk.check || !u_phase_chk.owner_q || (state != 4'd0) ||
-      phase.done || phase.reject || phase.abort_ack);
-
-  answers_leave :
-  assert property (@(posedge clk) !u_phase_chk.check ||
-      !(phase.done || phase.reject || phase.abort_ack) || (state == 4'd0));
-
-  abort_wait_short :
-  assert property (@(posedge clk) !u_phase_chk.check || (u_phase_chk.abort_wait_q <= 7'd1));
 
 endmodule

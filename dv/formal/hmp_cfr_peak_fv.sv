@@ -51,14 +51,13 @@ module hmp_cfr_peak_fv #(
   );
 
   // checked from the first cycle after a reset
-  logic reset_seen_q = 1'b0;
   logic check;
 
-  always_ff @(posedge clk) begin
-    reset_seen_q <= reset_seen_q || !rst_n;
-  end
-
-  assign check = reset_seen_q && rst_n;
+  hmp_fv_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .check(check)
+  );
 
   // clocks since each generator's last pulse start, saturating, long ago after reset
   logic [NUM_CPG-1:0][SINCE_WIDTH-1:0] since_q;
@@ -114,5 +113,16 @@ module hmp_cfr_peak_fv #(
 
   free_tracks :
   assert property (@(posedge clk) !check || (u_peak.free == free_expected));
+
+  // induction helper: each busy count runs down from the start it was loaded at
+  for (genvar index = 0; index < NUM_CPG; index++) begin : g_count
+    logic [SINCE_WIDTH-1:0] count_expected;
+
+    assign count_expected = (since[index] >= BUSY) ? '0 : BUSY - since[index];
+
+    count_tracks :
+    assert property (@(posedge clk) !check ||
+        (SINCE_WIDTH'(u_peak.u_count_probe.count[index]) == count_expected));
+  end
 
 endmodule

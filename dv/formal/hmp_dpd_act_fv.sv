@@ -84,14 +84,13 @@ module hmp_dpd_act_fv #(
   );
 
   // checked from the first cycle after a reset
-  logic reset_seen_q = 1'b0;
   logic check;
 
-  always_ff @(posedge clk) begin
-    reset_seen_q <= reset_seen_q || !rst_n;
-  end
-
-  assign check = reset_seen_q && rst_n;
+  hmp_fv_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .check(check)
+  );
 
   // The LUT build holds its swap request until the acknowledge and writes nothing from the
   // request on (its own proof), and the register file serializes LUT_SWAP against a build,

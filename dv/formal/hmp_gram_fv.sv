@@ -144,6 +144,7 @@ module hmp_gram_fv #(
       .reject(phase.reject),
       .abort_ack(phase.abort_ack),
       .swapped(phase.swapped),
+      .idle(u_gram.state_q == 3'd0),
       .uses({u_gram.issue, own_ram_write, ref_ram.enable, obs_ram.enable})
   );
 
@@ -186,24 +187,14 @@ module hmp_gram_fv #(
       ((u_gram.ram_enable != '0) == ((ram_client != '0) ||
        ((cfg_phase == PHASE_IDLE) && (u_gram.ram_enable != '0)))));
 
-  // induction helpers: the accumulation runs only after a start
+  // induction helpers
   logic [2:0] state;
 
   assign state = u_gram.state_q;
 
-  busy_when_started :
-  assert property (@(posedge clk) !u_phase_chk.check || (state == 3'd0) || u_phase_chk.owner_q);
-
-  idle_after_answer :
-  assert property (@(posedge clk) !u_phase_chk.check || !u_phase_chk.owner_q || (state != 3'd0) ||
-      phase.done || phase.abort_ack);
-
   stream_only_in_passes :
   assert property (@(posedge clk) !u_phase_chk.check || !(state inside {3'd0, 3'd2, 3'd4, 3'd5}) ||
       !u_gram.stream_busy);
-
-  abort_wait_short :
-  assert property (@(posedge clk) !u_phase_chk.check || (u_phase_chk.abort_wait_q <= 7'd1));
 
   abort_seen_acked :
   assert property (@(posedge clk) !u_phase_chk.check || !u_gram.abort_seen_q ||

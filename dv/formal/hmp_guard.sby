@@ -6,9 +6,10 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -F rtl/common.f rtl/hmp_guard.sv hmp_guard_fv.sv --top hmp_guard_fv
+read_slang -F rtl/common.f rtl/hmp_guard.sv hmp_fv_reset.sv hmp_guard_fv.sv --top hmp_guard_fv
 prep -top hmp_guard_fv
 
 [files]
 rtl rtl
+hmp_fv_reset.sv dv/formal/hmp_fv_reset.sv
 hmp_guard_fv.sv dv/formal/hmp_guard_fv.sv

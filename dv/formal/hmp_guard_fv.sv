@@ -97,14 +97,13 @@ module hmp_guard_fv (
   );
 
   // checked from the first cycle after a reset
-  logic reset_seen_q = 1'b0;
   logic check;
 
-  always_ff @(posedge clk) begin
-    reset_seen_q <= reset_seen_q || !rst_n;
-  end
-
-  assign check = reset_seen_q && rst_n;
+  hmp_fv_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .check(check)
+  );
 
   // firmware never writes MUTE and RELEASE together, the register file refuses it
   always_comb begin

@@ -1,12 +1,12 @@
 [options]
 mode prove
-depth 24
+depth 12
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -F rtl/common.f rtl/hmp_lutgen.sv hmp_phase_fv_chk.sv hmp_lutgen_fv.sv --top hmp_lutgen_fv
+read_slang -F rtl/common.f rtl/hmp_lutgen.sv hmp_phase_fv_chk.sv hmp_fv_reset.sv hmp_lutgen_fv.sv --top hmp_lutgen_fv
 prep -top hmp_lutgen_fv
 select -set gated w:*_clk %co1:+[CLK] t:$dff %i
 select -assert-any @gated
@@ -15,5 +15,7 @@ cutpoint c:*u_lutgen.product_* c:*u_lutgen.next_re_q c:*u_lutgen.next_im_q c:*u_
 
 [files]
 rtl rtl
+hmp_fv_reset.sv dv/formal/hmp_fv_reset.sv
+hmp_adapt_fv_client.svh dv/formal/hmp_adapt_fv_client.svh
 hmp_phase_fv_chk.sv dv/formal/hmp_phase_fv_chk.sv
 hmp_lutgen_fv.sv dv/formal/hmp_lutgen_fv.sv

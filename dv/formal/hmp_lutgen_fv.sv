@@ -21,22 +21,13 @@ module hmp_lutgen_fv #(
 
   import hmp_pkg::*;
 
-  hmp_phase_if phase (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_adapt_cfg_if cfg (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  `include "hmp_adapt_fv_client.svh"
+
+  // gram ram and lut ports
   hmp_ram_port_if #(
       .ADDR_WIDTH(GRAM_ADDR_WIDTH),
       .DATA_WIDTH(GRAM_DATA_WIDTH)
   ) gram_ram (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_mac_if mac (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -45,17 +36,11 @@ module hmp_lutgen_fv #(
       .rst_n(rst_n)
   );
 
-  assign phase.start = start;
-  assign phase.abort = abort;
   assign phase.grant = grant;
-  assign cfg.phase = cfg_phase;
   assign cfg.adapt_busy = adapt_busy;
   assign cfg.gain_bound = gain_bound;
   assign cfg.peak = peak;
   assign gram_ram.rdata = ram_rdata;
-  assign mac.acc_valid = acc_valid;
-  assign mac.acc_re = acc_re;
-  assign mac.acc_im = acc_im;
   assign lut.swap_ack = swap_ack;
 
   hmp_lutgen #(
@@ -71,9 +56,18 @@ module hmp_lutgen_fv #(
       .lut(lut)
   );
 
+  // The build runs a fixed schedule: setup, eight prefetch points, eight points for every
+  // round of every branch and batch, the drain and the decision.
+  localparam int unsigned BATCHES = LUT_ENTRIES / 8;
+  localparam int unsigned ROUNDS = 7 * MEM_DEPTH;
+  localparam int unsigned RUN_CYCLES = 8 * BATCHES * ROUNDS;
+  localparam int unsigned DRAIN_END = 10 + RUN_CYCLES + 12;
+  localparam int unsigned BUILD_CYCLES = DRAIN_END + 1;
+
   hmp_phase_fv_chk #(
       .USES(4),
-      .HAS_GRANT(1'b1)
+      .HAS_GRANT(1'b1),
+      .ANSWER_LIMIT(BUILD_CYCLES)
   ) u_phase_chk (
       .clk(clk),
       .rst_n(rst_n),
@@ -84,6 +78,7 @@ module hmp_lutgen_fv #(
       .reject(phase.reject),
       .abort_ack(phase.abort_ack),
       .swapped(phase.swapped),
+      .idle(u_lutgen.state_q == 4'd0),
       .uses({mac.enable, gram_ram.enable, lut.write, lut.swap_req})
   );
 
@@ -132,13 +127,6 @@ module hmp_lutgen_fv #(
       u_lutgen.tag_q[5].valid || u_lutgen.lut_write_q || (u_lutgen.fetch_q[0] != '0) ||
       (u_lutgen.fetch_q[1] != '0) || (u_lutgen.fetch_q[2] != '0);
 
-  busy_when_started :
-  assert property (@(posedge clk) !u_phase_chk.check || (state == 4'd0) || u_phase_chk.owner_q);
-
-  idle_after_answer :
-  assert property (@(posedge clk) !u_phase_chk.check || !u_phase_chk.owner_q || (state != 4'd0) ||
-      phase.reject || phase.abort_ack || phase.swapped);
-
   pipeline_in_run :
   assert property (@(posedge clk) !u_phase_chk.check || !pipeline_busy || running);
 
@@ -161,11 +149,40 @@ module hmp_lutgen_fv #(
   assert property (@(posedge clk) !u_phase_chk.check || !u_phase_chk.done_seen_q ||
       (state == 4'd6) || (phase.abort_ack && (state == 4'd0)));
 
-  answers_leave :
-  assert property (@(posedge clk) !u_phase_chk.check ||
-      !(phase.reject || phase.abort_ack || phase.swapped) || (state == 4'd0));
+  // the build's schedule against the cycles since its start
+  logic [15:0] round_index;
+  logic [15:0] schedule;
 
-  abort_wait_short :
-  assert property (@(posedge clk) !u_phase_chk.check || (u_phase_chk.abort_wait_q <= 7'd1));
+  assign round_index = 16'(u_lutgen.batch_q) * 16'(ROUNDS) + 16'(u_lutgen.round_q) +
+      ((32'(u_lutgen.branch_q) < MEM_DEPTH) ? 16'(3 * u_lutgen.branch_q) :
+                                                16'(4 * u_lutgen.branch_q - MEM_DEPTH));
+
+  always_comb begin
+    case (state)
+      4'd1: schedule = 16'd1;
+      4'd2: schedule = 16'd2 + 16'(u_lutgen.point_q);
+      4'd3: schedule = 16'd10 + 16'd8 * round_index + 16'(u_lutgen.point_q);
+      4'd4: schedule = 16'(10 + RUN_CYCLES) + 16'(u_lutgen.drain_q);
+      default: schedule = 16'(DRAIN_END);
+    endcase
+  end
+
+  waiting_while_building :
+  assert property (@(posedge clk) !u_phase_chk.check || !(state inside {4'd1, 4'd2, 4'd3, 4'd4, 4'd5}) ||
+      (u_phase_chk.waiting_q && (u_phase_chk.answer_wait_q == schedule)));
+
+  building_while_waiting :
+  assert property (@(posedge clk) !u_phase_chk.check || !u_phase_chk.waiting_q ||
+      (state inside {4'd1, 4'd2, 4'd3, 4'd4, 4'd5}) || phase.done || phase.reject ||
+      phase.abort_ack);
+
+  round_in_range :
+  assert property (@(posedge clk) !u_phase_chk.check || !(state inside {4'd2, 4'd3}) ||
+      ((round_index < 16'(BATCHES * ROUNDS)) &&
+       (u_lutgen.round_q <= ((32'(u_lutgen.branch_q) < MEM_DEPTH) ? 2'd2 : 2'd3))));
+
+  drain_in_range :
+  assert property (@(posedge clk) !u_phase_chk.check || (state != 4'd4) ||
+      (32'(u_lutgen.drain_q) < 12));
 
 endmodule

@@ -1,7 +1,8 @@
 module hmp_phase_fv_chk #(
     parameter int unsigned USES = 1,
     parameter bit HAS_GRANT = 1'b0,
-    parameter int unsigned ABORT_LIMIT = 64
+    parameter int unsigned ABORT_LIMIT = 64,
+    parameter int unsigned ANSWER_LIMIT = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,18 +13,18 @@ module hmp_phase_fv_chk #(
     input logic reject,
     input logic abort_ack,
     input logic swapped,
+    input logic idle,
     input logic [(USES > 0 ? USES : 1)-1:0] uses
 );
 
   // checked from the first cycle after a reset
-  logic reset_seen_q = 1'b0;
   logic check;
 
-  always_ff @(posedge clk) begin
-    reset_seen_q <= reset_seen_q || !rst_n;
-  end
-
-  assign check = reset_seen_q && rst_n;
+  hmp_fv_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .check(check)
+  );
 
   // a start not yet answered, and for the build the time from its grant to the swap
   logic owner_q;
@@ -87,6 +88,36 @@ module hmp_phase_fv_chk #(
   abort_ack_in_time :
   assert property (@(posedge clk) !check || (abort_wait_q < 7'(ABORT_LIMIT)));
 
+  // cycles since the start while no done, reject or abort acknowledge has come
+  localparam int unsigned WAIT_WIDTH = 16;
+
+  logic waiting_q;
+  logic [WAIT_WIDTH-1:0] answer_wait_q;
+  logic any_answer;
+
+  assign any_answer = done || reject || abort_ack;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_q <= 1'b0;
+      answer_wait_q <= '0;
+    end else if (start) begin
+      waiting_q <= 1'b1;
+      answer_wait_q <= WAIT_WIDTH'(1);
+    end else if (!waiting_q || any_answer) begin
+      waiting_q <= 1'b0;
+      answer_wait_q <= '0;
+    end else if (answer_wait_q != '1) begin
+      answer_wait_q <= answer_wait_q + 1'b1;
+    end
+  end
+
+  if (ANSWER_LIMIT > 0) begin : g_answer_limit
+    answer_in_time :
+    assert property (@(posedge clk) !check || !waiting_q ||
+        (answer_wait_q <= WAIT_WIDTH'(ANSWER_LIMIT)));
+  end
+
   // answers only to a start or an abort, resources only while started
   answer_owned :
   assert property (@(posedge clk) !check || !(done || reject) || owner_q);
@@ -101,5 +132,19 @@ module hmp_phase_fv_chk #(
     uses_owned :
     assert property (@(posedge clk) !check || (uses == '0) || owner);
   end
+
+  // induction helpers: the unit runs only after a start, is idle once it has answered, and
+  // acknowledges an abort in the cycle after it
+  busy_when_started :
+  assert property (@(posedge clk) !check || idle || owner_q);
+
+  idle_after_answer :
+  assert property (@(posedge clk) !check || !owner_q || !idle || answer);
+
+  answers_leave :
+  assert property (@(posedge clk) !check || !answer || idle);
+
+  abort_wait_short :
+  assert property (@(posedge clk) !check || (abort_wait_q <= 7'd1));
 
 endmodule

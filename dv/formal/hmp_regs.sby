@@ -6,11 +6,12 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -F rtl/common.f rtl/hmp_regs_adapt.sv rtl/hmp_regs.sv hmp_regs_fv.sv --top hmp_regs_fv
+read_slang -F rtl/common.f rtl/hmp_regs_adapt.sv rtl/hmp_regs.sv hmp_fv_reset.sv hmp_regs_fv.sv --top hmp_regs_fv
 prep -top hmp_regs_fv
 select -set gated w:*_clk %co1:+[CLK] t:$dff %i
 cutpoint @gated
 
 [files]
 rtl rtl
+hmp_fv_reset.sv dv/formal/hmp_fv_reset.sv
 hmp_regs_fv.sv dv/formal/hmp_regs_fv.sv

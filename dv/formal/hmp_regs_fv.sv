@@ -202,14 +202,13 @@ module hmp_regs_fv #(
   end
 
   // checked from the first cycle after a reset
-  logic reset_seen_q = 1'b0;
   logic check;
 
-  always_ff @(posedge clk) begin
-    reset_seen_q <= reset_seen_q || !rst_n;
-  end
-
-  assign check = reset_seen_q && rst_n;
+  hmp_fv_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .check(check)
+  );
 
   // The commit as the specification gives it: armed by a CTRL.COMMIT write that completes in
   // cycle a, started by the first frame strobe rising edge in a cycle b >= a + 1, over when

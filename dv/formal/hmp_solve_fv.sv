@@ -19,14 +19,9 @@ module hmp_solve_fv #(
 
   import hmp_pkg::*;
 
-  hmp_phase_if phase (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_adapt_cfg_if cfg (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  `include "hmp_adapt_fv_client.svh"
+
+  // gram ram port
   hmp_ram_port_if #(
       .ADDR_WIDTH(GRAM_ADDR_WIDTH),
       .DATA_WIDTH(GRAM_DATA_WIDTH)
@@ -34,23 +29,13 @@ module hmp_solve_fv #(
       .clk  (clk),
       .rst_n(rst_n)
   );
-  hmp_mac_if mac (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
 
-  assign phase.start = start;
-  assign phase.abort = abort;
   assign phase.grant = 1'b0;
-  assign cfg.phase = cfg_phase;
   assign cfg.mu = mu;
   assign cfg.lambda = lambda;
   assign cfg.pivot_log2 = pivot_log2;
   assign cfg.prescale = prescale;
   assign gram_ram.rdata = ram_rdata;
-  assign mac.acc_valid = acc_valid;
-  assign mac.acc_re = acc_re;
-  assign mac.acc_im = acc_im;
 
   hmp_solve #(
       .MEM_DEPTH(MEM_DEPTH)
@@ -63,10 +48,8 @@ module hmp_solve_fv #(
       .mac(mac)
   );
 
-  // The array and RAM use of the solve is checked in simulation only (hmp_adapt_own_chk),
-  // because its pipeline accounting needs more invariants than this proof carries.
   hmp_phase_fv_chk #(
-      .USES(0)
+      .USES(2)
   ) u_phase_chk (
       .clk(clk),
       .rst_n(rst_n),
@@ -77,30 +60,49 @@ module hmp_solve_fv #(
       .reject(phase.reject),
       .abort_ack(phase.abort_ack),
       .swapped(phase.swapped),
-      .uses(1'b0)
+      .idle(u_solve.state_q == 5'd0),
+      .uses({mac.enable, gram_ram.enable})
   );
 
-  // induction helpers: the solve runs only after a start
-  logic [4:0] state;
+  // The result path has no stall, so a group's result comes a fixed number of cycles after the
+  // slot of its last product, one cycle earlier for a pivot.
+  localparam int unsigned RESULT_LATENCY = RAM_READ_LATENCY + MAC_LATENCY + 5;
+  localparam int unsigned PIVOT_LATENCY = RESULT_LATENCY - 1;
 
-  assign state = u_solve.state_q;
+  logic [RESULT_LATENCY-1:0] group_q;
+  logic [RESULT_LATENCY-1:0] pivot_q;
+  logic [RESULT_LATENCY-1:0] ram_groups;
+  logic [RESULT_LATENCY-1:0] pivot_groups;
+  logic [3:0] groups_in_flight;
 
-  busy_when_started :
-  assert property (@(posedge clk) !u_phase_chk.check || (state == 5'd0) || u_phase_chk.owner_q);
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_solve.flush) begin
+      group_q <= '0;
+      pivot_q <= '0;
+    end else begin
+      group_q <= {group_q[RESULT_LATENCY-2:0], u_solve.group_end};
+      pivot_q <= {pivot_q[RESULT_LATENCY-2:0], u_solve.state_q == 5'd6};
+    end
+  end
 
-  idle_after_answer :
-  assert property (@(posedge clk) !u_phase_chk.check || !u_phase_chk.owner_q || (state != 5'd0) ||
-      phase.done || phase.reject || phase.abort_ack);
+  assign ram_groups = group_q & ~pivot_q;
+  assign pivot_groups = group_q & pivot_q & RESULT_LATENCY'((1 << PIVOT_LATENCY) - 1);
+  assign groups_in_flight = 4'($countones(ram_groups)) + 4'($countones(pivot_groups));
 
-  answers_leave :
+  result_latency :
   assert property (@(posedge clk) !u_phase_chk.check ||
-      !(phase.done || phase.reject || phase.abort_ack) || (state == 5'd0));
+      (u_solve.write_now == ram_groups[RESULT_LATENCY-1]));
+
+  pivot_latency :
+  assert property (@(posedge clk) !u_phase_chk.check ||
+      (u_solve.pivot_valid == pivot_groups[PIVOT_LATENCY-1]));
+
+  // induction helpers: the group count is the groups in flight
+  outstanding_counts_groups :
+  assert property (@(posedge clk) !u_phase_chk.check || (u_solve.outstanding_q == groups_in_flight));
 
   drain_resumes :
-  assert property (@(posedge clk) !u_phase_chk.check || (state != 5'd20) ||
+  assert property (@(posedge clk) !u_phase_chk.check || (u_solve.state_q != 5'd20) ||
       (u_solve.resume != 5'd0));
-
-  abort_wait_short :
-  assert property (@(posedge clk) !u_phase_chk.check || (u_phase_chk.abort_wait_q <= 7'd1));
 
 endmodule

@@ -1,5 +1,6 @@
 module hmp_lutgen_chk #(
-    parameter int unsigned MEM_DEPTH = 4
+    parameter int unsigned MEM_DEPTH   = 4,
+    parameter int unsigned LUT_ENTRIES = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,12 +32,15 @@ module hmp_lutgen_chk #(
   localparam int unsigned ABORT_LIMIT = 64;
   localparam int unsigned CUR_FIRST = GRAM_VEC_BASE + VEC_CUR * 32;
   localparam int unsigned COEFS = COEF_PER_BRANCH * 2 * MEM_DEPTH;
+  // setup, prefetch, eight points per round of every branch and batch, drain and decision
+  localparam int unsigned BUILD_CYCLES = 8 * (LUT_ENTRIES / 8) * 7 * MEM_DEPTH + 23;
 
   logic building;
   logic waiting;
   logic granted;
   logic acked;
   logic [$clog2(ABORT_LIMIT+1)-1:0] abort_wait;
+  logic [15:0] answer_wait;
   logic current_write;
 
   assign current_write = ram_enable && ram_write && (32'(ram_addr) >= CUR_FIRST) &&
@@ -77,6 +81,18 @@ module hmp_lutgen_chk #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_wait <= '0;
+    end else if (start) begin
+      answer_wait <= 16'd1;
+    end else if (building && !(done || reject || abort_ack)) begin
+      answer_wait <= (answer_wait == '1) ? answer_wait : answer_wait + 1'b1;
+    end else begin
+      answer_wait <= '0;
+    end
+  end
+
   // Answers are single pulses. An abort that meets an answer is still acknowledged in the next
   // cycle, because the sequencer discards that answer and waits for the acknowledge.
   answer_pulse :
@@ -96,6 +112,9 @@ module hmp_lutgen_chk #(
 
   abort_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(abort_wait) < ABORT_LIMIT);
+
+  answer_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) building |-> 32'(answer_wait) <= BUILD_CYCLES);
 
   quiet_at_abort_ack :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -148,7 +167,8 @@ module hmp_lutgen_chk #(
 endmodule
 
 bind hmp_lutgen hmp_lutgen_chk #(
-    .MEM_DEPTH(MEM_DEPTH)
+    .MEM_DEPTH  (MEM_DEPTH),
+    .LUT_ENTRIES(LUT_ENTRIES)
 ) u_lutgen_chk (
     .clk(clk),
     .rst_n(rst_n),
