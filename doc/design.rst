@@ -253,13 +253,20 @@ shares the multiplexer of the row for 8.
 The diagonal branch 0 and the cross terms both multiply ``x(n)``, so the rows
 of ``Lint_0`` and of every cross-term value go into one carry-save tree
 (``hmp_dpd_csa``) whose sum is the gain of ``x(n)``. The other diagonal values
-are summed modulo ``2^14``, which is exact because ``Lint`` lies between two
-entries. A lane has M complex products of three multipliers,
-``k1 = c (a + b)``, ``k2 = a (d - c)`` and ``k3 = b (c + d)`` for
-``x = a + jb`` and ``L = c + jd``, so ``re = k1 - k3`` and ``im = k1 + k2``.
-The sum ``a + b`` is formed once per sample and kept in the sample history.
-The branch sum is one carry-save tree and one adder per component, with the
-borrows of the inverted ``k3`` and the rounding half in a constant.
+are summed in trees of their own. A lane has M complex products of three
+multipliers, ``k1 = a (c + d)``, ``k2 = d (a + b)`` and ``k3 = c (b - a)`` for
+``x = a + jb`` and ``L = c + jd``, so ``re = k1 - k2`` and ``im = k1 + k3``.
+In this form only one product needs the sum of two gain components, and that
+sum ``c + d`` is formed in the interpolation clock from the sum and carry
+words of both component trees, through a four-input carry-save level and one
+adder. The products then start from registers with no adder in front of them.
+The trees are one bit wider than the value they sum (18 bits for the gain of
+``x(n)``, 15 for the diagonal values), so the sum and carry words of the two
+components add to the exact ``c + d``, and the components themselves are
+taken from the low bits. The sums ``a + b`` and ``b - a`` are formed once per
+sample and kept in the sample history with ``a``. The branch sum is one
+carry-save tree and one adder per component, with the borrows of the inverted
+``k2`` and the rounding half in a constant.
 
 ===========  ===================================================================
 clock        registered at the end of the clock
@@ -267,21 +274,23 @@ clock        registered at the end of the clock
 1            power of each lane (radicand bits and the overflow flag)
 2 to 5       root steps, then bank addresses and weight of each lane
 6            every lookup of the pair: even entry, ``dH`` and the low term
-7            gain of ``x(n)`` and the diagonal values of branches 1 to M-1
+7            gain of ``x(n)`` and the diagonal values of branches 1 to M-1, each
+             with the sum of its components, and ``a``, ``a + b``, ``b - a``
 8            the three products of every complex product
 9            ``v``, rounded and saturated
 10           ``z`` after ``G_out``, and ``v`` beside it
 ===========  ===================================================================
 
-The sample pair is delayed once, beside the index units, to clock 7. The
+The sample pair is delayed once, beside the index units, to clock 6. The
 index and sample histories move only with a valid pair and the output gain
 only at the marker, so each runs on a clock gated by ``hmp_clock_gate``
 rather than through an enable multiplexer per flop. Of the registers, only
 the control state, the histories (samples before reset are zero) and the gain
 are reset.
 DPD_CTRL.ENABLE is sampled with each pair on the edge that captures its LUT
-reads. In bypass the gain of ``x(n)`` is replaced by unity and the other
-diagonal values by zero at clock 7, so ``v = x`` through the same products.
+reads. In bypass the gain of ``x(n)`` and its component sum are replaced by
+unity and the other diagonal values by zero at clock 7, so ``v = x`` through
+the same products.
 This is exact because the input never holds -32768, the CFR stages saturating
 symmetrically.
 
@@ -302,8 +311,8 @@ The latch gates are closed in reset, so the clear never meets a write or a
 copy. The index registers of a window position drive every read port of that
 position, because the selects are buffered after placement.
 
-In ``make unit-area UNIT=u_dpd_act`` the unit is 1.267 mm²: latches 0.390,
-flops 0.164 (3,341), multiplexers 0.006 and other logic 0.707, with 24
+In ``make unit-area UNIT=u_dpd_act`` the unit is 1.294 mm²: latches 0.390,
+flops 0.170 (3,475), multiplexers 0.007 and other logic 0.727, with 24
 multipliers in the complex products and four in the output gain. The same
 measurement of the design with 16-bit entries gave 2.073 mm².
 
@@ -312,12 +321,14 @@ Guard
 
 The guard measures the power of each pair six clocks ahead of its gain stage,
 so a trip decided on a pair changes the gain from the next pair on. The
-squares, the pair power and the peak comparisons share one clock. The window
-sum is split into a 32-bit and a 20-bit part with a registered carry, so no
-adder is wider than 48 bits. At the end of a window the whole sum is shifted
-right by the window size and compared with the limit in the clock that adds
-the high part, so neither a scaled threshold nor a copy of the sum is
-registered.
+squares, the pair power and the peak comparisons share one clock. Each square
+is taken of the ones' complement of a negative component with ``2c + 1`` added
+as a row, as in the index unit, so no negation carry chain precedes the
+squares. The window sum is split into a 32-bit and a 20-bit part with a
+registered carry, so no adder is wider than 48 bits. At the end of a window
+the whole sum is shifted right by the window size and compared with the limit
+in the clock that adds the high part, so neither a scaled threshold nor a copy
+of the sum is registered.
 
 A RELEASE marks the pairs that are already between the guard input and the
 gain stage. They keep ramping down, and the last of them sets the gain of the
@@ -328,9 +339,11 @@ rounded product lies within the magnitude of the input, and only -32768
 needs the symmetric clamp.
 
 The histogram has 32 bins of 24 bits and counts both lanes of a pair in one
-clock. The bins have no enable: a clock without a counted pair adds zero. A
-bin saturates by limiting its increment when its upper 23 bits are all ones,
-which the counters share.
+clock. Its source multiplexer and the component magnitudes take one clock, the
+squares and their sum the next, and the shift and clamp to a bin the third, so
+the bins count three clocks after the source. The bins have no enable: a clock
+without a counted pair adds zero. A bin saturates by limiting its increment
+when its upper 23 bits are all ones, which the counters share.
 
 Observation and sequencer
 -------------------------
@@ -562,19 +575,19 @@ then lies in [1, 4), and the diagonal word holds ``D'_j`` and its reciprocal.
 Every value that feeds a product stays below two in magnitude, whatever the
 pivot.
 
-=========  ===============================================================  ==============
-pass       work                                                             products
-=========  ===============================================================  ==============
-scan       diagonal and cross exponents                                     none
-scale      ``A``, loaded diagonal in I and plain diagonal in Q, cross vector  one per word
-column     ``m_k = -conj(Vs_kj) / D'_k`` into words 656 to 687               *j*
-pivot      ``d_j = A_jj + sum m_k Vs_kj``, PIVOT test, ``e_j``, reciprocal  *j* + 1
-row        ``Vs_jq = (A_jq + sum m_k Vs_kq) 2^e_j``                          (*j* + 1) per *q*
-forward    ``zeta_j``, then ``psi_j = zeta_j / D'_j`` (words 688 to 719)    *j* + 2
-back       solution ``y_j`` (words 720 to 751, temporary word 752)          N - *j* + 1
-output     ``c_ls`` with the exponents and prescales undone                  one per entry
-update     ``c_new``, exact, from three products                            three per entry
-=========  ===============================================================  ==============
+=========  ==================================================================  ==============
+pass       work                                                                products
+=========  ==================================================================  ==============
+scan       diagonal and cross exponents                                        none
+scale      ``A``, loaded diagonal in I and plain diagonal in Q, cross vector   one per word
+column     ``m_k = -conj(Vs_kj) / D'_k`` into words 656 to 687                 *j*
+pivot      ``d_j = A_jj + sum m_k Vs_kj``, PIVOT test, ``e_j``, reciprocal     *j* + 1
+row        ``Vs_jq = (A_jq + sum m_k Vs_kq) 2^e_j``                            (*j* + 1) per *q*
+forward    ``zeta_j``, then ``psi_j = zeta_j / D'_j`` (words 688 to 719)       *j* + 2
+back       solution ``y_j`` (words 720 to 751, temporary word 752)             N - *j* + 1
+output     ``c_ls`` with the exponents and prescales undone                    one per entry
+update     ``c_new``, exact, from three products                               three per entry
+=========  ==================================================================  ==============
 
 The row exponent ``e_j`` is written to word 832 + *j* after the pivot test and
 read back into the exponent register ahead of each forward and solution pass,
@@ -661,7 +674,22 @@ completing cycle, decoded again from the held request, so units see every
 write and action in the same cycle relative to completion as with a
 combinational decode. ``irq`` is registered from the next interrupt status,
 so it follows IRQ_STATUS without a cycle of delay, and SAMPLE_COUNT reads the
-next count for the same reason.
+next count for the same reason. The count one pair ahead is held in a
+second register, so the predistorter's pair valid, which arrives from across
+the chip, only selects between two registers for the read and for the count.
+Written as an increment by the valid, synthesis shares the adder and the
+valid runs through 31 bits of carry logic before the read data register.
+
+The read data is not decoded in the first access cycle. Beside the request
+register, the setup phase registers two one-hot selects from ``paddr``, one
+of eight groups (``paddr[8:6]``, only for an aligned address below 0x200)
+and one of sixteen words (``paddr[5:2]``). In the first access cycle every
+readable register, the 32 histogram bins and the registers of
+``hmp_regs_adapt`` are gated by the and of their group and word select and
+ORed into the read data register, a flat and-or with no address comparator and
+no error term in it. An unmapped or misaligned offset selects nothing, so a
+refused read returns zero without gating, and the refusal logic only drives
+``pslverr``.
 
 The registered request, response and strobes add 102 flops. To pay for
 them, the thirteen wide registers that only change on a write (carrier words
@@ -669,7 +697,8 @@ and gains, thresholds, G_out, ITER_COUNT and MU, the guard limits and
 HIST_LEN) run on gated clocks instead of enable multiplexers. With
 ``make unit-area UNIT=u_regs`` the unit went from 70,312 µm² (667 flops,
 32,676 µm²) with the combinational decode to 71,520 µm² (769 flops,
-37,672 µm², 14 clock gates).
+37,672 µm², 14 clock gates). The read selects and the count one pair ahead then
+brought it to 74,614 µm² (827 flops, 40,514 µm²).
 
 Every PSLVERR case is refused in the decode cycle before any request is
 raised, so an error has no side effect. The commit state machine (idle, armed,
@@ -913,7 +942,7 @@ interpolator: adder bits outside the constant products     yes          hmp_inte
 CFR: 24-entry seed table per stage, shorter pipeline       yes          per stage 0.516 to
                                                                         0.455
 guard: narrower power sums, gated holding registers        partly       0.261 to 0.242
-hmp_obs: capture statistics and gated registers trimmed   partly       0.118 to 0.106
+hmp_obs: capture statistics and gated registers trimmed    partly       0.118 to 0.106
 adaptation: MAC_LATENCY 3, gated accumulators, row         partly       gram, solve, lutgen
 exponents in Gram RAM, 16-entry reciprocal seed                         and align 1.363 to
                                                                         1.278
@@ -927,13 +956,14 @@ drives one reset register per unit (12 in all). The units' reset nets are the
 only nets with tens of thousands of loads, and each starts at its own register
 that placement puts beside its unit, so no path runs from the ``rst_n`` port
 to more than one flop. The synchronizer stages and the tree registers are
-library flops instantiated in the wrapper, because synthesis merges
-equivalent behavioural flops into one. Before placement, ``make synth`` cuts
-the paths from the tree registers, whose nets are not yet buffered. The APB
-inputs reach only the request register and, for ``psel``, its clock gate and
-the state register. Every output port comes from a register through at most
-the gate that holds it at its reset value during reset. The constraints give each port a
-minimum and a maximum delay of 0.2 ns and 30 % of the period.
+library flops instantiated in the wrapper, because synthesis merges equivalent
+behavioural flops into one. Before placement, ``make synth`` cuts the paths
+from the tree registers, whose nets are not yet buffered. The APB inputs reach
+only the request register with its read selects and, for ``psel``, its clock
+gate and the state register. Every output port comes from a register through
+at most the gate that holds it at its reset value during reset. The
+constraints give each port a minimum and a maximum delay of 0.2 ns and 30 % of
+the period.
 
 Timing is judged at the slow corner after the high-fanout nets have been
 buffered, which ``make timing`` does with the flow's floorplan, global
@@ -1001,3 +1031,55 @@ The worst path of the ``hmp_solve`` run starts at the accumulators of the
 array, which that run sees as ports with 30 % of the period as input delay.
 In the chip they are registers of ``hmp_gram``. Total negative slack is zero
 in every run except that one (-1.2 ns before, -1.3 ns after).
+
+After global placement and resize, ``make timing`` on the whole design found
+three paths of these units over the period: the predistorter's products with
+the gain of ``x(n)`` (-3.54 ns, 1,241 endpoints), the guard's histogram power
+sum (-3.16 ns, 88 endpoints) and the register read data (-1.6 ns). Each was
+shortened in the RTL at the same latency, so the transmit latency, the
+histogram timing and the register wait state are as before. The predistorter
+forms the sum of the two gain components in the interpolation clock and
+changes the form of its complex products, so no adder precedes a multiplier.
+The guard registers the histogram source and its magnitudes in the clock that
+used to delay the bin, and forms the pair power from folded squares. The
+register file decodes its read selects in the setup phase and keeps the
+sample count one pair ahead in a register. The table gives
+``make unit-timing`` for each unit before and after, at the slow corner
+before placement, which is optimistic by one to three nanoseconds against
+placed timing and by more on the long carry chains of the products. The
+headline worst slack of ``make unit-timing UNIT=u_dpd_act`` is that of a LUT
+latch that borrows time (0.00 ns), so the predistorter rows are the worst
+flop endpoints of the same netlist. ``make timing`` has not been run on the
+changed design.
+
+==================================================  ================  ================
+path (``make unit-timing``, slack in ns)            before            after
+==================================================  ================  ================
+predistorter, ``k2`` with the gain of ``x(n)``      +3.21 (55 cells)  +4.91 (45 cells)
+predistorter, worst complex product                 +3.11             +4.68
+predistorter, worst LUT lookup                      +2.34             +2.45
+predistorter, worst root step                       +1.30             +1.37
+guard, histogram power sum                          -1.04             +4.29
+guard, pair power and peak count                    +1.86             +2.73
+register read data from a register                  +8.62 (23 cells)  +10.85 (15 cells)
+register read data from the predistorter's valid    +5.15 (19 cells)  +7.78 (8 cells)
+==================================================  ================  ================
+
+The changes cost area, measured with ``make unit-area`` (typical corner):
+
+=============  ===========  ===========  =======================================
+unit           before       after        class split after (µm²)
+               (µm²)        (µm²)
+=============  ===========  ===========  =======================================
+hmp_dpd_act    1,266,766    1,294,293    flops 170,236 (3,475), latches
+                                         390,169, multiplexers 7,385, clock
+                                         gates 7,267, logic 719,237
+hmp_guard      242,118      250,671      flops 87,788 (1,792), multiplexers
+                                         3,772, logic 159,111
+hmp_regs       71,520       74,614       flops 40,514 (827), multiplexers 653,
+                                         clock gates 381, logic 33,067
+=============  ===========  ===========  =======================================
+
+The remaining predistorter paths before placement are the LUT lookup (read
+multiplexer, difference and low product) and the root steps of the index
+unit, which were not changed.

@@ -430,7 +430,11 @@ output, which every pair leaves 18 cycles before it is on ``dac_data``.
 Sample *n* goes to bin ``min(p[n] >> HIST_SHIFT, 31)``, with *p* its power.
 Bins are 24-bit and saturate. When the last sample is counted, HIST_DONE is
 set in HIST_STATUS and IRQ_STATUS, and the bins hold until the next
-HIST_START. HIST_START while busy restarts the histogram.
+HIST_START. HIST_START while busy restarts the histogram. HIST_CTRL is meant
+to be written while the histogram is not busy. A write that completes in
+cycle *w* during a count applies to every pair that reaches the source after
+cycle *w*, and the bins of the pairs that reach it in cycles ``w - 1`` and
+*w* are not defined.
 
 HIST_TS gives the index *n* of the first counted sample, lane 0 of the first
 counted pair. The source need not hold a pair when the write completes, for
@@ -665,8 +669,8 @@ CTRL.COMMIT completes in the cycle of a frame strobe edge  the edge is not taken
 a second CTRL.COMMIT while armed or in flight              PSLVERR
 committed register or table write while armed/in flight    PSLVERR
 IRQ_STATUS write-one-to-clear and a new event, same cycle  the bit stays set
-register read and a change in its first access cycle      the read returns the value before the change
-APB transfer not complete when a reset takes effect       held, taken again in cycle 0 as a new transfer
+register read and a change in its first access cycle       the read returns the value before the change
+APB transfer not complete when a reset takes effect        held, taken again in cycle 0 as a new transfer
 CLEAR_COUNTERS and an event in the same cycle              the counter restarts from the events of that cycle
 pulse-table write while generators read their copies       each copy takes it in a cycle without a read;
                                                            ``pready`` waits for the last copy

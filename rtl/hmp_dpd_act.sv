@@ -73,6 +73,13 @@ module hmp_dpd_act #(
 
   typedef iq_t [LANES-1:0] pair_t;
 
+  // product operands of one sample x = a + jb: a, a + b and b - a
+  typedef struct packed {
+    logic signed [X_SUM_WIDTH-1:0] difference;
+    logic signed [X_SUM_WIDTH-1:0] total;
+    sample_t i;
+  } x_operand_t;
+
   typedef struct packed {
     logic signed [LUT_WIDTH-1:0] q;
     logic signed [LUT_WIDTH-1:0] i;
@@ -126,7 +133,7 @@ module hmp_dpd_act #(
 
   // control and sample delay lines
   pair_ctrl_t ctrl_q[1:STAGE_OUT];
-  pair_t x_q[1:STAGE_LINT];
+  pair_t x_q[1:STAGE_LINT-1];
 
   // index window
   logic [HALF_INDEX_WIDTH-1:0] even_index[WINDOW];
@@ -144,15 +151,15 @@ module hmp_dpd_act #(
   lookup_t lookup_i_q[LANES][BRANCHES];
   lookup_t lookup_q_q[LANES][BRANCHES];
   entry_t lint_q[LANES][1:MEM_DEPTH-1];
+  logic signed [PREADD_WIDTH-1:0] lint_total_q[LANES][1:MEM_DEPTH-1];
   logic signed [GAIN0_WIDTH-1:0] gain0_i_q[LANES];
   logic signed [GAIN0_WIDTH-1:0] gain0_q_q[LANES];
+  logic signed [PREADD0_WIDTH-1:0] gain0_total_q[LANES];
 
   // operands of the complex products
-  iq_t x_window[X_WINDOW];
-  logic signed [X_SUM_WIDTH-1:0] x_sum_window[X_WINDOW];
-  logic signed [X_SUM_WIDTH-1:0] x_sum_q[LANES];
-  iq_t x_history_q[MEM_DEPTH-1];
-  logic signed [X_SUM_WIDTH-1:0] x_sum_history_q[MEM_DEPTH-1];
+  x_operand_t x_window[X_WINDOW];
+  x_operand_t x_operand_q[LANES];
+  x_operand_t x_history_q[MEM_DEPTH-1];
   logic x_history_clk;
 
   // products and branch sum
@@ -278,7 +285,7 @@ module hmp_dpd_act #(
 
   always_ff @(posedge clk) begin
     x_q[1] <= in.data;
-    for (int stage = 2; stage <= STAGE_LINT; stage++) begin
+    for (int stage = 2; stage < STAGE_LINT; stage++) begin
       x_q[stage] <= x_q[stage-1];
     end
   end
@@ -394,14 +401,18 @@ module hmp_dpd_act #(
         (weight[FRACTION_BITS-1] ? (delta <<< (FRACTION_BITS - 1)) : '0);
   endfunction
 
-  // interpolation, and the gain of x(n): Lint_0 plus the cross-term gains
+  // Interpolation, and the gain of x(n): Lint_0 plus the cross-term gains. Each gain also
+  // leaves this stage as c + d of its two components, so the products take no pre-add. The
+  // row sums are one bit wider than their values, so that the two components can be added
+  // from their sum and carry words.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lint
+    logic [PREADD0_WIDTH-1:0] gain0_sum[2];
+    logic [PREADD0_WIDTH-1:0] gain0_carry[2];
+    logic [PREADD_WIDTH-1:0] lint_sum[2][1:MEM_DEPTH-1];
+    logic [PREADD_WIDTH-1:0] lint_carry[2][1:MEM_DEPTH-1];
+
     for (genvar component = 0; component < 2; component++) begin : g_component
-      logic [GAIN0_WIDTH-1:0] gain0_terms[GAIN0_TERMS];
-      logic [GAIN0_WIDTH-1:0] gain0_sum;
-      logic [GAIN0_WIDTH-1:0] gain0_carry;
-      logic signed [GAIN0_WIDTH-1:0] gain0;
-      logic signed [LUT_WIDTH-1:0] lint[1:MEM_DEPTH-1];
+      logic [PREADD0_WIDTH-1:0] gain0_terms[GAIN0_TERMS];
 
       for (genvar term = 0; term <= MEM_DEPTH; term++) begin : g_gain0_term
         localparam int unsigned BRANCH = (term == 0) ? 0 : MEM_DEPTH + term - 1;
@@ -411,82 +422,145 @@ module hmp_dpd_act #(
           lint_rows(component == 0 ? lookup_i_q[lane][BRANCH] : lookup_q_q[lane][BRANCH],
                     weight_q[read_position(lane, BRANCH)], rows);
           for (int row = 0; row < LINT_TERMS; row++) begin
-            gain0_terms[term*LINT_TERMS+row] = rows[row];
+            gain0_terms[term*LINT_TERMS+row] = PREADD0_WIDTH'(rows[row]);
           end
         end
       end
 
       hmp_dpd_csa #(
-          .WIDTH(GAIN0_WIDTH),
+          .WIDTH(PREADD0_WIDTH),
           .TERMS(GAIN0_TERMS)
       ) u_gain0_csa (
           .terms(gain0_terms),
-          .sum  (gain0_sum),
-          .carry(gain0_carry)
+          .sum  (gain0_sum[component]),
+          .carry(gain0_carry[component])
       );
 
-      assign gain0 = gain0_sum + gain0_carry;
-
-      // the sum of the rows fits the entry format, so it is taken modulo 2^LUT_WIDTH
       for (genvar m = 1; m < MEM_DEPTH; m++) begin : g_diagonal
-        logic [LUT_WIDTH-1:0] terms [LINT_TERMS];
-        logic [LUT_WIDTH-1:0] sum;
-        logic [LUT_WIDTH-1:0] carry;
+        logic [PREADD_WIDTH-1:0] terms[LINT_TERMS];
 
         always_comb begin
           logic signed [GAIN0_WIDTH-1:0] rows[LINT_TERMS];
           lint_rows(component == 0 ? lookup_i_q[lane][m] : lookup_q_q[lane][m],
                     weight_q[read_position(lane, m)], rows);
           for (int row = 0; row < LINT_TERMS; row++) begin
-            terms[row] = rows[row][LUT_WIDTH-1:0];
+            terms[row] = rows[row][PREADD_WIDTH-1:0];
           end
         end
 
         hmp_dpd_csa #(
-            .WIDTH(LUT_WIDTH),
+            .WIDTH(PREADD_WIDTH),
             .TERMS(LINT_TERMS)
         ) u_csa (
             .terms(terms),
-            .sum  (sum),
-            .carry(carry)
+            .sum  (lint_sum[component][m]),
+            .carry(lint_carry[component][m])
         );
-
-        assign lint[m] = sum + carry;
       end
+    end
 
-      // bypass is x(n) times unity through the same products
+    // gain of x(n), its components and their sum
+    logic [PREADD0_WIDTH-1:0] gain0_i;
+    logic [PREADD0_WIDTH-1:0] gain0_q;
+    logic [PREADD0_WIDTH-1:0] gain0_total_terms [4];
+    logic [PREADD0_WIDTH-1:0] gain0_total_sum;
+    logic [PREADD0_WIDTH-1:0] gain0_total_carry;
+    logic [PREADD0_WIDTH-1:0] gain0_total;
+
+    assign gain0_i = gain0_sum[0] + gain0_carry[0];
+    assign gain0_q = gain0_sum[1] + gain0_carry[1];
+
+    assign gain0_total_terms[0] = gain0_sum[0];
+    assign gain0_total_terms[1] = gain0_carry[0];
+    assign gain0_total_terms[2] = gain0_sum[1];
+    assign gain0_total_terms[3] = gain0_carry[1];
+
+    hmp_dpd_csa #(
+        .WIDTH(PREADD0_WIDTH),
+        .TERMS(4)
+    ) u_gain0_total_csa (
+        .terms(gain0_total_terms),
+        .sum  (gain0_total_sum),
+        .carry(gain0_total_carry)
+    );
+
+    assign gain0_total = gain0_total_sum + gain0_total_carry;
+
+    // bypass is x(n) times unity through the same products
+    always_ff @(posedge clk) begin
+      if (ctrl_q[STAGE_LOOKUP].enable) begin
+        gain0_i_q[lane] <= gain0_i[GAIN0_WIDTH-1:0];
+        gain0_q_q[lane] <= gain0_q[GAIN0_WIDTH-1:0];
+        gain0_total_q[lane] <= gain0_total;
+      end else begin
+        gain0_i_q[lane] <= BYPASS_GAIN;
+        gain0_q_q[lane] <= '0;
+        gain0_total_q[lane] <= PREADD0_WIDTH'(BYPASS_GAIN);
+      end
+    end
+
+    logic unused_gain0_bits;
+    assign unused_gain0_bits = gain0_i[PREADD0_WIDTH-1] ^ gain0_q[PREADD0_WIDTH-1];
+
+    // diagonal gains, their components and their sum
+    for (genvar m = 1; m < MEM_DEPTH; m++) begin : g_diagonal
+      logic [PREADD_WIDTH-1:0] diagonal_i;
+      logic [PREADD_WIDTH-1:0] diagonal_q;
+      logic [PREADD_WIDTH-1:0] total_terms [4];
+      logic [PREADD_WIDTH-1:0] total_sum;
+      logic [PREADD_WIDTH-1:0] total_carry;
+      logic [PREADD_WIDTH-1:0] total;
+
+      assign diagonal_i = lint_sum[0][m] + lint_carry[0][m];
+      assign diagonal_q = lint_sum[1][m] + lint_carry[1][m];
+
+      assign total_terms[0] = lint_sum[0][m];
+      assign total_terms[1] = lint_carry[0][m];
+      assign total_terms[2] = lint_sum[1][m];
+      assign total_terms[3] = lint_carry[1][m];
+
+      hmp_dpd_csa #(
+          .WIDTH(PREADD_WIDTH),
+          .TERMS(4)
+      ) u_total_csa (
+          .terms(total_terms),
+          .sum  (total_sum),
+          .carry(total_carry)
+      );
+
+      assign total = total_sum + total_carry;
+
       always_ff @(posedge clk) begin
-        if (component == 0) begin
-          gain0_i_q[lane] <= ctrl_q[STAGE_LOOKUP].enable ? gain0 : BYPASS_GAIN;
+        if (ctrl_q[STAGE_LOOKUP].enable) begin
+          lint_q[lane][m].i <= diagonal_i[LUT_WIDTH-1:0];
+          lint_q[lane][m].q <= diagonal_q[LUT_WIDTH-1:0];
+          lint_total_q[lane][m] <= total;
         end else begin
-          gain0_q_q[lane] <= ctrl_q[STAGE_LOOKUP].enable ? gain0 : '0;
-        end
-        for (int m = 1; m < MEM_DEPTH; m++) begin
-          if (component == 0) begin
-            lint_q[lane][m].i <= ctrl_q[STAGE_LOOKUP].enable ? lint[m] : '0;
-          end else begin
-            lint_q[lane][m].q <= ctrl_q[STAGE_LOOKUP].enable ? lint[m] : '0;
-          end
+          lint_q[lane][m] <= '0;
+          lint_total_q[lane][m] <= '0;
         end
       end
+
+      logic unused_lint_bits;
+      assign unused_lint_bits = diagonal_i[PREADD_WIDTH-1] ^ diagonal_q[PREADD_WIDTH-1];
     end
   end
 
-  // sample window for the products, with a + b formed once per sample
+  // sample window for the products, with a + b and b - a formed once per sample
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      x_sum_q[lane] <= X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].i) +
+      x_operand_q[lane].i <= x_q[STAGE_LINT-1][lane].i;
+      x_operand_q[lane].total <= X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].i) +
           X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].q);
+      x_operand_q[lane].difference <= X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].q) -
+          X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].i);
     end
   end
 
-  assign x_window[0] = x_q[STAGE_LINT][1];
-  assign x_window[1] = x_q[STAGE_LINT][0];
-  assign x_sum_window[0] = x_sum_q[1];
-  assign x_sum_window[1] = x_sum_q[0];
+  assign x_window[0] = x_operand_q[1];
+  assign x_window[1] = x_operand_q[0];
   for (genvar position = 2; position < X_WINDOW; position++) begin : g_x_window
     assign x_window[position] = x_history_q[position-2];
-    assign x_sum_window[position] = x_sum_history_q[position-2];
   end
 
   hmp_clock_gate u_x_history_gate (
@@ -499,17 +573,15 @@ module hmp_dpd_act #(
     for (int position = 0; position < MEM_DEPTH - 1; position++) begin
       if (!rst_n) begin
         x_history_q[position] <= '0;
-        x_sum_history_q[position] <= '0;
       end else begin
         x_history_q[position] <= x_window[position];
-        x_sum_history_q[position] <= x_sum_window[position];
       end
     end
   end
 
-  // Three-multiplier complex products x L = (a + jb)(c + jd) with k1 = c (a + b),
-  // k2 = a (d - c) and k3 = b (c + d), so re = k1 - k3 and im = k1 + k2. The branch sum
-  // takes k3 inverted and adds one borrow per product in its constant.
+  // Three-multiplier complex products x L = (a + jb)(c + jd) with k1 = a (c + d),
+  // k2 = d (a + b) and k3 = c (b - a), so re = k1 - k2 and im = k1 + k3. The branch sum
+  // takes k2 inverted and adds one borrow per product in its constant.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_product
     for (genvar m = 0; m < MEM_DEPTH; m++) begin : g_term
       localparam int unsigned POSITION = 1 - lane + m;
@@ -518,42 +590,32 @@ module hmp_dpd_act #(
         logic signed [PRODUCT0_WIDTH-1:0] k1_q;
         logic signed [PRODUCT0_WIDTH-1:0] k2_q;
         logic signed [PRODUCT0_WIDTH-1:0] k3_q;
-        logic signed [ PREADD0_WIDTH-1:0] difference;
-        logic signed [ PREADD0_WIDTH-1:0] total;
-
-        assign difference = PREADD0_WIDTH'(gain0_q_q[lane]) - PREADD0_WIDTH'(gain0_i_q[lane]);
-        assign total = PREADD0_WIDTH'(gain0_i_q[lane]) + PREADD0_WIDTH'(gain0_q_q[lane]);
 
         always_ff @(posedge clk) begin
-          k1_q <= gain0_i_q[lane] * x_sum_window[POSITION];
-          k2_q <= x_window[POSITION].i * difference;
-          k3_q <= x_window[POSITION].q * total;
+          k1_q <= x_window[POSITION].i * gain0_total_q[lane];
+          k2_q <= gain0_q_q[lane] * x_window[POSITION].total;
+          k3_q <= gain0_i_q[lane] * x_window[POSITION].difference;
         end
 
         assign re_terms[lane][2*m]   = SUM_WIDTH'(k1_q);
-        assign re_terms[lane][2*m+1] = ~SUM_WIDTH'(k3_q);
+        assign re_terms[lane][2*m+1] = ~SUM_WIDTH'(k2_q);
         assign im_terms[lane][2*m]   = SUM_WIDTH'(k1_q);
-        assign im_terms[lane][2*m+1] = SUM_WIDTH'(k2_q);
+        assign im_terms[lane][2*m+1] = SUM_WIDTH'(k3_q);
       end else begin : g_diagonal
         logic signed [PRODUCT_WIDTH-1:0] k1_q;
         logic signed [PRODUCT_WIDTH-1:0] k2_q;
         logic signed [PRODUCT_WIDTH-1:0] k3_q;
-        logic signed [ PREADD_WIDTH-1:0] difference;
-        logic signed [ PREADD_WIDTH-1:0] total;
-
-        assign difference = PREADD_WIDTH'(lint_q[lane][m].q) - PREADD_WIDTH'(lint_q[lane][m].i);
-        assign total = PREADD_WIDTH'(lint_q[lane][m].i) + PREADD_WIDTH'(lint_q[lane][m].q);
 
         always_ff @(posedge clk) begin
-          k1_q <= lint_q[lane][m].i * x_sum_window[POSITION];
-          k2_q <= x_window[POSITION].i * difference;
-          k3_q <= x_window[POSITION].q * total;
+          k1_q <= x_window[POSITION].i * lint_total_q[lane][m];
+          k2_q <= lint_q[lane][m].q * x_window[POSITION].total;
+          k3_q <= lint_q[lane][m].i * x_window[POSITION].difference;
         end
 
         assign re_terms[lane][2*m]   = SUM_WIDTH'(k1_q);
-        assign re_terms[lane][2*m+1] = ~SUM_WIDTH'(k3_q);
+        assign re_terms[lane][2*m+1] = ~SUM_WIDTH'(k2_q);
         assign im_terms[lane][2*m]   = SUM_WIDTH'(k1_q);
-        assign im_terms[lane][2*m+1] = SUM_WIDTH'(k2_q);
+        assign im_terms[lane][2*m+1] = SUM_WIDTH'(k3_q);
       end
     end
 

@@ -53,6 +53,14 @@ module hmp_guard (
     return (rounded < ROUNDED_WIDTH'(SAMPLE_MIN)) ? SAMPLE_MIN : SAMPLE_WIDTH'(rounded);
   endfunction
 
+  // |v|^2 from the ones' complement c of a negative v, (c + 1)^2 = c^2 + 2c + 1, so no
+  // negation sits ahead of the square
+  function automatic power_t sample_square(sample_t value);
+    logic [SAMPLE_WIDTH-1:0] folded;
+    folded = value ^ {SAMPLE_WIDTH{value[SAMPLE_WIDTH-1]}};
+    return power_t'(fold_square(folded)) + (value[SAMPLE_WIDTH-1] ? power_t'({folded, 1'b1}) : '0);
+  endfunction
+
   // a saturating count takes at most two a clock, so only its top values limit the increment
   function automatic logic [1:0] count_room(logic [HIST_COUNT_WIDTH-1:0] count,
                                             logic [1:0] increment);
@@ -147,8 +155,8 @@ module hmp_guard (
   logic hist_take;
   logic [3:1] hist_tag_q;
   logic [3:1] hist_last_q;
+  logic [LANES-1:0][1:0][SAMPLE_WIDTH-1:0] hist_magnitude_q;
   power_t [LANES-1:0] hist_sum_q;
-  logic [LANES-1:0][BIN_WIDTH-1:0] hist_early_bin_q;
   logic [LANES-1:0][BIN_WIDTH-1:0] hist_bin_q;
   logic [HIST_BINS-1:0][HIST_COUNT_WIDTH-1:0] bins_q;
   logic hist_done_q;
@@ -212,8 +220,8 @@ module hmp_guard (
     pair_sum   = '0;
     pair_peaks = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      sample_power[lane] = power_t'(fold_square(sample_magnitude(stage_data_q[2][lane].i))) +
-          power_t'(fold_square(sample_magnitude(stage_data_q[2][lane].q)));
+      sample_power[lane] = sample_square(stage_data_q[2][lane].i) +
+          sample_square(stage_data_q[2][lane].q);
       pair_sum = pair_sum + PAIR_POWER_WIDTH'(sample_power[lane]);
       pair_peaks = pair_peaks + 2'(sample_power[lane] > power_t'(cfg.peak_limit));
     end
@@ -445,19 +453,20 @@ module hmp_guard (
     end
   end
 
-  // histogram power and bin, the bin waits one stage so that the count keeps its timing
+  // histogram magnitude, power and bin, one stage each
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       power_t shifted;
+      hist_magnitude_q[lane][0] <= sample_magnitude(hist_data[lane].i);
+      hist_magnitude_q[lane][1] <= sample_magnitude(hist_data[lane].q);
       hist_sum_q[lane] <= power_t'(fold_square(
-          sample_magnitude(hist_data[lane].i)
+          hist_magnitude_q[lane][0]
       )) + power_t'(fold_square(
-          sample_magnitude(hist_data[lane].q)
+          hist_magnitude_q[lane][1]
       ));
       shifted = hist_sum_q[lane] >> cfg.hist_shift;
-      hist_early_bin_q[lane] <= (shifted > power_t'(HIST_BINS - 1)) ? BIN_WIDTH'(HIST_BINS - 1)
-                                                                      : BIN_WIDTH'(shifted);
-      hist_bin_q[lane] <= hist_early_bin_q[lane];
+      hist_bin_q[lane] <= (shifted > power_t'(HIST_BINS - 1)) ? BIN_WIDTH'(HIST_BINS - 1)
+                                                                : BIN_WIDTH'(shifted);
     end
   end
 

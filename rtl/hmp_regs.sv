@@ -43,8 +43,9 @@ module hmp_regs #(
   localparam int unsigned CAPTURE_LOG2 = log2_ceil(CAPTURE_LEN);
   localparam int unsigned DATA_WIDTH = APB_DATA_WIDTH;
   localparam int unsigned TAP_WIDTH = 8;
-  localparam int unsigned BIN_INDEX_WIDTH = 5;
   localparam logic [3:0] FULL_STROBE = 4'b1111;
+  localparam int unsigned READ_GROUPS = 8;
+  localparam int unsigned READ_WORDS = 16;
   localparam logic [COUNT_WIDTH-1:0] COUNT_MAX = '1;
 
   localparam logic [DATA_WIDTH-1:0] PARAMS_VALUE = {
@@ -151,7 +152,8 @@ module hmp_regs #(
   logic lut_mapped;
   logic [APB_ADDR_WIDTH-1:0] reg_offset;
   logic bin_space;
-  logic [BIN_INDEX_WIDTH-1:0] bin_index;
+  logic [READ_GROUPS-1:0] read_group_q;
+  logic [READ_WORDS-1:0] read_word_q;
 
   // register decode
   logic reg_mapped;
@@ -245,6 +247,7 @@ module hmp_regs #(
   logic [1:0] underflow;
   logic [1:0][COUNT_WIDTH-1:0] underflow_count_q;
   logic [STAMP_WIDTH-1:0] sample_count_q;
+  logic [STAMP_WIDTH-1:0] sample_count_ahead_q;
   logic [STAMP_WIDTH-1:0] sample_count_next;
   logic [STAMP_WIDTH-1:0] commit_stamp_q;
   logic [STAMP_WIDTH-1:0] swap_stamp_q;
@@ -287,6 +290,19 @@ module hmp_regs #(
     strobe_q <= pstrb;
   end
 
+  // Read selects are decoded from the setup-phase address, so the read multiplexer in the
+  // decode cycle is a flat and-or. A register at offset a is selected by group a[8:6] and
+  // word a[5:2], and a misaligned or unmapped address selects nothing.
+  always_ff @(posedge request_clk) begin
+    for (int group = 0; group < READ_GROUPS; group++) begin
+      read_group_q[group] <= (paddr[15:9] == '0) && (paddr[1:0] == 2'b00) &&
+          (paddr[8:6] == 3'(group));
+    end
+    for (int word = 0; word < READ_WORDS; word++) begin
+      read_word_q[word] <= paddr[5:2] == 4'(word);
+    end
+  end
+
   // address regions
   assign aligned = addr_q[1:0] == 2'b00;
   assign strobe_ok = strobe_q == FULL_STROBE;
@@ -300,7 +316,6 @@ module hmp_regs #(
   assign lut_mapped = (32'(lut_branch) < BRANCHES) && (32'(lut_entry) < LUT_ENTRIES);
   assign reg_offset = {4'h0, addr_q[11:2], 2'b00};
   assign bin_space = addr_q[11:7] == 5'b00011;
-  assign bin_index = addr_q[6:2];
 
   // status words
   assign table_error = {cfr2_cfg.table_error, cfr1_cfg.table_error};
@@ -323,12 +338,11 @@ module hmp_regs #(
     25'd0, guard_cfg.cause, guard_cfg.unity, guard_cfg.ramping, guard_cfg.muted, guard_cfg.tripped
   };
 
-  // register decode and read data
+  // register decode
   always_comb begin
     reg_mapped = 1'b1;
     reg_writable = 1'b0;
     reg_committed = 1'b0;
-    reg_rdata = '0;
     sel_ctrl = 1'b0;
     sel_irq_status = 1'b0;
     sel_irq_enable = 1'b0;
@@ -349,140 +363,186 @@ module hmp_regs #(
     sel_ramp_step = 1'b0;
     sel_hist_ctrl = 1'b0;
     sel_hist_len = 1'b0;
-    if (bin_space) begin
-      reg_rdata = 32'(guard_cfg.hist_bins[bin_index]);
-    end else begin
+    if (!bin_space) begin
       case (reg_offset)
-        REG_ID: reg_rdata = ID_VALUE;
-        REG_PARAMS: reg_rdata = PARAMS_VALUE;
+        REG_ID,
+        REG_PARAMS,
+        REG_STATUS,
+        REG_SAMPLE_COUNT,
+        REG_COMMIT_TS,
+        REG_SWAP_TS,
+        REG_UNDERFLOW0,
+        REG_UNDERFLOW1,
+        REG_CFR1_CLIP_COUNT,
+        REG_CFR2_CLIP_COUNT,
+        REG_DPD_STATUS,
+        REG_DAC_SAT_COUNT,
+        REG_GUARD_STATUS,
+        REG_GUARD_TRIP_COUNT,
+        REG_HIST_STATUS,
+        REG_HIST_TS: begin
+          reg_writable = 1'b0;
+        end
         REG_CTRL: begin
           sel_ctrl = 1'b1;
           reg_writable = 1'b1;
         end
-        REG_STATUS: reg_rdata = status_value;
         REG_IRQ_STATUS: begin
           sel_irq_status = 1'b1;
-          reg_writable = 1'b1;
-          reg_rdata = 32'(irq_status_q);
+          reg_writable   = 1'b1;
         end
         REG_IRQ_ENABLE: begin
           sel_irq_enable = 1'b1;
-          reg_writable = 1'b1;
-          reg_rdata = 32'(irq_enable_q);
+          reg_writable   = 1'b1;
         end
-        REG_SAMPLE_COUNT: reg_rdata = sample_count_next;
-        REG_COMMIT_TS: reg_rdata = commit_stamp_q;
-        REG_SWAP_TS: reg_rdata = swap_stamp_q;
-        REG_UNDERFLOW0: reg_rdata = underflow_count_q[0];
-        REG_UNDERFLOW1: reg_rdata = underflow_count_q[1];
         REG_CAR_ENABLE: begin
           sel_car_enable = 1'b1;
-          reg_writable = 1'b1;
-          reg_committed = 1'b1;
-          reg_rdata = 32'(car_enable_q);
+          reg_writable   = 1'b1;
+          reg_committed  = 1'b1;
         end
         REG_CAR0_FREQ: begin
           sel_car0_freq = 1'b1;
-          reg_writable = 1'b1;
+          reg_writable  = 1'b1;
           reg_committed = 1'b1;
-          reg_rdata = car_freq_q[0];
         end
         REG_CAR1_FREQ: begin
           sel_car1_freq = 1'b1;
-          reg_writable = 1'b1;
+          reg_writable  = 1'b1;
           reg_committed = 1'b1;
-          reg_rdata = car_freq_q[1];
         end
         REG_CAR0_GAIN: begin
           sel_car0_gain = 1'b1;
-          reg_writable = 1'b1;
+          reg_writable  = 1'b1;
           reg_committed = 1'b1;
-          reg_rdata = 32'(car_gain_q[0]);
         end
         REG_CAR1_GAIN: begin
           sel_car1_gain = 1'b1;
-          reg_writable = 1'b1;
+          reg_writable  = 1'b1;
           reg_committed = 1'b1;
-          reg_rdata = 32'(car_gain_q[1]);
         end
         REG_CFR_CTRL: begin
-          sel_cfr_ctrl = 1'b1;
-          reg_writable = 1'b1;
+          sel_cfr_ctrl  = 1'b1;
+          reg_writable  = 1'b1;
           reg_committed = 1'b1;
-          reg_rdata = 32'(cfr_enable_q);
         end
         REG_CFR1_THRESH: begin
           sel_cfr1_thresh = 1'b1;
           reg_writable = 1'b1;
           reg_committed = 1'b1;
-          reg_rdata = 32'(cfr_thresh_q[0]);
         end
         REG_CFR2_THRESH: begin
           sel_cfr2_thresh = 1'b1;
           reg_writable = 1'b1;
           reg_committed = 1'b1;
-          reg_rdata = 32'(cfr_thresh_q[1]);
         end
-        REG_CFR1_CLIP_COUNT: reg_rdata = guard_cfg.clip_count[0];
-        REG_CFR2_CLIP_COUNT: reg_rdata = guard_cfg.clip_count[1];
         REG_DPD_CTRL: begin
           sel_dpd_ctrl = 1'b1;
           reg_writable = 1'b1;
-          reg_rdata = {mu_q, iter_count_q, 7'd0, dpd_enable_q};
         end
         REG_DPD_GOUT: begin
-          sel_dpd_gout = 1'b1;
-          reg_writable = 1'b1;
+          sel_dpd_gout  = 1'b1;
+          reg_writable  = 1'b1;
           reg_committed = 1'b1;
-          reg_rdata = 32'(gain_out_q);
         end
-        REG_DPD_STATUS: reg_rdata = dpd_status_value;
-        REG_DAC_SAT_COUNT: reg_rdata = guard_cfg.sat_count;
         REG_GUARD_CTRL: begin
           sel_guard_ctrl = 1'b1;
-          reg_writable = 1'b1;
-          reg_rdata = {19'd0, window_log2_q, 7'd0, guard_enable_q};
+          reg_writable   = 1'b1;
         end
         REG_GUARD_POWER_LIMIT: begin
           sel_power_limit = 1'b1;
           reg_writable = 1'b1;
-          reg_rdata = 32'(power_limit_q);
         end
         REG_GUARD_PEAK_LIMIT: begin
           sel_peak_limit = 1'b1;
-          reg_writable = 1'b1;
-          reg_rdata = 32'(peak_limit_q);
+          reg_writable   = 1'b1;
         end
         REG_GUARD_PEAK_COUNT: begin
           sel_peak_count = 1'b1;
-          reg_writable = 1'b1;
-          reg_rdata = 32'(peak_count_q);
+          reg_writable   = 1'b1;
         end
         REG_GUARD_RAMP_STEP: begin
           sel_ramp_step = 1'b1;
-          reg_writable = 1'b1;
-          reg_rdata = 32'(ramp_step_q);
+          reg_writable  = 1'b1;
         end
-        REG_GUARD_STATUS: reg_rdata = guard_status_value;
-        REG_GUARD_TRIP_COUNT: reg_rdata = guard_cfg.trip_count;
         REG_HIST_CTRL: begin
           sel_hist_ctrl = 1'b1;
-          reg_writable = 1'b1;
-          reg_rdata = {23'd0, hist_source_q, 3'd0, hist_shift_q};
+          reg_writable  = 1'b1;
         end
         REG_HIST_LEN: begin
           sel_hist_len = 1'b1;
           reg_writable = 1'b1;
-          reg_rdata = 32'(hist_len_q);
         end
-        REG_HIST_STATUS: reg_rdata = {30'd0, guard_cfg.hist_busy, hist_done_q};
-        REG_HIST_TS: reg_rdata = guard_cfg.hist_stamp;
         default: begin
           reg_mapped   = adapt_mapped;
           reg_writable = adapt_writable;
-          reg_rdata    = adapt_rdata;
         end
       endcase
+    end
+  end
+
+  // read multiplexer
+  function automatic logic [DATA_WIDTH-1:0] read_term(
+      logic [READ_GROUPS-1:0] group, logic [READ_WORDS-1:0] word, logic [8:2] offset,
+      logic [DATA_WIDTH-1:0] value);
+    return (group[offset[8:6]] && word[offset[5:2]]) ? value : '0;
+  endfunction
+
+  always_comb begin
+    reg_rdata = adapt_rdata;
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_ID[8:2], ID_VALUE);
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_PARAMS[8:2], PARAMS_VALUE);
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_STATUS[8:2], status_value);
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_IRQ_STATUS[8:2], 32'(irq_status_q));
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_IRQ_ENABLE[8:2], 32'(irq_enable_q));
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_SAMPLE_COUNT[8:2], sample_count_next);
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_COMMIT_TS[8:2], commit_stamp_q);
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_SWAP_TS[8:2], swap_stamp_q);
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_UNDERFLOW0[8:2], underflow_count_q[0]);
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_UNDERFLOW1[8:2], underflow_count_q[1]);
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_CAR_ENABLE[8:2], 32'(car_enable_q));
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_CAR0_FREQ[8:2], car_freq_q[0]);
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_CAR1_FREQ[8:2], car_freq_q[1]);
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_CAR0_GAIN[8:2], 32'(car_gain_q[0]));
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_CAR1_GAIN[8:2], 32'(car_gain_q[1]));
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_CFR_CTRL[8:2], 32'(cfr_enable_q));
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_CFR1_THRESH[8:2], 32'(cfr_thresh_q[0]));
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_CFR2_THRESH[8:2], 32'(cfr_thresh_q[1]));
+    reg_rdata |= read_term(
+        read_group_q, read_word_q, REG_CFR1_CLIP_COUNT[8:2], guard_cfg.clip_count[0]
+    );
+    reg_rdata |= read_term(
+        read_group_q, read_word_q, REG_CFR2_CLIP_COUNT[8:2], guard_cfg.clip_count[1]
+    );
+    reg_rdata |= read_term(
+        read_group_q, read_word_q, REG_DPD_CTRL[8:2], {mu_q, iter_count_q, 7'd0, dpd_enable_q}
+    );
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_DPD_GOUT[8:2], 32'(gain_out_q));
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_DPD_STATUS[8:2], dpd_status_value);
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_DAC_SAT_COUNT[8:2], guard_cfg.sat_count);
+    reg_rdata |= read_term(
+        read_group_q, read_word_q, REG_GUARD_CTRL[8:2], {19'd0, window_log2_q, 7'd0, guard_enable_q}
+    );
+    reg_rdata |= read_term(
+        read_group_q, read_word_q, REG_GUARD_POWER_LIMIT[8:2], 32'(power_limit_q)
+    );
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_GUARD_PEAK_LIMIT[8:2], 32'(peak_limit_q));
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_GUARD_PEAK_COUNT[8:2], 32'(peak_count_q));
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_GUARD_RAMP_STEP[8:2], 32'(ramp_step_q));
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_GUARD_STATUS[8:2], guard_status_value);
+    reg_rdata |= read_term(
+        read_group_q, read_word_q, REG_GUARD_TRIP_COUNT[8:2], guard_cfg.trip_count
+    );
+    reg_rdata |= read_term(
+        read_group_q, read_word_q, REG_HIST_CTRL[8:2], {23'd0, hist_source_q, 3'd0, hist_shift_q}
+    );
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_HIST_LEN[8:2], 32'(hist_len_q));
+    reg_rdata |= read_term(
+        read_group_q, read_word_q, REG_HIST_STATUS[8:2], {30'd0, guard_cfg.hist_busy, hist_done_q}
+    );
+    reg_rdata |= read_term(read_group_q, read_word_q, REG_HIST_TS[8:2], guard_cfg.hist_stamp);
+    for (int bin = 0; bin < HIST_BINS; bin++) begin
+      reg_rdata |= read_term(read_group_q, read_word_q, REG_HIST_BIN0[8:2] + 7'(bin),
+                             32'(guard_cfg.hist_bins[bin]));
     end
   end
 
@@ -604,9 +664,10 @@ module hmp_regs #(
             apb_state_q <= APB_HELD;
           end else begin
             apb_state_q <= APB_DONE;
-            if (!local_error && !write_q) begin
-              rdata_q <= reg_rdata;
-            end
+          end
+          // a window or refused read selects no register, so it loads zero
+          if (!write_q) begin
+            rdata_q <= reg_rdata;
           end
         end
         APB_HELD: begin
@@ -798,16 +859,23 @@ module hmp_regs #(
 
   // sample counter and stamps
   // A read is decoded a cycle before it completes, so SAMPLE_COUNT reads the next count.
-  assign sample_count_next = sample_count_q + (dpd_cfg.out_valid ? STAMP_WIDTH'(LANES) : '0);
+  // The count one pair ahead is kept in a register of its own, so the pair valid, which
+  // arrives from the far side of the chip, only selects between two registers. Written as
+  // an increment, synthesis would share the adder and run the valid through its carries.
+  assign sample_count_next = dpd_cfg.out_valid ? sample_count_ahead_q : sample_count_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sample_count_q <= '0;
+      sample_count_ahead_q <= STAMP_WIDTH'(LANES);
       commit_stamp_q <= '0;
       swap_stamp_q <= '0;
       hist_done_q <= 1'b0;
     end else begin
       sample_count_q <= sample_count_next;
+      if (dpd_cfg.out_valid) begin
+        sample_count_ahead_q <= sample_count_ahead_q + STAMP_WIDTH'(LANES);
+      end
       if (dpd_cfg.commit_done) begin
         commit_stamp_q <= sample_count_q;
       end
@@ -909,6 +977,8 @@ module hmp_regs #(
       .reg_mapped(adapt_mapped),
       .reg_writable(adapt_writable),
       .reg_refused(adapt_refused),
+      .read_group(read_group_q),
+      .read_word(read_word_q),
       .reg_rdata(adapt_rdata),
       .active(adapt_active),
       .dpd_ctrl_refused(adapt_dpd_refused),

@@ -1,6 +1,8 @@
 module hmp_regs_adapt #(
-    parameter int unsigned MEM_DEPTH   = 4,
-    parameter int unsigned CAPTURE_LEN = 4096
+    parameter  int unsigned MEM_DEPTH   = 4,
+    parameter  int unsigned CAPTURE_LEN = 4096,
+    localparam int unsigned READ_GROUPS = 8,
+    localparam int unsigned READ_WORDS  = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,7 +19,9 @@ module hmp_regs_adapt #(
     input logic [7:0] iter_count,
     input logic [15:0] mu,
 
-    // register decode
+    // register decode, and the read selects of the setup phase
+    input logic [READ_GROUPS-1:0] read_group,
+    input logic [READ_WORDS-1:0] read_word,
     output logic reg_mapped,
     output logic reg_writable,
     output logic reg_refused,
@@ -115,11 +119,10 @@ module hmp_regs_adapt #(
 
   assign active = cfg.adapt_busy || cfg.build_busy;
 
-  // register decode and read data
+  // register decode
   always_comb begin
     reg_mapped = 1'b1;
     reg_writable = 1'b0;
-    reg_rdata = '0;
     setting = 1'b0;
     sel_obs_delay = 1'b0;
     sel_settle = 1'b0;
@@ -130,66 +133,95 @@ module hmp_regs_adapt #(
     sel_sat_limit = 1'b0;
     sel_silent_limit = 1'b0;
     unique case (reg_offset)
-      REG_CAPTURE_TS: reg_rdata = capture_stamp_q;
-      REG_RESTART_COUNT: reg_rdata = restart_count_q;
-      REG_ADAPT_STATUS: reg_rdata = {16'd0, cfg.iteration, 5'd0, cfg.phase};
+      REG_CAPTURE_TS,
+      REG_RESTART_COUNT,
+      REG_ADAPT_STATUS,
+      REG_CAPTURE_POWER,
+      REG_CAPTURE_PEAK,
+      REG_CAPTURE_SAT,
+      REG_ALIGN_DELAY,
+      REG_ALIGN_GAIN,
+      REG_ALIGN_RANGE,
+      REG_PRESCALE,
+      REG_CYCLES_WAIT,
+      REG_CYCLES_CAPTURE,
+      REG_CYCLES_ALIGN,
+      REG_CYCLES_ACCUM,
+      REG_CYCLES_SOLVE,
+      REG_CYCLES_BUILD,
+      REG_CYCLES_ITER: begin
+        reg_writable = 1'b0;
+      end
       REG_OBS_DELAY: begin
         sel_obs_delay = 1'b1;
         setting = 1'b1;
-        reg_rdata = DATA_WIDTH'({half_delay_q, 1'b0});
       end
       REG_SETTLE: begin
         sel_settle = 1'b1;
         setting = 1'b1;
-        reg_rdata = DATA_WIDTH'(settle_q);
       end
       REG_RESTART_LIMIT: begin
         sel_restart_limit = 1'b1;
         setting = 1'b1;
-        reg_rdata = DATA_WIDTH'(restart_limit_q);
       end
       REG_SOLVE_CTRL: begin
         sel_solve_ctrl = 1'b1;
         setting = 1'b1;
-        reg_rdata = {21'd0, pivot_log2_q, 3'd0, lambda_q};
       end
       REG_GAIN_BOUND: begin
         sel_gain_bound = 1'b1;
         setting = 1'b1;
-        reg_rdata = DATA_WIDTH'(gain_bound_q);
       end
       REG_OBS_CTRL: begin
         sel_obs_ctrl = 1'b1;
         setting = 1'b1;
-        reg_rdata = {23'd0, dc_enable_q, 3'd0, dc_shift_q};
       end
       REG_SAT_LIMIT: begin
         sel_sat_limit = 1'b1;
         setting = 1'b1;
-        reg_rdata = DATA_WIDTH'(sat_limit_q);
       end
       REG_SILENT_LIMIT: begin
         sel_silent_limit = 1'b1;
         setting = 1'b1;
-        reg_rdata = DATA_WIDTH'(silent_limit_q);
       end
-      REG_CAPTURE_POWER: reg_rdata = DATA_WIDTH'(cfg.capture_power);
-      REG_CAPTURE_PEAK: reg_rdata = DATA_WIDTH'(cfg.capture_peak);
-      REG_CAPTURE_SAT: reg_rdata = DATA_WIDTH'(cfg.capture_sat);
-      REG_ALIGN_DELAY: reg_rdata = {cfg.align_frac, 8'd0, cfg.align_delay};
-      REG_ALIGN_GAIN: reg_rdata = cfg.align_gain;
-      REG_ALIGN_RANGE: reg_rdata = {3'd0, 13'(cfg.n_last), 3'd0, 13'(cfg.n_first)};
-      REG_PRESCALE: reg_rdata = DATA_WIDTH'(cfg.prescale);
-      REG_CYCLES_WAIT: reg_rdata = cfg.cycles[0];
-      REG_CYCLES_CAPTURE: reg_rdata = cfg.cycles[1];
-      REG_CYCLES_ALIGN: reg_rdata = cfg.cycles[2];
-      REG_CYCLES_ACCUM: reg_rdata = cfg.cycles[3];
-      REG_CYCLES_SOLVE: reg_rdata = cfg.cycles[4];
-      REG_CYCLES_BUILD: reg_rdata = cfg.cycles[5];
-      REG_CYCLES_ITER: reg_rdata = cfg.cycles[6];
       default: reg_mapped = 1'b0;
     endcase
     reg_writable = setting;
+  end
+
+  // read multiplexer
+  function automatic logic [DATA_WIDTH-1:0] read_term(logic [8:2] offset,
+                                                      logic [DATA_WIDTH-1:0] value);
+    return (read_group[offset[8:6]] && read_word[offset[5:2]]) ? value : '0;
+  endfunction
+
+  always_comb begin
+    reg_rdata = '0;
+    reg_rdata |= read_term(REG_CAPTURE_TS[8:2], capture_stamp_q);
+    reg_rdata |= read_term(REG_RESTART_COUNT[8:2], restart_count_q);
+    reg_rdata |= read_term(REG_ADAPT_STATUS[8:2], {16'd0, cfg.iteration, 5'd0, cfg.phase});
+    reg_rdata |= read_term(REG_OBS_DELAY[8:2], DATA_WIDTH'({half_delay_q, 1'b0}));
+    reg_rdata |= read_term(REG_SETTLE[8:2], DATA_WIDTH'(settle_q));
+    reg_rdata |= read_term(REG_RESTART_LIMIT[8:2], DATA_WIDTH'(restart_limit_q));
+    reg_rdata |= read_term(REG_SOLVE_CTRL[8:2], {21'd0, pivot_log2_q, 3'd0, lambda_q});
+    reg_rdata |= read_term(REG_GAIN_BOUND[8:2], DATA_WIDTH'(gain_bound_q));
+    reg_rdata |= read_term(REG_OBS_CTRL[8:2], {23'd0, dc_enable_q, 3'd0, dc_shift_q});
+    reg_rdata |= read_term(REG_SAT_LIMIT[8:2], DATA_WIDTH'(sat_limit_q));
+    reg_rdata |= read_term(REG_SILENT_LIMIT[8:2], DATA_WIDTH'(silent_limit_q));
+    reg_rdata |= read_term(REG_CAPTURE_POWER[8:2], DATA_WIDTH'(cfg.capture_power));
+    reg_rdata |= read_term(REG_CAPTURE_PEAK[8:2], DATA_WIDTH'(cfg.capture_peak));
+    reg_rdata |= read_term(REG_CAPTURE_SAT[8:2], DATA_WIDTH'(cfg.capture_sat));
+    reg_rdata |= read_term(REG_ALIGN_DELAY[8:2], {cfg.align_frac, 8'd0, cfg.align_delay});
+    reg_rdata |= read_term(REG_ALIGN_GAIN[8:2], cfg.align_gain);
+    reg_rdata |= read_term(REG_ALIGN_RANGE[8:2], {3'd0, 13'(cfg.n_last), 3'd0, 13'(cfg.n_first)});
+    reg_rdata |= read_term(REG_PRESCALE[8:2], DATA_WIDTH'(cfg.prescale));
+    reg_rdata |= read_term(REG_CYCLES_WAIT[8:2], cfg.cycles[0]);
+    reg_rdata |= read_term(REG_CYCLES_CAPTURE[8:2], cfg.cycles[1]);
+    reg_rdata |= read_term(REG_CYCLES_ALIGN[8:2], cfg.cycles[2]);
+    reg_rdata |= read_term(REG_CYCLES_ACCUM[8:2], cfg.cycles[3]);
+    reg_rdata |= read_term(REG_CYCLES_SOLVE[8:2], cfg.cycles[4]);
+    reg_rdata |= read_term(REG_CYCLES_BUILD[8:2], cfg.cycles[5]);
+    reg_rdata |= read_term(REG_CYCLES_ITER[8:2], cfg.cycles[6]);
   end
 
   // settings hold still while a run or build is active
