@@ -28,7 +28,9 @@ First review
      - ``adapt_one_carrier`` and ``adapt_gout_08`` each meet the 15 dB
        improvement and the 2 dB margin to the double-precision model, and
        ``adapt_gout_08`` also ends within 2 dB of the double-precision model
-       at unity ``G_out``
+       at unity ``G_out``. ``adapt_gout_pair`` adapts at ``G_out`` 0.8 and
+       1.0 on one seed, and both meet the 15 dB improvement with adapted
+       ACLRs within 2 dB of each other.
    * - R2
      - A commit that switched every unit in the same clock left about 190
        old-level samples between the carrier unit and CFR stage 2 facing the
@@ -98,8 +100,11 @@ First review
        edge of the limit, meet the PAPR and EVM targets), ``two_carrier``,
        ``max_two_carrier``, ``two_carrier_retune`` and
        ``two_carrier_retune_late`` (bit-exact and the filter check),
-       ``adapt_two_carrier`` (ACLR within 2 dB of the double-precision
-       model). No test checks EVM or ACLR after a retune.
+       ``two_carrier_retune_cfr_target`` (carrier 1 moved 1.5 MHz inward at a
+       commit in mid-traffic, PAPR and EVM targets on the stage-2 output
+       after the retune's marker has passed it), ``adapt_two_carrier`` (ACLR
+       within 2 dB of the double-precision model). No adaptation run
+       retunes a carrier.
    * - R9
      - The area estimate left out about 180 transmit multipliers.
      - serious

@@ -98,7 +98,9 @@ test                       what it exercises
 one_carrier, two_carrier   OFDM traffic (18 MHz at 0 Hz, two 9 MHz carriers at
                            ±6 MHz), LUT loaded over APB and swapped, CFR
                            tables from the pulse routine, filter check
-\*_cfr_target              CFR PAPR and EVM on the stage-2 output
+\*_cfr_target              CFR PAPR and EVM on the stage-2 output, and in
+                           ``two_carrier_retune_cfr_target`` again on the
+                           stretch after a retune
 two_carrier_retune         retune at a commit in mid-stream
 gaps, gaps_seed2           random traffic with ``tvalid`` gaps and underflow
 carrier_switch             carrier switched off and on at commits
@@ -147,6 +149,18 @@ two_carrier_retune_late    the requirements' second command, a retune of
                            carrier 1 at composite sample 120,000
 adapt_*                    adaptation, see below
 =========================  ===================================================
+
+When a run has both ``--cfr-papr`` and ``--retune``, the CFR target is
+measured a second time on the stretch after the retune. The stretch starts 256
+stage-2 samples after the retune's commit marker leaves stage 2 and ends with
+the traffic. The offset covers a pulse started on the old table and the
+interpolator's history at the old frequency. The carriers of the ACLR figure
+are taken from the committed NCO words. ``two_carrier_retune_cfr_target``
+moves carrier 1 from +6 MHz to +4.5 MHz at composite sample 30,000 of 120,000,
+with CFR at 8.0 dB and a new pulse table in the same commit, which leaves about
+450,000 samples for the 0.01 % point. The 0.01 % PAPR must lie within 0.3 dB of
+the programmed value and the rms EVM against the interpolator output must be
+at most 4 %, as on the whole run.
 
 Adaptation runs
 ~~~~~~~~~~~~~~~
@@ -245,6 +259,16 @@ on no predistortion by at least 15 dB. Every run prints ACLR, EVM and the
 0.01 % PAPR of the stage-2 output, the DAC port and the three PA outputs, and
 the cycles of each iteration and phase.
 
+With ``--compare-gout G`` the harness also starts the same command at
+``G_out`` G in a child process, with its sample files and log in
+``gout_companion`` below its own. After its own analysis it waits for the
+child, which must pass every check of its own run. The PA outputs of both runs
+are then measured again, each must improve on no predistortion by at least
+15 dB, and the two adapted ACLRs must lie within 2 dB of each other. ``G_out``
+is part of the plant, so the fixed point of the loop must not move with it.
+The two runs go side by side, so the test takes two cores for the time of one,
+and the child is killed when the harness ends, so a timeout stops both.
+
 =========================  ===================================================
 test                       what it exercises
 =========================  ===================================================
@@ -255,6 +279,10 @@ adapt_two_carrier          two 9 MHz carriers at ±6 MHz, three iterations in
 adapt_gout_08              ``G_out`` of 0.8, six iterations in one run, the
                            improvement target and the double-precision model
                            at unity ``G_out`` within 2 dB (design review R1)
+adapt_gout_pair            ``G_out`` of 0.8 with a companion run at 1.0 on
+                           the same seed, six iterations in one run each,
+                           both improvement targets and the two adapted
+                           ACLRs within 2 dB of each other (design review R1)
 min_adapt_one_carrier      1,024-sample capture, memory depth 2, 16 entries,
                            six iterations
 mid_adapt_one_carrier      2,048-sample capture, memory depth 3

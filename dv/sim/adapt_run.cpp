@@ -3,6 +3,7 @@
 
 #include "adapt.h"
 #include "check.h"
+#include "gout_companion.h"
 #include "hmp_adapt_ref.h"
 #include "hmp_regs.h"
 #include "signals.h"
@@ -218,6 +219,7 @@ void adaptation(Context& context) {
     return;
   }
 
+  GoutCompanion companion(options);
   Adapt adapt(context);
   if (!adapt.start(setup)) return;
   adapt.run(kSettleCycles);
@@ -250,6 +252,7 @@ void adaptation(Context& context) {
   adapt.run(kMeasureSamples / 2 + static_cast<int64_t>(kMeasureDelay));
   Expected expected = adapt.finish();
   analyze_adaptation(context, adapt, expected, mu);
+  if (companion.requested()) companion.compare(" --rate 153600000" + adapt.carrier_text());
 }
 
 void pa_step_without_adapt(Context&) {

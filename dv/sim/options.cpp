@@ -71,6 +71,7 @@ std::string parse_params(const std::string& text, hmp::Params& params) {
 }
 
 std::string parse_options(int argc, char** argv, Options& options) {
+  options.arguments.assign(argv + 1, argv + argc);
   for (int index = 1; index < argc; index++) {
     std::string name = argv[index];
     if (name.rfind("+verilator", 0) == 0) continue;
@@ -116,6 +117,10 @@ std::string parse_options(int argc, char** argv, Options& options) {
       double gain = 0.0;
       if (!parse_double(value, gain) || gain <= 0.0 || gain >= 2.0) return "bad --gout: " + value;
       options.gain_out = static_cast<int32_t>(std::lround(gain * hmp::kUnityGain));
+    } else if (name == "--compare-gout") {
+      double gain = 0.0;
+      if (!parse_double(value, gain) || gain <= 0.0 || gain >= 2.0) return "bad --compare-gout: " + value;
+      options.companion_gain_out = static_cast<int32_t>(std::lround(gain * hmp::kUnityGain));
     } else if (name == "--drive") {
       if (!parse_double(value, options.drive_dbfs) || options.drive_dbfs > 0.0 || options.drive_dbfs < -40.0) {
         return "bad --drive: " + value;
@@ -146,6 +151,9 @@ std::string Options::text() const {
   if (!pa.empty()) text += " pa=" + pa;
   if (adapt > 0) text += format(" adapt=%d%s mu=%.4f", adapt, adapt_single ? " single" : "", mu / 32768.0);
   if (gain_out != hmp::kUnityGain) text += format(" gout=%.4f", gain_out / static_cast<double>(hmp::kUnityGain));
+  if (companion_gain_out > 0) {
+    text += format(" compare-gout=%.4f", companion_gain_out / static_cast<double>(hmp::kUnityGain));
+  }
   if (drive_set) text += format(" drive=%.1f", drive_dbfs);
   if (samples > 0) text += format(" samples=%lld", static_cast<long long>(samples));
   if (!dump.empty()) text += " dump=" + dump;

@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <map>
 #include <string>
+#include <vector>
 
 #include "hmp_model.h"
 
@@ -23,12 +24,14 @@ struct Options {
   bool adapt_single = false;
   uint32_t mu = 0x6000;
   int32_t gain_out = hmp::kUnityGain;
+  int32_t companion_gain_out = 0;  // G_out of the companion run of --compare-gout, 0 for none
   double drive_dbfs = -10.0;  // composite rms of the adaptation scenarios
   bool drive_set = false;
   int64_t samples = 0;
   std::string dump;
   bool random_init = false;
   int frame_period = 2000;
+  std::vector<std::string> arguments;  // the command line as given, for a companion run
 
   std::string text() const;
 };

@@ -1,5 +1,6 @@
 #include "scenarios.h"
 
+#include <algorithm>
 #include <cmath>
 #include <sys/stat.h>
 
@@ -365,6 +366,72 @@ void measure_pa(Context& context, const FixedLut& lut, const std::string& direct
                          with_lut, without));
 }
 
+// CFR target on the stretch after a retune
+// The stretch starts one pulse length after the retune's marker leaves stage 2, because a pulse started on the old
+// table and the interpolator's old-frequency history reach past the marked sample. The carriers of the ACLR figure
+// are read back from the committed NCO words.
+void measure_after_retune(Context& context, const Plan& plan, const std::string& directory) {
+  const Options& options = context.options;
+  Bench& bench = context.bench;
+  int carrier = options.retune;
+  if (carrier >= plan.carriers) return;
+
+  const PendingCommit* retune = nullptr;
+  for (const PendingCommit& pending : bench.commits()) {
+    if (pending.resolved && pending.commit.carrier.enable[carrier] &&
+        pending.commit.carrier.freq[carrier] != nco_word(plan.offset[carrier])) {
+      retune = &pending;
+      break;
+    }
+  }
+  if (!checks().expect(retune != nullptr, "cfr_target_retune", "no commit retuned the carrier")) return;
+
+  uint64_t marked = 5 * retune->commit.composite_index;
+  const std::vector<uint64_t>& marks = bench.cfr2.marks;
+  bool seen = std::find(marks.begin(), marks.end(), marked) != marks.end();
+  if (!checks().expect(seen, "cfr_target_retune",
+                       format("the retune marker at composite sample %llu never left stage 2",
+                              static_cast<unsigned long long>(retune->commit.composite_index)))) {
+    return;
+  }
+
+  constexpr uint64_t kSettleSamples = 256;
+  uint64_t first = (marked + kSettleSamples) & ~1ull;
+  uint64_t end = std::min<uint64_t>(5 * bench.commits().back().commit.composite_index, bench.cfr2.samples.size());
+  end = std::min<uint64_t>(end, bench.interp.samples.size());
+  if (!checks().expect(end > first && end - first >= 100000, "cfr_target_retune",
+                       format("only %lld stage-2 samples after the retune, the 0.01%% point needs 100,000",
+                              static_cast<long long>(end) - static_cast<long long>(first)))) {
+    return;
+  }
+
+  std::string carriers;
+  for (int index = 0; index < plan.carriers; index++) {
+    double turns = retune->commit.carrier.freq[index] / 4294967296.0;
+    if (turns >= 0.5) turns -= 1.0;
+    carriers += format(" --carrier %.0f:%.0f", turns * 30.72e6, plan.bandwidth[index]);
+  }
+  bool ok = write_iq16(directory + "/cfr2_after_retune.iq16", slice(bench.cfr2.samples, first, end));
+  ok &= write_iq16(directory + "/interp_after_retune.iq16", slice(bench.interp.samples, first, end));
+  if (!checks().expect(ok, "dump", "could not write the retune window into " + directory)) return;
+  checks().note(format("retune window: stage-2 samples %llu to %llu, marker at %llu",
+                       static_cast<unsigned long long>(first), static_cast<unsigned long long>(end),
+                       static_cast<unsigned long long>(marked)));
+
+  std::map<std::string, double> values;
+  bool measured = analyze("cfr2 after the retune", "--in " + directory + "/cfr2_after_retune.iq16 --ref " + directory +
+                                                      "/interp_after_retune.iq16 --rate 153600000" + carriers,
+                          values);
+  if (!measured) return;
+  double papr = values["ccdf_papr_db"];
+  double evm = values.count("evm_pct") ? values["evm_pct"] : 1e9;
+  checks().expect(std::fabs(papr - options.cfr_papr_db) <= 0.3, "cfr_target_retune",
+                  format("0.01%% PAPR at the stage-2 output after the retune %.2f dB, target %.2f dB within 0.3 dB",
+                         papr, options.cfr_papr_db));
+  checks().expect(evm <= 4.0, "cfr_target_retune",
+                  format("EVM at the stage-2 output after the retune %.2f%%, limit 4%%", evm));
+}
+
 // sample files of the active part of the run, and the measurements on them
 void dump_and_analyze(Context& context, const Plan& plan, const Traffic& traffic, const Expected& expected,
                       const FixedLut* lut) {
@@ -424,6 +491,7 @@ void dump_and_analyze(Context& context, const Plan& plan, const Traffic& traffic
                            context.options.cfr_papr_db));
     checks().expect(evm <= 4.0, "cfr_target", format("EVM at the stage-2 output %.2f%%, limit 4%%", evm));
   }
+  if (context.options.cfr_papr_set && context.options.retune >= 0) measure_after_retune(context, plan, directory);
 }
 
 void traffic_scenario(Context& context, Plan plan, int64_t fallback_length) {

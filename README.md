@@ -121,6 +121,7 @@ the requirements' figures.
 | CFR, 0.01 % PAPR at the stage-2 output, one 18 MHz carrier, programmed 8.0 dB | 8.0 dB within 0.3 dB | 8.00 dB | `make test` (test `one_carrier_cfr_target`) |
 | CFR, rms EVM at the stage-2 output, same run | at most 4 % | 1.89 % | `make test` (test `one_carrier_cfr_target`) |
 | CFR, 0.01 % PAPR and EVM, two 9 MHz carriers at ±6 MHz | as above | 8.02 dB, 1.93 % | `make test` (test `two_carrier_cfr_target`) |
+| CFR, 0.01 % PAPR and EVM after carrier 1 of the two is retuned 1.5 MHz inward at a commit, measured from 256 samples after the marker leaves stage 2 | as above | 8.08 dB, 1.82 % | `make test` (test `two_carrier_retune_cfr_target`) |
 | standard-cell area without synthesis buffers, whole design | at most 4.5 mm² | 5.68 mm² (8.17 mm² with the 2.49 mm² of synthesis buffers and delay cells that the floorplan step removes) | `make synth` |
 | SRAM macros, reported separately | | 8 x 1P 256x64, 4 x 2P 256x32, 2 x 1P 2048x64 and 3 x 1P 1024x32, 2.534 mm² | `make synth` |
 | worst setup slack before placement, slow corner, data pins, 13.02 ns | no negative slack | -4.08 ns (Gram unit basis products, 111 endpoints), -1.30 ns (predistorter index, 52 endpoints), every other unit met | `make synth` |
@@ -159,6 +160,7 @@ default PA unless named:
 | `adapt_very_low_drive` (composite at -20 dBFS, 6 iterations) | default | -59.14 dBc | -34.59 dBc | -59.44 dBc |
 | `adapt_two_carrier` (two 9 MHz carriers, 3 iterations in one run) | default | -57.44 dBc | -31.52 dBc | -57.55 dBc |
 | `adapt_gout_08` (G_out 0.8, 6 iterations in one run) | default | -58.64 dBc | -34.47 dBc | -58.84 dBc |
+| `adapt_gout_pair` (G_out 0.8 and, in a companion run on the same seed, 1.0, 6 iterations in one run each) | default | -59.37 and -59.38 dBc | -34.79 dBc | -60.16 and -60.00 dBc |
 | `adapt_pa_step` (PA step in iteration 4 of 8) | min | -60.14 dBc | -33.24 dBc | -61.53 dBc |
 | `min_adapt_one_carrier` (M 2, 16 entries, 1,024 capture) | min | -58.53 dBc | -34.55 dBc | -59.71 dBc |
 | `mid_adapt_one_carrier` (M 3, 2,048 capture, 3 iterations) | mid | -57.33 dBc | -34.57 dBc | -57.45 dBc |
@@ -191,7 +193,6 @@ on a clean clone on an 8-core machine.
 | The adaptation figures move with the capture positions. | A change of latency moves every capture, and the hold of the LUT at the capture's peak depends on that one capture, so a test's ACLR moves by up to about 2 dB between trees on the same seed. Each test runs one seed. |
 | Very low captures can reject with COEF_RANGE. | At low drive the high-order coefficients are barely observable and relative loading does not regularize them; a capture of about 800 LSB rms gave cross-term coefficients near ±2000 in the solve testbench. The -13 and -20 dBFS tests pass. |
 | The latch arrays clear in reset through their reset pins. | The LUT latches take the unit reset on their reset pin, an asynchronous clear inside the latch wrapper, because a tied-off pin costs a tie cell per latch after placement. The specification still calls the LUT contents unknown after reset. |
-| G_out 0.8 and 1.0 are compared by their figures, not in one test. | `adapt_gout_08` and `adapt_one_carrier` each check their own improvement and double-precision margin; no test asserts the difference between the two. |
 | The Gram window is not compared after a run. | The solve factors the matrix in place, so the harness checks the coefficients instead; the Gram words are checked bit-exactly in the `hmp_gram` unit testbench. |
 | `hmp_regs` (929 lines), `hmp_align` and `hmp_solve` are past the 600-line split guideline. | Not split in this round. |
 | The formal wrappers repeat the interface instances and connections of the unit testbenches and of each other. | Found by the duplicates check; not merged in this round. |
