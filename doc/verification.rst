@@ -523,12 +523,14 @@ hmp_adapt_seq  One phase unit at a time owns the array and the Gram RAM, and onl
                in its own phase. A grant follows a passing build and never an
                abort, trip or reject of the iteration. ABORT rejects within 72
                cycles.
-hmp_align      The phase rules: an abort is acknowledged within 64 cycles, a done  k-induction, 12     7 s
+hmp_align      The phase rules: an abort is acknowledged within 64 cycles, a done  k-induction, 20     30 s
                or reject answers only a start, and the array and RAM ports are
-               used only between a start and its answer.
-hmp_gram       The phase rules, and the array and the Gram RAM serve exactly the   k-induction, 12     60 s
-               running phase's client.
-hmp_solve      The phase rules. The induction helpers fix a group's result at      k-induction, 16     52 s
+               used only between a start and its answer. A start is answered
+               within the alignment bound below (10,670 cycles here).
+hmp_gram       The phase rules, and the array and the Gram RAM serve exactly the   k-induction, 12     51 s
+               running phase's client. A start is answered within the
+               accumulation bound below (159,897 cycles here).
+hmp_solve      The phase rules. The induction helpers fix a group's result at      k-induction, 16     86 s
                ``RAM_READ_LATENCY + MAC_LATENCY + 6`` cycles after its last
                product (a pivot two cycles earlier) and equate the outstanding
                count with the groups in flight.
@@ -536,23 +538,23 @@ hmp_lutgen     The phase rules, and a build start is answered by done, reject or
                abort acknowledge within ``7 MEM_DEPTH LUT_ENTRIES + 23`` cycles
                (247 here). The swap request is held until its acknowledge, and no
                shadow write follows the request or the grant.
-hmp_dpd_act    No shadow write in a copy cycle, and the swap mark on the first     k-induction, 8      9 s
+hmp_dpd_act    No shadow write in a copy cycle, and the swap mark on the first     k-induction, 8      7 s
                pair read after the copy.
-hmp_lut_array  The active bank changes only in a copy cycle, to that cycle's       bounded, 24 cycles  23 s
+hmp_lut_array  The active bank changes only in a copy cycle, to that cycle's       bounded, 24 cycles  26 s
                shadow bank, and reads return the active bank.
-hmp_regs       A commit starts only at a frame strobe edge after arming, and no    k-induction, 8      2 s
+hmp_regs       A commit starts only at a frame strobe edge after arming, and no    k-induction, 8      3 s
                committed register or pulse-table word is written while armed or
                in flight.
-hmp_cfr_peak   One start per clock to the lowest free generator, never within 129  k-induction, 8      3, 4 and 4 s
+hmp_cfr_peak   One start per clock to the lowest free generator, never within 129  k-induction, 8      2, 3 and 3 s
                clocks of its last start, and every peak starts a pulse or is
                clipped and counted. Proved at NUM_CPG 2, 4 and 8.
-hmp_guard      The gain falls only on the ramp to mute, and ``pa_mute`` is         k-induction, 8      11 s
+hmp_guard      The gain falls only on the ramp to mute, and ``pa_mute`` is         k-induction, 8      8 s
                asserted only at zero gain while tripped, with zero DAC words, or
                in reset.
 =============  ==================================================================  ==================  =======
 
-The times are those of one ``make formal FORMAL_JOBS=2`` run, which took 1
-minute 55 seconds on a shared machine with a load average of about 45. The
+The times are those of one ``make formal FORMAL_JOBS=2`` run, which took 2
+minutes 15 seconds on a shared machine with a load average of about 14. The
 solve, accumulation and build proofs start first because they take longest.
 
 The proofs run at the smallest parameters (MEM_DEPTH 2, LUT_ENTRIES 16 and
@@ -560,6 +562,46 @@ CAPTURE_LEN 1024) and at four LUT entries for the latch array, except the peak
 allocator, which is proved at NUM_CPG 2, 4 and 8, the whole tested range. A property proved at MEM_DEPTH 2 and LUT_ENTRIES 16 says nothing
 by itself about MEM_DEPTH 3 and 4 or 32 and 64 entries, where the simulations
 of the mid, default and max builds run the same properties as assertions.
+
+Phase answer bounds
+~~~~~~~~~~~~~~~~~~~
+
+Every phase start must be answered by done, reject or an abort acknowledge within the bounds
+below. They come from each unit's schedule with every data-dependent wait at its longest, and
+the wrappers prove them by induction from the unit's own state and counters, so no search
+depth limits them. The same bounds are concurrent assertions (``answer_in_time``) in the bound
+checkers, with the parameters of each build.
+
+============  ===================================================  ==========  ===========
+unit          bound (cycles from the start)                        proof       default
+============  ===================================================  ==========  ===========
+hmp_align     ``17 (W - 43) + 5 W + 137`` with                     10,670      44,462
+              ``W = CAPTURE_LEN / 2``
+hmp_gram      ``2 (2^11 + 10) + 2 (2^11 + 1) P + 57`` with         159,897     577,893
+              ``P = 7 M + 4 M (2 M - 1)`` passes and
+              ``M = MEM_DEPTH``
+hmp_solve     not proved                                           none        none
+hmp_lutgen    ``7 MEM_DEPTH LUT_ENTRIES + 23``                     247         919
+============  ===================================================  ==========  ===========
+
+The alignment bound counts 17 search passes, each with its pipeline drain of
+``RAM_READ_LATENCY + MAC_LATENCY + 3`` cycles, three divisions of 17 cycles, the three Farrow
+tap rounds, the filter, gain-sum and apply passes and their drains. The unit testbench measures
+44,459 cycles at the default capture length (``make unit-align``). A reject for a delay at the
+end of the lag range comes earlier.
+
+The accumulation bound takes the longest window that any ``n_first`` and ``n_last`` give,
+every capture word of the 2^11-word address range, so it does not depend on ``CAPTURE_LEN``. A
+peak pass with ``n_last`` below ``n_first`` streams every word with ten padding words. The
+21-cycle drain after the peak pass and the 24-cycle drain and write-out after the last pass are
+included. The unit testbench measures 577,875 cycles in the default build with the whole
+capture as the window (``make unit-gram``). Below ``CAPTURE_LEN`` 4096 the assertion is looser
+by the words that lie outside the capture.
+
+The solve bound is not proved. Its schedule is a nested loop over rows, columns and inner
+products in twenty states with waits for the pipeline drain, the exponent and the reciprocal
+unit, and no elapsed-time function of those counters has been written. Its abort
+acknowledge is proved within 64 cycles.
 
 The latch array check is bounded. It needs the two-phase clock model, and in
 the induction step of this flow the clock of that model does not toggle. At

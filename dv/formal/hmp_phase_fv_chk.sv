@@ -89,7 +89,7 @@ module hmp_phase_fv_chk #(
   assert property (@(posedge clk) !check || (abort_wait_q < 7'(ABORT_LIMIT)));
 
   // cycles since the start while no done, reject or abort acknowledge has come
-  localparam int unsigned WAIT_WIDTH = 16;
+  localparam int unsigned WAIT_WIDTH = 20;
 
   logic waiting_q;
   logic [WAIT_WIDTH-1:0] answer_wait_q;

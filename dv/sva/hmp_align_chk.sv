@@ -41,8 +41,21 @@ module hmp_align_chk #(
   localparam int unsigned WORDS = CAPTURE_LEN / 2;
   localparam int unsigned ABORT_LIMIT = 64;
 
+  // schedule with every pipeline drain and division at its longest
+  localparam int unsigned LAGS_PER_PASS = 2 * MAC_LANES;
+  localparam int unsigned PASSES = (2 * ALIGN_MAX_LAG + 1 + LAGS_PER_PASS - 1) / LAGS_PER_PASS;
+  localparam int unsigned SEARCH_READS = WORDS - ALIGN_MAX_LAG + MAC_LANES;
+  localparam int unsigned FILTER_READS = WORDS + hmp_align_farrow_pkg::FARROW_TAPS / 2;
+  localparam int unsigned TAP_ROUND = MAC_LATENCY + 1 + hmp_align_farrow_pkg::FARROW_TAPS;
+  localparam int unsigned QUIET_WAIT = RAM_READ_LATENCY + MAC_LATENCY + 3;
+  localparam int unsigned DIVIDE_WAIT = 17;
+  localparam int unsigned PASS_CYCLES = SEARCH_READS + QUIET_WAIT + 1 + LAGS_PER_PASS;
+  localparam int unsigned ALIGN_CYCLES = 1 + PASSES * PASS_CYCLES + 3 * DIVIDE_WAIT +
+      3 * TAP_ROUND + 2 * FILTER_READS + 3 * WORDS + 3 * QUIET_WAIT + 17;
+
   logic running;
   logic [6:0] abort_wait;
+  logic [17:0] answer_wait;
 
   // a phase runs from its start to its one answer
   always_ff @(posedge clk) begin
@@ -59,7 +72,22 @@ module hmp_align_chk #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_wait <= '0;
+    end else if (start) begin
+      answer_wait <= 18'd1;
+    end else if (running && !(done || reject || abort_ack)) begin
+      answer_wait <= (answer_wait == '1) ? answer_wait : answer_wait + 1'b1;
+    end else begin
+      answer_wait <= '0;
+    end
+  end
+
   // handshake
+  answer_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running |-> 32'(answer_wait) <= ALIGN_CYCLES);
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> idle && !running);
   one_answer :

@@ -43,8 +43,15 @@ module hmp_gram_chk
   localparam int unsigned WINDOW_LIMIT = 8;
   localparam int unsigned VECTOR_WORDS = 96;
 
+  // peak pass, scale and every accumulation pass at the longest window, with both drains
+  localparam int unsigned BRANCHES = 2 * MEM_DEPTH;
+  localparam int unsigned PASSES = 7 * BRANCHES / 2 + 4 * BRANCHES * (BRANCHES - 1) / 2;
+  localparam int unsigned WORD_COUNT = 1 << CAP_ADDR_WIDTH;
+  localparam int unsigned GRAM_CYCLES = 2 * (WORD_COUNT + 10) + PASSES * 2 * (WORD_COUNT + 1) + 57;
+
   logic active_q;
   logic [7:0] abort_wait_q;
+  logic [19:0] answer_wait_q;
   logic [3:0] window_wait_q;
   logic [CAP_ADDR_WIDTH+1:0] rows_q;
   logic [CAP_ADDR_WIDTH+1:0] rows_expected;
@@ -68,6 +75,21 @@ module hmp_gram_chk
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_wait_q <= '0;
+    end else if (start) begin
+      answer_wait_q <= 20'd1;
+    end else if (active_q && !(done || abort_ack)) begin
+      answer_wait_q <= (answer_wait_q == '1) ? answer_wait_q : answer_wait_q + 1'b1;
+    end else begin
+      answer_wait_q <= '0;
+    end
+  end
+
+  answer_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q |-> 32'(answer_wait_q) <= GRAM_CYCLES);
   done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
   abort_ack_pulse :

@@ -188,7 +188,7 @@ on a clean clone on an 8-core machine.
 | Setup timing fails at 13.02 ns at the slow corner. | After global placement and resize `make timing` gives -4.94 ns worst slack and -2,045.6 ns in total, from -12.24 ns, and the reset and APB port paths that failed before now meet. The failing paths are logic depth: the Gram unit's basis products (an 18 by 18 product behind the slot multiplexer, -4.94 ns, 337 endpoints), the solve's range flags (-4.54 ns, 285), the predistorter's shared `x(n)` gain products (-3.54 ns, 1,241), the guard's histogram power sum (-3.16 ns, 88), and smaller misses in the register read multiplexer, the CFR stage-1 power, the sequencer cycle counters, the interpolator and the carrier mixer. Each needs a pipeline stage or a narrower operand. |
 | The coverage targets are not met, and no exclusion is listed yet. | `make coverage-report` gives at least 95 % of lines and 90 % of branches in most modules, but `hmp_chan_fir`, `hmp_interp`, `hmp_cfr_scale` and `hmp_carrier_sum_tree` miss mostly in constant functions that only run during elaboration, and `hmp_guard`, `hmp_gram_basis` and the RAM wrappers miss a few branches. 27 of 296 cover bins are not hit. `make coverage`, which applies the targets, fails, so CI runs `make coverage-report`. Figures and the unhit bins are in the verification document. |
 | The mutant table is not yet the full table of 80 rows with six per unit. | The table keeps its 30 rows. Six rows whose lines were rewritten left it and six were drawn anew. The waivers of M19 and M20 are arguments, not proofs. |
-| Not every formal property is proved. | The done or reject of alignment, accumulation and solve has no proved bound (only their abort acknowledge and the LUT build's answer are bounded), the latch array check is bounded at 24 cycles because the induction step of the two-phase clock model does not advance the clock, and the proofs run at the smallest parameters except the peak allocator, which is proved at NUM_CPG 2, 4 and 8. |
+| Not every formal property is proved. | The done or reject of the solve has no proved bound (only its abort acknowledge is bounded), because no elapsed-time function of its nested row, column and inner-product loops has been written. The latch array check is bounded at 24 cycles because the induction step of the two-phase clock model does not advance the clock, and the proofs run at the smallest parameters except the peak allocator, which is proved at NUM_CPG 2, 4 and 8. |
 | At 16 LUT entries the 4-bit interpolation fraction is close to the 2 dB margin. | `make width-sweep-act` now also sweeps the 16-entry build and fails there on the strong PA (2.12 dB from the double-precision actuator against 2 dB); a fraction of `(rc - i S) >> 6`, five bits at 16 entries, would give 1.03 dB. The default PA and the tested builds hold. |
 | The adaptation figures move with the capture positions. | A change of latency moves every capture, and the hold of the LUT at the capture's peak depends on that one capture, so a test's ACLR moves by up to about 2 dB between trees on the same seed. Each test runs one seed. |
 | Very low captures can reject with COEF_RANGE. | At low drive the high-order coefficients are barely observable and relative loading does not regularize them; a capture of about 800 LSB rms gave cross-term coefficients near ±2000 in the solve testbench. The -13 and -20 dBFS tests pass. |
