@@ -628,17 +628,43 @@ Not proved:
 Mutation testing
 ----------------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv``, a table of
-deliberate test bugs, to its own copy of the source and runs the test named in
-the row, for the units whose own tests pass (every unit). It fails on a
-mutant that is neither killed, proved equivalent by ``eqy`` nor one of at most
-two waivers, and an ``eqy`` proof that cannot run counts as not proved. CI
-runs it. ``make mutants-all`` runs every row. Of the 30 rows, 25 are killed,
-three are proved equivalent by ``eqy`` and two are waived. The adaptation rows
-are tested in the unit testbenches of ``hmp_gram``, ``hmp_align`` and
-``hmp_solve``, where ``abort_filter`` of the alignment testbench was added for
-a mutant that the other cases missed. ``dv/mutants/README.rst`` describes the
-draw, the outcomes and the run time.
+``make mutants-all`` applies each row of ``dv/mutants/mutants.tsv``, a table
+of deliberate test bugs, to its own copy of the source and runs the test named
+in the row, and CI runs it. It fails on a mutant that is neither killed,
+proved equivalent by ``eqy`` nor one of at most two waivers, and an ``eqy``
+proof that cannot run counts as not proved. ``make mutants`` runs the rows of
+the units listed in ``dv/mutants.mk``, which is every unit. The table holds 102
+rows, 51 of them in control logic, with six to eleven rows and both classes in
+every unit. Ten rows were redrawn, because they are equivalent and a proof
+would need a neighbouring unit or a RAM model, and their faults and reasons
+stay in the table as comment lines. ``dv/mutants/README.rst`` describes the draw, the
+proofs and the run time.
+
+==============  =====  ======  ==========  ======
+unit            rows   killed  equivalent  waived
+==============  =====  ======  ==========  ======
+hmp_dpd_act     11     11
+hmp_carrier     6      6
+hmp_gram        8      8
+hmp_cfr_peak    6      4       2
+hmp_cfr_cpg     6      3       3
+hmp_interp      6      5       1
+hmp_regs        8      7       1
+hmp_guard       8      6       2
+hmp_solve       8      7       1
+hmp_align       6      5       1
+hmp_lutgen      7      4       3
+hmp_obs         8      8
+hmp_adapt_seq   8      8
+hmp_regs_adapt  6      6
+total           102    88      14          0
+==============  =====  ======  ==========  ======
+
+The figures are those of ``make mutants-all``. Two cases were added for
+mutants that every other case missed: ``counters_reset`` of the guard
+testbench, which reads the event counters after reset, and a check of the
+reset values of the capture figures, phase and iteration at the start of the
+observation testbench.
 
 Not yet covered
 ---------------

@@ -1,9 +1,9 @@
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_JOBS ?= 4
 
-# units whose own tests pass; the rows of the others wait until theirs do
+# units whose own tests pass; mutants runs their rows and mutants-all, which CI runs, the whole table
 MUTANT_UNITS := hmp_regs hmp_carrier hmp_interp hmp_cfr_peak hmp_cfr_cpg hmp_dpd_act hmp_guard \
-  hmp_gram hmp_align hmp_solve hmp_lutgen hmp_obs
+  hmp_gram hmp_align hmp_solve hmp_lutgen hmp_obs hmp_adapt_seq hmp_regs_adapt
 
 .PHONY: mutants mutants-all
 

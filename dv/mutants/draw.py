@@ -11,7 +11,6 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 SEED = 20261220
-TOTAL = 30
 
 HEADER = (
     "# Deliberate test bugs. Each row is applied by run.py to a copy of the source in build/mutants/<id>/ "
@@ -19,37 +18,43 @@ HEADER = (
 )
 COLUMNS = ["id", "file", "line", "old", "new", "class", "test", "operator", "waiver"]
 
-# planned standard-cell area of each unit in mm2, which shares the 30 rows; the two CFR units split the
-# stage figure, and units that do not exist yet get their rows when they land
+# six rows a unit, eight where lines move most under timing work, so that a row whose line is rewritten can
+# leave without the unit dropping below six; hmp_dpd_act keeps the eleven it was drawn with when the table
+# was shared by planned area, and hmp_lutgen has a seventh because M87 landed on the moved line of M31
 UNITS = [
-    ("hmp_dpd_act", 1.40),
-    ("hmp_carrier", 0.45),
-    ("hmp_gram", 0.40),
-    ("hmp_cfr_peak", 0.375),
-    ("hmp_cfr_cpg", 0.375),
-    ("hmp_interp", 0.30),
-    ("hmp_regs", 0.15),
-    ("hmp_guard", 0.15),
-    ("hmp_solve", 0.15),
-    ("hmp_align", 0.12),
-    ("hmp_lutgen", 0.12),
-    ("hmp_obs", 0.05),
+    ("hmp_dpd_act", 11),
+    ("hmp_carrier", 6),
+    ("hmp_gram", 8),
+    ("hmp_cfr_peak", 6),
+    ("hmp_cfr_cpg", 6),
+    ("hmp_interp", 6),
+    ("hmp_regs", 8),
+    ("hmp_guard", 8),
+    ("hmp_solve", 8),
+    ("hmp_align", 6),
+    ("hmp_lutgen", 7),
+    ("hmp_obs", 8),
+    ("hmp_adapt_seq", 8),
+    ("hmp_regs_adapt", 6),
 ]
 
-# files of each unit, its own module and the modules split from it
+# files of each unit, its own module and the modules it instantiates; hmp_csd_mult, which the channel
+# filter uses too, stays with the interpolator
 UNIT_FILES = {
-    "hmp_dpd_act": ["hmp_dpd_act*.sv", "hmp_lut_array.sv", "hmp_magnitude.sv"],
+    "hmp_dpd_act": ["hmp_dpd_act*.sv", "hmp_dpd_csa.sv", "hmp_dpd_index.sv", "hmp_lut_array.sv"],
     "hmp_carrier": ["hmp_carrier*.sv", "hmp_chan_fir*.sv", "hmp_nco*.sv"],
-    "hmp_gram": ["hmp_gram*.sv", "hmp_adapt_mac.sv"],
+    "hmp_gram": ["hmp_gram*.sv", "hmp_adapt_mac.sv", "hmp_magnitude.sv"],
     "hmp_cfr_peak": ["hmp_cfr_peak*.sv", "hmp_cfr_scale*.sv"],
     "hmp_cfr_cpg": ["hmp_cfr_cpg*.sv", "hmp_cfr_gen*.sv", "hmp_cfr_stage*.sv"],
     "hmp_interp": ["hmp_interp*.sv", "hmp_csd_mult*.sv"],
-    "hmp_regs": ["hmp_regs*.sv"],
+    "hmp_regs_adapt": ["hmp_regs_adapt*.sv"],
+    "hmp_regs": ["hmp_regs.sv"],
     "hmp_guard": ["hmp_guard*.sv"],
     "hmp_solve": ["hmp_solve*.sv", "hmp_recip.sv"],
     "hmp_align": ["hmp_align*.sv"],
     "hmp_lutgen": ["hmp_lutgen*.sv"],
-    "hmp_obs": ["hmp_obs*.sv", "hmp_adapt_seq.sv"],
+    "hmp_adapt_seq": ["hmp_adapt_seq*.sv"],
+    "hmp_obs": ["hmp_obs*.sv"],
 }
 
 # words of control logic, matched as whole parts of snake-case names
@@ -63,7 +68,6 @@ CONTROL = re.compile(
 TESTS = {
     "hmp_dpd_act": [
         (r"hmp_lut_array\.sv", "unit:act_m4_l32:swap_mid_stream"),
-        (r"hmp_magnitude\.sv", "unit:act_m4_l32:random_lut"),
         (r"swap|active|stale|written", "unit:act_m4_l32:swap_mid_stream"),
         (r"enable|bypass", "unit:act_m4_l32:enable_switching"),
         (r"gain|commit|mark", "unit:act_m4_l32:gain_out_commit"),
@@ -89,12 +93,22 @@ TESTS = {
     ],
     "hmp_interp": [(r"", "top:one_carrier")],
     "hmp_regs": [
-        (r"lut|swap|stale", "top:lut_refusals"),
-        (r"pulse|table", "top:pulse_tables"),
-        (r"commit|armed|frame|strobe", "top:commit_all"),
-        (r"", "top:pslverr"),
+        (r"commit|armed|frame|strobe|shadow", "unit:regs:commit_frame_edge"),
+        (r"refuse|refused|lut|swap|stale", "unit:regs:commit_refusals"),
+        (r"irq|clear|event", "unit:regs:irq_clear_same_cycle"),
+        (r"mute|release", "unit:regs:mute_release"),
+        (r"sample|stamp|timestamp", "unit:regs:sample_count"),
+        (r"rst_n|reset", "unit:regs:reset_values"),
+        (r"", "unit:regs:read_write"),
     ],
-    "hmp_guard": [(r"", "top:guard")],
+    "hmp_regs_adapt": [(r"", "unit:regs_adapt:all")],
+    "hmp_guard": [
+        (r"hist|bin|histogram", "unit:guard:hist_restart"),
+        (r"release|ramp", "unit:guard:release_in_ramp"),
+        (r"clear|irq|event", "unit:guard:clear_same_cycle"),
+        (r"rst_n|reset", "unit:guard:reset_state"),
+        (r"", "unit:guard:random_traffic"),
+    ],
     "hmp_gram": [
         (r"hmp_adapt_mac\.sv", "unit:gram_m4_c4096:array"),
         (r"abort", "unit:gram_m4_c4096:abort"),
@@ -125,8 +139,8 @@ TESTS = {
         (r"overflow|sat|clip", "unit:solve_m4_l32:build_overflow"),
         (r"", "unit:solve_m4_l32:build_random"),
     ],
-    # the observation testbench runs all its cases in one simulation
     "hmp_obs": [(r"", "unit:obs_4096:all")],
+    "hmp_adapt_seq": [(r"", "unit:obs_4096:all")],
 }
 TESTS["hmp_cfr_cpg"] = TESTS["hmp_cfr_peak"]
 
@@ -216,9 +230,13 @@ def op_off_by_one(code):
     return None
 
 
+def balanced(text):
+    return text.count("(") == text.count(")") and text.count("{") == text.count("}") and "," not in text
+
+
 def op_swap_operands(code):
     match = re.search(r"\?\s*([^?:;]+?)\s*:\s*([^?:;]+?)\s*;", code)
-    if match and match.group(1) != match.group(2):
+    if match and match.group(1) != match.group(2) and balanced(match.group(1)) and balanced(match.group(2)):
         return code[: match.start()] + f"? {match.group(2)} : {match.group(1)};" + code[match.end():]
     operand = r"[A-Za-z_][\w.]*(?:\[[^\]]*\])?"
     match = re.search(rf"({operand}) - ({operand})", code)
@@ -227,8 +245,15 @@ def op_swap_operands(code):
     return None
 
 
-def op_stick_bit(code):
+def op_stick_bit(code, enums=frozenset()):
     match = re.match(r"^(\s*(?:assign\s+)?[\w.\[\]:]+\s*(?:<=|=)\s*)(.+);\s*$", code)
+    # an enum member or parameter alone, and a variable of an enum type, are left alone, because a value
+    # ORed with a bit is no longer of the enum type and does not build
+    if match and re.fullmatch(r"[A-Z][A-Z0-9_]*", match.group(2).strip()):
+        return None
+    target = re.findall(r"\w+", re.sub(r"\[[^\]]*\]", "", match.group(1)))[-1] if match else ""
+    if target in enums:
+        return None
     if match and "?" not in match.group(2) and match.group(2).strip() not in ("1'b1", "'1", "1"):
         return f"{match.group(1)}({match.group(2)}) | 1'b1;"
     return None
@@ -289,7 +314,22 @@ OPERATORS = [
 ]
 
 
-def mutate(text, choice):
+def enum_names(root):
+    """Names of the variables and fields that are declared with an enum type (<name>_e) anywhere in rtl/."""
+    names = set()
+    for path in (root / "rtl").glob("*.sv"):
+        declarator = r"\w+(?:\s*\[[^\]]*\])*"
+        pattern = rf"\b\w+_e\s+({declarator}(?:\s*,\s*{declarator})*)\s*[;,)=]"
+        for match in re.finditer(pattern, strip_comments(path.read_text())):
+            names.update(re.findall(r"(?:^|,)\s*(\w+)", re.sub(r"\[[^\]]*\]", "", match.group(1))))
+    return frozenset(names)
+
+
+def strip_comments(text):
+    return "\n".join(strip_comment(line) for line in text.splitlines())
+
+
+def mutate(text, choice, enums=frozenset()):
     """Applies one of the operators that change the line, the one numbered `choice` modulo their count."""
     code = strip_comment(text)
     stripped = code.strip()
@@ -298,7 +338,7 @@ def mutate(text, choice):
         return None, None
     applicable = []
     for name, operator in OPERATORS:
-        new = operator(code)
+        new = operator(code, enums) if operator is op_stick_bit else operator(code)
         if new is not None and new != code:
             applicable.append((name, new))
     # a stuck bit is the fallback, so that the faults are not mostly of one kind
@@ -320,13 +360,7 @@ def unit_files(root, unit):
 
 
 def quotas():
-    total = sum(size for _, size in UNITS)
-    exact = {unit: TOTAL * size / total for unit, size in UNITS}
-    share = {unit: int(value) for unit, value in exact.items()}
-    rest = TOTAL - sum(share.values())
-    for unit in sorted(exact, key=lambda unit: (share[unit] - exact[unit], unit))[:rest]:
-        share[unit] += 1
-    return share
+    return dict(UNITS)
 
 
 def shuffled(items, seed):
@@ -348,13 +382,13 @@ def test_for(unit, path, text):
 
 
 def read_table(path):
-    """Rows of the table, and the notes of removed rows (# removed <id> <file>:<line> <reason>)."""
+    """Rows of the table, and the notes of removed and redrawn rows (# removed <id> <file>:<line> <reason>)."""
     rows = []
     removed = []
     if not path.exists():
         return rows, removed
     for line in path.read_text().splitlines():
-        if line.startswith("# removed "):
+        if line.startswith("# removed ") or line.startswith("# redrawn "):
             removed.append(line)
             continue
         if not line or line.startswith("#") or line.startswith("id\t"):
@@ -380,13 +414,19 @@ def main():
     root = args.root.resolve()
 
     rows, removed = read_table(args.table)
+    # a row's line is where its old code stands now, as run.py finds it, as well as where it was drawn
     used = {(row["file"], row["line"]) for row in rows}
+    for row in rows:
+        current = current_line(root / row["file"], int(row["line"]), row["old"])
+        if current is not None:
+            used.add((row["file"], str(current)))
     # a removed row's line is never drawn again, and its id is not reused
     for note in removed:
         location = note.split()[3]
         used.add(tuple(location.rsplit(":", 1)))
     next_number = len(rows) + len(removed) + 1
     share = quotas()
+    enums = enum_names(root)
     extra_to_control = True
     added = 0
     for unit, _ in UNITS:
@@ -418,7 +458,7 @@ def main():
             for number, line in logic_lines(text):
                 if (relative, str(number)) in used:
                     continue
-                name, _ = mutate(line, 0)
+                name, _ = mutate(line, 0, enums)
                 if name is None:
                     continue
                 kind = "control" if CONTROL.search(strip_comment(line)) else "datapath"
@@ -436,7 +476,7 @@ def main():
             relative, number = item.rsplit(":", 1)
             line = (root / relative).read_text().splitlines()[int(number) - 1]
             identifier = f"M{next_number:02d}"
-            name, new = mutate(line, next_number - 1)
+            name, new = mutate(line, next_number - 1, enums)
             next_number += 1
             indent = len(line) - len(line.lstrip())
             rows.append({
@@ -457,6 +497,19 @@ def main():
     write_table(args.table, rows, removed)
     print(f"{added} rows added, {len(rows)} in {args.table}")
     return 0
+
+
+def current_line(path, number, old):
+    """Line that holds a row's old code now: its own line, or the nearest that holds it, unless two are as near."""
+    if not path.exists():
+        return None
+    lines = [strip_comment(line).strip() for line in path.read_text().splitlines()]
+    if 0 < number <= len(lines) and lines[number - 1] == old:
+        return number
+    matches = sorted((abs(index + 1 - number), index + 1) for index, line in enumerate(lines) if line == old)
+    if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
+        return None
+    return matches[0][1]
 
 
 def unit_of(relative):

@@ -6,8 +6,8 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 from draw import unit_of
@@ -18,6 +18,8 @@ COLUMNS = ["id", "file", "line", "old", "new", "class", "test", "operator", "wai
 COPIED = ["Makefile", "rtl", "dv", "sw"]
 BUILD_LIMIT = 1200
 RUN_LIMIT = 600
+# a proof reads a whole unit, and on a loaded machine one can take longer than a test
+EQY_LIMIT = 1200
 MAX_WAIVERS = 2
 
 # each copy builds in its own build/ folder, whatever make settings called this script
@@ -138,11 +140,13 @@ def test_commands(tree, test):
         config, _, name = rest.partition(":")
         binary = tree / "build" / "unit" / config / "tb"
         build = ["make", "--no-print-directory", f"build/unit/{config}/tb"]
-        # the observation testbench runs all its cases in one simulation, seeded as in unit_obs.mk
-        if config.startswith("obs_"):
+        # the observation and adaptation register testbenches run all their cases in one simulation,
+        # seeded as in unit_obs.mk
+        if config.startswith("obs_") or config == "regs_adapt":
             if name != "all":
                 return None
-            return build, [str(binary), f"+verilator+seed+{config[len('obs_'):]}"]
+            seed = [f"+verilator+seed+{config[len('obs_'):]}"] if config.startswith("obs_") else []
+            return build, [str(binary), *seed]
         return build, [str(binary), "--test", name, "--cases", str(tree / "build" / "cases.txt")]
     if kind == "top":
         case = top_case(tree, rest)
@@ -187,7 +191,7 @@ def prove_equivalent(root, tree, row, log):
     local = tree / "equivalence.eqy"
     local.write_text(text)
     status, _ = run(["eqy", "-j", str(EQY_JOBS), "-f", str(local), "-d", str(tree / "equivalence")], tree,
-                    RUN_LIMIT, log)
+                    EQY_LIMIT, log)
     if status is None:
         return "survived, eqy proof timed out"
     return "equivalent" if status == 0 else "survived, eqy proof failed"
@@ -247,12 +251,6 @@ def main():
         return [(test, *evaluate(baseline_tree, test, log)) for test in group]
 
     ordered = sorted(groups.values(), key=lambda group: (not group[0].startswith("top:"), group[0]))
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for results in pool.map(check_group, ordered):
-            for test, outcome, seconds in results:
-                baseline[test] = outcome
-                print(f"baseline {test}: {outcome} ({seconds:.0f} s)")
-                sys.stdout.flush()
 
     def mutate(row):
         tree = build / row["id"]
@@ -272,26 +270,69 @@ def main():
             shutil.rmtree(tree, ignore_errors=True)
         return outcome, seconds, note
 
+    # one pool runs the baseline builds and the mutants; a mutant starts once the baseline of its test is
+    # known, so the unit rows run while the harness baseline still builds
+    tasks = [("baseline", group) for group in ordered] + [("mutant", row) for row in sorted(rows, key=first_builds)]
+    changed = threading.Condition()
+    outcomes = {}
+
+    def next_task():
+        with changed:
+            while tasks:
+                for index, (kind, item) in enumerate(tasks):
+                    if kind == "baseline" or item["test"] in baseline:
+                        return tasks.pop(index)
+                changed.wait()
+            return None
+
+    def report(row):
+        outcome, seconds, note = outcomes[row["id"]]
+        where = f"{row['file']}:{row['line']}"
+        print(f"{row['id']} {outcome}: {row['test']} {where} {row['class']} {row['operator']}"
+              f"{' (' + note + ')' if note and note != 'in place' else ''} {seconds:.0f} s")
+        sys.stdout.flush()
+
+    def worker():
+        while (task := next_task()) is not None:
+            kind, item = task
+            if kind == "baseline":
+                try:
+                    results = check_group(item)
+                except Exception as error:  # a broken build script must not leave the mutants waiting
+                    results = [(test, f"error {error}", 0.0) for test in item]
+                with changed:
+                    for test, outcome, seconds in results:
+                        baseline[test] = outcome
+                        print(f"baseline {test}: {outcome} ({seconds:.0f} s)")
+                    sys.stdout.flush()
+                    changed.notify_all()
+            else:
+                try:
+                    result = mutate(item)
+                except Exception as error:
+                    result = (f"error {error}", 0.0, "")
+                with changed:
+                    outcomes[item["id"]] = result
+                    report(item)
+
+    workers = [threading.Thread(target=worker) for _ in range(max(args.jobs, 1))]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+
     killed = 0
     waived = 0
     unresolved = []
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {row["id"]: pool.submit(mutate, row)
-                   for row in sorted(rows, key=first_builds)}
-        for row in rows:
-            outcome, seconds, note = futures[row["id"]].result()
-            where = f"{row['file']}:{row['line']}"
-            if outcome in ("killed", "equivalent"):
-                killed += 1
-            else:
-                if outcome == "survived" and row["waiver"] and not row["waiver"].startswith(EQY_PREFIX):
-                    waived += 1
-                    outcome = f"survived, waived: {row['waiver']}"
-                else:
-                    unresolved.append(f"{row['id']} ({outcome})")
-            print(f"{row['id']} {outcome}: {row['test']} {where} {row['class']} {row['operator']}"
-                  f"{' (' + note + ')' if note and note != 'in place' else ''} {seconds:.0f} s")
-            sys.stdout.flush()
+    for row in rows:
+        outcome = outcomes[row["id"]][0]
+        if outcome in ("killed", "equivalent"):
+            killed += 1
+        elif outcome == "survived" and row["waiver"] and not row["waiver"].startswith(EQY_PREFIX):
+            waived += 1
+            print(f"{row['id']} survived, waived: {row['waiver']}")
+        else:
+            unresolved.append(f"{row['id']} ({outcome})")
 
     # passed counts the killed and the proved mutants, failed the survivors without a proof or waiver
     if waived:

@@ -12,6 +12,10 @@ opt -full
 
 # the stuck bit is the low bit of lane 0, which the next statement of the
 # block assigns again, so the default block drives the same operands
+# one partition per signal rather than per bit keeps the run within minutes
+[collect hmp_lutgen]
+group /(.*)/ \1
+
 [strategy sat]
 use sat
 depth 5

@@ -454,6 +454,19 @@ void test_reset_state(Bench& bench) {
   expect_status(bench, false, 0, 0, "after reset");
 }
 
+// the trip, saturation and clip counters read 0 from the first cycle after reset
+void test_counters_reset(Bench& bench) {
+  bench.reset(3);
+  bench.run(2);
+  const uint32_t clip0 = static_cast<uint32_t>(bench.status.clip_count);
+  const uint32_t clip1 = static_cast<uint32_t>(bench.status.clip_count >> 32);
+  if (bench.status.trip_count != 0 || bench.status.sat_count != 0 || clip0 != 0 || clip1 != 0) {
+    bench.fail("after reset: trips " + std::to_string(bench.status.trip_count) + ", saturated " +
+               std::to_string(bench.status.sat_count) + ", clips " + std::to_string(clip0) + " " +
+               std::to_string(clip1) + "; expected 0, 0, 0, 0");
+  }
+}
+
 // power and peak fire in the same pair: one trip with both causes
 void test_both_causes_same_pair(Bench& bench) {
   bench.reset(2);
@@ -705,6 +718,7 @@ const tb::Test<Bench> kTests[] = {
     {"hist_restart", test_hist_restart, 5, false},
     {"hist_gap", test_hist_gap, 6, false},
     {"release_in_ramp", test_release_in_ramp, 9, false},
+    {"counters_reset", test_counters_reset, 10, false},
     {"random_init", test_random, 7, true},
     {"random_traffic", test_random, 8, false},
 };

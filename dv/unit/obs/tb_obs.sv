@@ -625,6 +625,17 @@ module tb_obs #(
   endtask
 
   // tests
+  task automatic test_reset_values();
+    $display("test reset values");
+    if (cfg.capture_power != '0)
+      fail($sformatf("capture power %0d after reset", cfg.capture_power));
+    if (cfg.capture_peak != '0) fail($sformatf("capture peak %0d after reset", cfg.capture_peak));
+    if (cfg.capture_sat != '0)
+      fail($sformatf("capture saturation count %0d after reset", cfg.capture_sat));
+    if (cfg.phase != PHASE_IDLE || cfg.iteration != '0)
+      fail($sformatf("phase %0d, iteration %0d after reset", cfg.phase, cfg.iteration));
+  endtask
+
   task automatic test_run();
     longint sum;
     $display("test run");
@@ -972,6 +983,7 @@ module tb_obs #(
     repeat (50) @(negedge clk);
     cfg.vec_init = 1'b0;
 
+    test_reset_values();
     test_run();
     test_window();
     test_restart();

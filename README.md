@@ -77,7 +77,7 @@ These work on main and are covered by the tests:
 The test command is:
 
 ```
-make lint test elab coverage-report formal mutants
+make lint test elab coverage-report formal mutants-all
 ```
 
 `.ci/run` installs what this needs (Debian and pip packages, ccache for the
@@ -89,9 +89,9 @@ min (NUM_CARRIERS 1, MEM_DEPTH 2, LUT_ENTRIES 16, NUM_CPG 2, CAPTURE_LEN
 the line, branch and cover-point figures of the last test run per module.
 `make coverage` applies the coverage targets and fails on a miss, which it
 does today (see Known issues). `make formal` runs the SymbiYosys proofs.
-`make mutants` runs the mutation table for the units whose tests pass, which
-is every unit. Further targets are `make mutants-all` (the whole table),
-`make synth` (OpenROAD flow synthesis for IHP SG13G2 with per-unit area),
+`make mutants-all` runs the whole mutation table, and `make mutants` the rows
+of the units listed in `dv/mutants.mk`, which is every unit. Further targets
+are `make synth` (OpenROAD flow synthesis for IHP SG13G2 with per-unit area),
 `make timing` (synthesis, floorplan and global placement with resize, then
 timing after buffering and the placed area), `make unit-area UNIT=u_carrier`
 (a quick per-unit area with the SRAM macros as black boxes), `make pnr`
@@ -187,7 +187,7 @@ on a clean clone on an 8-core machine.
 | The basis generation of the Gram unit is not rebuilt. | Forming `conj(y_b) y_b'` once per branch pair and scaling it by the real power product changes the specified Gram arithmetic and the -40 dB check; it was not built in this round. The per-basis exponents of the solve also stay in flops. |
 | Setup timing fails at 13.02 ns at the slow corner. | After global placement and resize `make timing` gives -4.94 ns worst slack and -2,045.6 ns in total, from -12.24 ns, and the reset and APB port paths that failed before now meet. The failing paths are logic depth: the Gram unit's basis products (an 18 by 18 product behind the slot multiplexer, -4.94 ns, 337 endpoints), the solve's range flags (-4.54 ns, 285), the predistorter's shared `x(n)` gain products (-3.54 ns, 1,241), the guard's histogram power sum (-3.16 ns, 88), and smaller misses in the register read multiplexer, the CFR stage-1 power, the sequencer cycle counters, the interpolator and the carrier mixer. Each needs a pipeline stage or a narrower operand. |
 | The coverage targets are not met, and no exclusion is listed yet. | `make coverage-report` gives at least 95 % of lines and 90 % of branches in most modules, but `hmp_chan_fir`, `hmp_interp`, `hmp_cfr_scale` and `hmp_carrier_sum_tree` miss mostly in constant functions that only run during elaboration, and `hmp_guard`, `hmp_gram_basis` and the RAM wrappers miss a few branches. 27 of 296 cover bins are not hit. `make coverage`, which applies the targets, fails, so CI runs `make coverage-report`. Figures and the unhit bins are in the verification document. |
-| The mutant table is not yet the full table of 80 rows with six per unit. | The table keeps its 30 rows. Six rows whose lines were rewritten left it and six were drawn anew. The waivers of M19 and M20 are arguments, not proofs. |
+| `make mutants-all` has not been timed on an idle machine against the ten-minute CI aim. | The 102 rows took 863 s with three jobs on the shared 8-core machine at a load average of 10 to 25, with every compilation in the `ccache`, and 1,566 s in the run before with 136 compilations missed. In CI the cache starts empty, so the baseline harness build compiles in full, and the `eqy` proofs that read a whole unit (M53, M75) take minutes each. Ten equivalent rows were redrawn rather than proved, because their proofs need a neighbouring unit or a RAM model. |
 | Not every formal property is proved. | The done or reject of the solve has no proved bound (only its abort acknowledge is bounded), because no elapsed-time function of its nested row, column and inner-product loops has been written. The latch array check is bounded at 24 cycles because the induction step of the two-phase clock model does not advance the clock, and the proofs run at the smallest parameters except the peak allocator, which is proved at NUM_CPG 2, 4 and 8. |
 | At 16 LUT entries the 4-bit interpolation fraction is close to the 2 dB margin. | `make width-sweep-act` now also sweeps the 16-entry build and fails there on the strong PA (2.12 dB from the double-precision actuator against 2 dB); a fraction of `(rc - i S) >> 6`, five bits at 16 entries, would give 1.03 dB. The default PA and the tested builds hold. |
 | The adaptation figures move with the capture positions. | A change of latency moves every capture, and the hold of the LUT at the capture's peak depends on that one capture, so a test's ACLR moves by up to about 2 dB between trees on the same seed. Each test runs one seed. |
