@@ -1,16 +1,30 @@
-# layout settings for make pnr, on top of the synthesis configuration and its constraints
+# layout of one unit for make pnr, on top of the synthesis configuration and its constraints
+# The flow elaborates hmp_top and syn/pnr_unit.tcl keeps the unit as hmp_unit.
+export DESIGN_NAME = hmp_unit
 include $(HMP_ROOT)/syn/config.mk
 
-# The flow's macro placer keeps this halo free of standard cells around every SRAM.
-export MACRO_PLACE_HALO = 20 20
+# a unit is flattened, so none of the synthesis keep list applies
+export SYNTH_HIERARCHICAL = 0
+export SYNTH_KEEP_MODULES =
+export SYNTH_CANONICALIZE_TCL = $(HMP_ROOT)/syn/pnr_unit.tcl
+
+# The die is sized from the utilization. The ring sits between core and die edge, and
+# needs about 20 um there.
+export CORE_UTILIZATION = 45
+export CORE_MARGIN = 20
+export PLACE_DENSITY = 0.62
+# A halo of 20 um left a 40 um channel between stacked pulse-table macros, where the
+# pins on the bottom edge of the upper macro face the lower one, and global routing of
+# u_cfr1 ended with 102 overflows there. The halo is the platform's 40 um.
+export MACRO_PLACE_HALO = 40 40
 export PDN_TCL = $(HMP_ROOT)/syn/pdn.tcl
 
-export CORE_UTILIZATION = 45
-export PLACE_DENSITY = 0.62
 export GPL_TIMING_DRIVEN = 1
 export GPL_ROUTABILITY_DRIVEN = 1
 export TNS_END_PERCENT = 100
-export SKIP_REPORT_METRICS = 0
+
+# Decap cells break rule M1.b of the kit's DRC deck, so the rows are filled with fill cells only.
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 export USE_FILL = 1
 
 export CORNERS = slow fast

@@ -1,18 +1,34 @@
-PNR_BUILD := $(CURDIR)/$(BUILD)/pnr
-PNR_CORES := $(JOBS)
+PNR_BUILD := $(CURDIR)/$(BUILD)/pnr/$(UNIT)
+PNR_RESULTS = $(PNR_BUILD)/results/ihp-sg13g2/hampstead/base
+PNR_CORES := $(shell jobs=$(JOBS); echo $$(( jobs < 4 ? jobs : 4 )))
 
 PNR_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/layout.mk \
-  HMP_ROOT=$(CURDIR) HMP_RTL_FILES="$(HMP_RTL_FILES)" WORK_HOME=$(PNR_BUILD) NUM_CORES=$(PNR_CORES)
+  HMP_ROOT=$(CURDIR) HMP_RTL_FILES="$(HMP_RTL_FILES)" HMP_UNIT=$(UNIT) WORK_HOME=$(PNR_BUILD) \
+  NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-report
+.PHONY: pnr pnr-report pnr-gate pnr-unit-check
 
-# synthesis through detailed routing and the final report, then the summary of both corners
-pnr:
+pnr-unit-check:
+	@test -n "$(UNIT)" || { echo "make pnr needs UNIT, the unit's instance in hmp_top (UNIT=u_lutgen)"; exit 1; }
+
+# The flow elaborates the whole design once, with hmp_top as its top, and keeps the unit.
+pnr: pnr-unit-check
 	@mkdir -p $(PNR_BUILD)
+	$(PNR_MAKE) DESIGN_NAME=hmp_top $(PNR_RESULTS)/1_1_yosys_canonicalize.rtlil
 	$(PNR_MAKE) finish
 	$(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
 	$(PYTHON) syn/pnr_report.py $(PNR_BUILD)
 
-pnr-report:
+pnr-report: pnr-unit-check
 	$(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
 	$(PYTHON) syn/pnr_report.py $(PNR_BUILD)
+
+# routed netlist from unknown state in Icarus, with the kit's cell models (make pnr-gate UNIT=u_lutgen)
+STDCELL_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+PNR_GATE_TB = hmp_$(patsubst u_%,%,$(UNIT))_gate_tb
+
+pnr-gate: pnr-unit-check
+	iverilog -g2012 -gno-specify -s $(PNR_GATE_TB) -o $(PNR_BUILD)/gate.vvp syn/$(PNR_GATE_TB).sv \
+	  $(PNR_RESULTS)/6_final.v $(STDCELL_VERILOG)/sg13g2_stdcell.v $(STDCELL_VERILOG)/sg13g2_udp.v \
+	  > $(PNR_BUILD)/gate_compile.log 2>&1 || { cat $(PNR_BUILD)/gate_compile.log; exit 1; }
+	vvp -n $(PNR_BUILD)/gate.vvp

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Prints the layout figures of make pnr from the flow's final reports and fails on any gap."""
 import argparse
 import re
 import sys
@@ -68,17 +67,15 @@ def last_count(text, pattern, name):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("work", type=Path, help="the flow's WORK_HOME")
-    parser.add_argument("--estimate", action="store_true", help="placed design, no routing reports")
     args = parser.parse_args()
     reports = args.work / "reports" / DESIGN
     logs = args.work / "logs" / DESIGN
     try:
         values = summary(reports / "pnr_summary.txt")
         powers = {corner: power(reports / f"pnr_power_{corner}.txt") for corner in ("slow", "fast")}
-        if not args.estimate:
-            route_log = read(logs / "5_2_route.log")
-            drc = last_count(route_log, r"Number of violations = (\d+)", "DRC violation")
-            antenna = last_count(route_log, r"Found (\d+) net violations", "antenna violation")
+        route_log = read(logs / "5_2_route.log")
+        drc = last_count(route_log, r"Number of violations = (\d+)", "DRC violation")
+        antenna = last_count(route_log, r"Found (\d+) net violations", "antenna violation")
     except ReportError as error:
         print(f"pnr report: {error}")
         return 1
@@ -96,12 +93,9 @@ def main():
             failed |= worst < 0
     for corner in ("slow", "fast"):
         print(f"power, {corner:4s}              {powers[corner] * 1e3:.2f} mW")
-    if args.estimate:
-        print("routing                  not run (placement estimate)")
-    else:
-        print(f"DRC violations           {drc}")
-        print(f"antenna violations       {antenna}")
-        failed |= drc > 0 or antenna > 0
+    print(f"DRC violations           {drc}")
+    print(f"antenna violations       {antenna}")
+    failed |= drc > 0 or antenna > 0
     return 1 if failed else 0
 
 

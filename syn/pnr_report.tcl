@@ -1,13 +1,9 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
-# The routed design is timed with the parasitics extracted by the flow's final report step.
-if { [env_var_equals HMP_PNR_ESTIMATE 1] } {
-  load_design 3_4_place_resized.odb 2_floorplan.sdc
-  estimate_parasitics -placement
-} else {
-  load_design 6_final.odb 6_final.sdc
-  read_spef $::env(RESULTS_DIR)/6_final.spef
-}
+# The routed design is timed at both corners with the parasitics that the flow's final
+# step extracted.
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
 set summary [open $::env(REPORTS_DIR)/pnr_summary.txt w]
@@ -20,16 +16,18 @@ set dbu [$block getDbUnitsPerMicron]
 puts $summary [format "die %.1f %.1f" [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
 puts $summary [format "core %.1f %.1f" [expr {double([$core dx]) / $dbu}] [expr {double([$core dy]) / $dbu}]]
 
+# fill and tap cells are physical only and do not count as standard-cell area
+set physical [find_physical_only_masters]
 set cell_area 0.0
 set macro_area 0.0
 set macro_count 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
-  if { [$master isBlock] } {
+  if {[$master isBlock]} {
     set macro_area [expr {$macro_area + $area}]
     incr macro_count
-  } elseif { [$master isCore] && ![string match "*fill*" [$master getName]] && ![string match "*decap*" [$master getName]] } {
+  } elseif {[$master isCore] && [lsearch -exact $physical [$master getName]] < 0} {
     set cell_area [expr {$cell_area + $area}]
   }
 }
@@ -40,16 +38,19 @@ puts $summary [format "utilization %.2f" [expr {100.0 * ($cell_area + $macro_are
 
 # setup and hold at every corner
 foreach corner {slow fast} {
-  set scene [sta::find_scene $corner]
   foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -corner $corner -path_delay $delay -sort_by_slack]
-    if { [llength $paths] == 0 } {
+    set paths [find_timing_paths -scenes $corner -path_delay $delay -sort_by_slack]
+    if {[llength $paths] == 0} {
       error "no constrained $check path at the $corner corner"
     }
-    set worst [get_property [lindex $paths 0] slack]
-    set total [sta::total_negative_slack_scene_cmd $scene $delay]
-    puts $summary [format "slack %s %s %.3f %.3f" $corner $check $worst [sta::time_sta_ui $total]]
+    set worst [worst_slack -scene $corner -$delay]
+    set total [total_negative_slack -scene $corner -$delay]
+    puts $summary [format "slack %s %s %.3f %.3f" $corner $check $worst $total]
   }
   report_power -scene $corner > $::env(REPORTS_DIR)/pnr_power_$corner.txt
+  report_checks -scenes $corner -path_delay max -group_path_count 5 -fields {fanout} -digits 3 \
+    > $::env(REPORTS_DIR)/pnr_setup_$corner.rpt
+  report_checks -scenes $corner -path_delay min -group_path_count 5 -fields {fanout} -digits 3 \
+    > $::env(REPORTS_DIR)/pnr_hold_$corner.rpt
 }
 close $summary

@@ -94,10 +94,11 @@ of the units listed in `dv/mutants.mk`, which is every unit. Further targets
 are `make synth` (OpenROAD flow synthesis for IHP SG13G2 with per-unit area),
 `make timing` (synthesis, floorplan and global placement with resize, then
 timing after buffering and the placed area), `make unit-area UNIT=u_carrier`
-(a quick per-unit area with the SRAM macros as black boxes), `make pnr`
-(layout through detailed routing and a report of both corners, prepared and
-not yet run), `make width-sweep-cfr` and `make width-sweep-act` (the
-word-width sweeps), and single runs of the harness, for example:
+(a quick per-unit area with the SRAM macros as black boxes),
+`make pnr UNIT=u_lutgen` (layout of one unit through detailed routing, timed
+at both corners after extraction, see Measured results),
+`make width-sweep-cfr` and `make width-sweep-act` (the word-width sweeps), and
+single runs of the harness, for example:
 
 ```
 make sim-default
@@ -196,4 +197,8 @@ on a clean clone on an 8-core machine.
 | The Gram window is not compared after a run. | The solve factors the matrix in place, so the harness checks the coefficients instead; the Gram words are checked bit-exactly in the `hmp_gram` unit testbench. |
 | `hmp_regs` (929 lines), `hmp_align` and `hmp_solve` are past the 600-line split guideline. | Not split in this round. |
 | The formal wrappers repeat the interface instances and connections of the unit testbenches and of each other. | Found by the duplicates check; not merged in this round. |
-| `make pnr` has not run. | The layout configuration, the macro power grid and the report script are prepared; a flat layout of the whole design takes many hours on these machines, where about 30,000 cells route in an hour, and waits for the area and timing work. |
+| The whole design is not laid out flat. | It is about 550,000 cells, and about 30,000 cells route in an hour on these machines, so a flat run does not finish in a working day. `make pnr UNIT=...` lays out one unit at a time, as it sits in `hmp_top`, from the same configuration and constraints. `u_cfr1` stands for the identical `u_cfr2`. |
+| No unit layout has finished yet, so there are no layout figures. | `make pnr UNIT=u_lutgen` (6,258 cells in `make unit-area`) had no setup violation after the clock tree step, which inserted 954 hold buffers, global routing had no overflow, and detailed routing was clearing 4,420 violations in its third iteration. On the shared machine, pin access, which the flow runs before global and before detailed routing, took about 30 minutes each time for `u_lutgen` on two cores. |
+| `make pnr UNIT=u_cfr1` stopped in global routing. | The unit (50,541 cells after the floorplan, six SRAM macros) had no setup violation after the clock tree step, which inserted 774 hold buffers, and `check_power_grid` found every instance and macro connected to VDD and VSS after placement. Global routing ended with 102 overflows (GRT-0116). Its congestion report of the twentieth iteration places every overflow in the 40 µm channel between two stacked pulse-table macros, where the pins on the bottom edge of the upper macro face the lower one. The halo is now 40 µm instead of 20 µm, which widens such channels to 80 µm. The unit has not been run again with it. |
+| `u_regs`, `u_dpd_act`, `u_guard`, `u_obs`, `u_gram`, `u_solve` and `u_carrier`, `u_interp`, `u_align` are not laid out. | The first six had their RTL changed for timing in the same round, so their layout was not started on the old RTL; the other three would take three hours or more each on the shared machine, judged by the `u_lutgen` run. |
+| The routed netlist has not been simulated from unknown state. | `make pnr-gate UNIT=u_lutgen` needs the routed netlist of `u_lutgen`. The same testbench passes on the synthesized netlist of the unit (every control output known from the first clock after reset). |
