@@ -371,7 +371,7 @@ changes between pairs only.
 When GUARD_CTRL.ENABLE is set, the guard measures ``p[n] = z_I^2 + z_Q^2``
 over windows of ``2^W`` samples (``W`` is GUARD_CTRL.WINDOW_LOG2, from 1 to
 20), taken back to back from the pair in which ENABLE was set or the last
-RELEASE took effect.
+RELEASE took effect. A WINDOW_LOG2 of 0 acts as 1, and one above 20 as 20.
 
 * Power trip: at the end of a window, ``(sum p) >> W`` is compared with
   GUARD_POWER_LIMIT, and the guard trips when it is greater.
@@ -692,6 +692,7 @@ ABORT after the grant                                      swap and copy finish,
 guard trip after the grant                                 swap and copy finish, next iteration rejects
 ``tdd_tx_on`` low in cycle *k0*                            capture discarded, restart counted
 capture conditions fail after the settle time, before k0   back to WAIT, no restart
+``tdd_tx_on`` low after the capture, in ALIGN to SWAP      no effect on the iteration
 guard trip or mute during a BUILD                          no effect on the build
 =========================================================  ==================================================
 

@@ -406,14 +406,16 @@ Coverage
 Every simulation build counts line, branch and cover-point coverage
 (Verilator ``--coverage-line --coverage-user``). Each top-level test writes
 its own file into its test folder and each unit testbench context one file
-into ``build/unit/coverage``. ``make coverage-report`` merges them after the
-test run and prints per module of ``rtl/`` the lines and branches hit, and
-every bin of the covergroups with its count. It fails only when a top-level
-test or the unit testbenches left no coverage file, or a file cannot be read.
-``make coverage`` applies the targets, at least 95 % of lines and 90 % of
-branches in every module with the exclusions below removed and every bin hit,
-and fails on a miss. CI runs ``make coverage-report``, because the targets are
-not met yet. The mutant copies build without coverage.
+into ``build/unit/coverage``. ``make coverage`` merges them after the test run
+(``dv/scripts/coverage.py``) and prints, per module of ``rtl/``, the lines and
+branches hit with the exclusions below removed, and every bin of the
+covergroups with its count. It fails when a module has less than 95 % of its
+lines or 90 % of its branches, when a module left no coverage data and is not
+listed as having no statements, when a bin is not hit and not listed, when an
+exclusion row matches no point, and when a top-level test or the unit
+testbenches left no coverage file. ``make coverage-report`` prints the same
+figures and fails only on missing or unreadable data. CI runs
+``make coverage``. The mutant copies build without coverage.
 
 The covergroups sit in bound modules (``dv/sva/hmp_*_cov.sv``) that sample
 unit ports and interface signals: peaks in flight against free generators per
@@ -422,84 +424,225 @@ reason of a run and of a BUILD, each phase aborted and the abort
 acknowledged, ``tdd_tx_on`` falling in each phase, the pair of a swap in the
 cadence and against the commit marker, guard trips by cause and ramp state,
 RELEASE and MUTE in each ramp state, the histogram source and restarts, APB
-errors per register class, and the build parameters.
+errors per register class, and the build parameters. ``hmp_adapt_cov`` is
+also compiled into the ``hmp_obs`` testbench, whose stand-in phase units
+place the sequencer cases that a top-level run cannot place on a cycle.
 
-The last full run on this tree (``make coverage-report`` after ``make test``,
-before the covergroups were added) gave these figures:
+The run of the whole suite on this tree (``make coverage``, with the 90
+top-level tests and 254 unit testbench contexts) met the targets with the
+exclusions below, and hit all 296 bins. Every module with statements has
+every remaining line and branch hit:
 
 ====================  =================  =================
 module                lines              branches
 ====================  =================  =================
 hmp_adapt_mac         100.0 % (5/5)      100.0 % (10/10)
-hmp_adapt_seq         97.6 % (41/42)     90.9 % (40/44)
-hmp_align             99.0 % (102/103)   98.9 % (174/176)
+hmp_adapt_seq         100.0 % (41/41)    100.0 % (40/40)
+hmp_align             100.0 % (102/102)  100.0 % (172/172)
 hmp_align_divider     100.0 % (5/5)      100.0 % (16/16)
 hmp_carrier           100.0 % (19/19)    100.0 % (44/44)
-hmp_carrier_sum_tree  100.0 % (4/4)      50.0 % (1/2)
-hmp_cfr_cpg           100.0 % (20/20)    96.4 % (54/56)
+hmp_carrier_sum_tree  100.0 % (4/4)      100.0 % (0/0)
+hmp_cfr_cpg           100.0 % (20/20)    100.0 % (52/52)
 hmp_cfr_gen           100.0 % (22/22)    100.0 % (12/12)
 hmp_cfr_peak          100.0 % (18/18)    100.0 % (32/32)
-hmp_cfr_scale         86.7 % (13/15)     100.0 % (6/6)
-hmp_chan_fir          36.8 % (7/19)      0.0 % (0/6)
+hmp_cfr_scale         100.0 % (13/13)    100.0 % (6/6)
+hmp_cfr_stage         no statements
+hmp_chan_fir          100.0 % (7/7)      100.0 % (0/0)
 hmp_clock_gate        100.0 % (1/1)      100.0 % (2/2)
 hmp_csd_mult          100.0 % (3/3)      100.0 % (6/6)
-hmp_dpd_act           100.0 % (39/39)    97.7 % (43/44)
+hmp_dpd_act           100.0 % (39/39)    100.0 % (42/42)
+hmp_dpd_csa           no statements
 hmp_dpd_index         100.0 % (6/6)      100.0 % (6/6)
 hmp_gram              100.0 % (52/52)    100.0 % (68/68)
-hmp_gram_basis        100.0 % (15/15)    87.5 % (14/16)
+hmp_gram_basis        100.0 % (15/15)    100.0 % (12/12)
 hmp_gram_sched        100.0 % (45/45)    100.0 % (50/50)
-hmp_guard             100.0 % (43/43)    89.2 % (66/74)
-hmp_interp            40.4 % (19/47)     40.9 % (27/66)
+hmp_guard             100.0 % (43/43)    100.0 % (66/66)
+hmp_interp            100.0 % (19/19)    100.0 % (26/26)
 hmp_lut_array         100.0 % (7/7)      100.0 % (4/4)
-hmp_lutgen            100.0 % (34/34)    98.9 % (87/88)
+hmp_lutgen            100.0 % (34/34)    100.0 % (88/88)
 hmp_magnitude         100.0 % (7/7)      100.0 % (4/4)
 hmp_nco               100.0 % (8/8)      100.0 % (6/6)
-hmp_obs               100.0 % (40/40)    97.2 % (35/36)
+hmp_obs               100.0 % (40/40)    100.0 % (36/36)
 hmp_ram_1p            100.0 % (2/2)      100.0 % (6/6)
-hmp_ram_2p            100.0 % (1/1)      50.0 % (2/4)
-hmp_recip             100.0 % (24/24)    93.3 % (28/30)
-hmp_regs              98.8 % (82/83)     100.0 % (68/68)
+hmp_ram_2p            100.0 % (1/1)      100.0 % (0/0)
+hmp_recip             100.0 % (24/24)    100.0 % (26/26)
+hmp_regs              100.0 % (82/82)    100.0 % (68/68)
 hmp_regs_adapt        100.0 % (38/38)    100.0 % (30/30)
 hmp_reset_sync        100.0 % (1/1)      100.0 % (0/0)
-hmp_solve             100.0 % (89/89)    98.1 % (104/106)
+hmp_solve             100.0 % (89/89)    100.0 % (104/104)
 hmp_solve_path        100.0 % (41/41)    100.0 % (38/38)
 hmp_top               100.0 % (0/0)      100.0 % (2/2)
 ====================  =================  =================
 
-Modules with no statement of their own (``hmp_cfr_stage``, ``hmp_dpd_csa``)
-are not listed. Most of the points that ``hmp_chan_fir``, ``hmp_interp``,
-``hmp_carrier_sum_tree`` and ``hmp_cfr_scale`` miss are in constant functions
-that size their adder trees, which Verilator instruments but which only run
-during elaboration. They are to be listed as exclusions with that reason, and
-the remaining misses (guard ramp corners, RAM wrapper branches of unused port
-modes, one branch each in several adaptation units) need tests.
+The bins, with the count of the least hit bin of each covergroup (the full
+list with counts is printed by ``make coverage``):
 
-In a run of the whole suite with the covergroups (``make coverage-report`` in
-CI), 269 of 296 bins were hit.
-The bins left, with the reason each is not reached yet:
+====================  ======  =====  ============================================
+covergroup            bins    hit    fewest hits
+====================  ======  =====  ============================================
+cg_adapt_abort        14      14     2 (cp_build_phase.build)
+cg_adapt_end          5       5      8 (cp_restarts.restarted)
+cg_adapt_phase_abort  14      14     4 (x_unit_event.solving_x_abort_ack)
+cg_adapt_reject       13      13     2 (cp_run_reason.gain_bound)
+cg_adapt_tdd_off      10      10     2 (cp_phase.accum)
+cg_apb_access         37      37     4 (cp_error.lut_write)
+cg_build_params       14      14     2 (cp_capture.capture_2048)
+cg_carrier_commit     29      29     1 (x_action_other.switch_on_x_other_on)
+cg_carrier_underflow  2       2      21244 (cp_carrier.carrier1)
+cg_cfr_peak           86      86     191 (x_stage_free.stage2_x_free[6])
+cg_dpd_swap           25      25     1 (x_commit_source.commit_same_pair_x_build_grant)
+cg_guard_control      22      22     1 (cp_cleared.all)
+cg_guard_hist         11      11     1 (x_source_event.dac_output_x_restart_busy)
+cg_guard_trip         14      14     1 (x_cause_state.firmware_x_from_ramp_up)
+====================  ======  =====  ============================================
 
-=====================================================  ==========================================
-bins                                                   reason
-=====================================================  ==========================================
-abort and TDD off during the vector reset after reset  no scenario writes ADAPT within the 96
-                                                       cycles of the vector reset
-ABORT during a DPD_CTRL.BUILD, reject ABORTED of a      ``min_adapt_abort_build`` aborts the build
-BUILD                                                  phase of a run, not a firmware BUILD
-GAIN_BOUND and LUT_OVERFLOW rejects of a run           only a BUILD reaches them in the tests
-``tdd_tx_on`` falling in ALIGN, ACCUM, SOLVE, BUILD    ``tdd_tx_on`` falls only in WAIT and
-and SWAP                                               CAPTURE in every scenario
-swap with the commit marker in the same pair           LUT_SWAP and COMMIT are issued apart
-trips, MUTE and RELEASE while the gain ramps up, MUTE  MUTE and RELEASE come only at unity or
-while muted, RELEASE after a power or a power and      fully muted, ``guard_release_in_ramp``
-peak trip                                              releases in the ramp to mute only, and only
-                                                       a peak trip meets a ramp-up
-=====================================================  ==========================================
+These cases were added for points and bins that the suite did not reach:
+
+====================================  ===========================================
+test                                  what it reaches
+====================================  ===========================================
+guard ``ramp_up_corners``             a power, a power and peak and a firmware
+                                      trip while the gain ramps up, MUTE while
+                                      muted and in the ramp up, RELEASE in the
+                                      ramp up (no effect), and RELEASE of the
+                                      causes power and peak, firmware and power,
+                                      and all three
+guard ``window_limit``                WINDOW_LOG2 31 measures over 2^20 samples
+guard ``hist_saturation``             2^24 + 10 samples in one bin, which holds
+                                      2^24 - 1
+``hmp_obs`` sequencer corners         ADAPT and BUILD during the vector reset,
+                                      with ``tdd_tx_on`` falling and ABORT there,
+                                      ``tdd_tx_on`` falling in ALIGN, ACCUM,
+                                      SOLVE, BUILD and SWAP (no effect), no valid
+                                      pair on *v* after the settle time and then
+                                      the conditions failing (back to WAIT, no
+                                      restart), ABORT after the grant of a BUILD,
+                                      and a run rejected with LUT_OVERFLOW
+CFR stage ``amplitude_saturation``    full-scale peaks over a threshold of 16,
+                                      whose pulse amplitudes saturate at ±511
+solve ``lambda_limit``                LAMBDA 31 with PIVOT_LOG2 0, and a diagonal
+                                      Gram matrix whose pivots are powers of two
+solve ``build_idle_abort``            an abort that meets the idle build unit, as
+                                      after a build reject in the cycle of ABORT
+``swap_at_commit`` (top level)        LUT_SWAP completed so that the new bank
+                                      starts on the pair of a commit marker that
+                                      also changes ``G_out``. A first swap gives
+                                      the cycles from the write to the first new
+                                      pair, and SWAP_TS must name the marked
+                                      sample.
+``build_at_commit`` (top level)       the same for the swap of a DPD_CTRL.BUILD,
+                                      placed from a first BUILD and a first
+                                      commit
+====================================  ===========================================
 
 Coverage exclusions
 ~~~~~~~~~~~~~~~~~~~
 
-No line or branch is excluded yet, so every uncovered point counts against
-its module.
+A row names its points in one of five ways: ``file:line kind``, a file and a
+text in double back-quotes that must lie on exactly one line of it, with the
+kind (``line`` or ``branch``), a function of a file (every point inside its
+body, optionally of one kind), a file whose modules have no statements, or a
+cover bin by its printed name. Rows by text or function follow the RTL when
+lines move.
+
+==================================================================================  ======================================
+points                                                                              reason
+==================================================================================  ======================================
+rtl/hmp_interp.sv function phase_coef                                               elaboration only
+rtl/hmp_interp.sv function pair_sum_coef                                            elaboration only
+rtl/hmp_interp.sv function pair_diff_coef                                           elaboration only
+rtl/hmp_interp.sv function is_diff                                                  elaboration only
+rtl/hmp_interp.sv function term_count                                               elaboration only
+rtl/hmp_interp.sv function term_coef                                                elaboration only
+rtl/hmp_interp.sv function trailing_zeros                                           elaboration only
+rtl/hmp_interp.sv function group_map                                                elaboration only
+rtl/hmp_interp.sv function group_count                                              elaboration only
+rtl/hmp_interp.sv function group_first                                              elaboration only
+rtl/hmp_interp.sv function group_size                                               elaboration only
+rtl/hmp_interp.sv function group_shift                                              elaboration only
+rtl/hmp_interp.sv function group_bound                                              elaboration only
+rtl/hmp_interp.sv function output_of                                                elaboration only
+rtl/hmp_interp.sv function output_shift                                             elaboration only
+rtl/hmp_interp.sv function output_width                                             elaboration only
+rtl/hmp_interp.sv function widest_output                                            elaboration only
+rtl/hmp_chan_fir.sv function group_map                                              elaboration only
+rtl/hmp_chan_fir.sv function group_first                                            elaboration only
+rtl/hmp_chan_fir.sv function group_size                                             elaboration only
+rtl/hmp_chan_fir.sv function term_bound                                             elaboration only
+rtl/hmp_chan_fir.sv function group_width                                            elaboration only
+rtl/hmp_chan_fir.sv function sum_width                                              elaboration only
+rtl/hmp_cfr_scale.sv function seed_squares                                          elaboration only
+rtl/hmp_dpd_act.sv ``if (branch < MEM_DEPTH) begin`` branch                         then-branch ends in a return
+rtl/hmp_guard.sv ``if (&count[HIST_COUNT_WIDTH-1:1]) begin`` branch                 then-branch ends in a return
+rtl/hmp_cfr_cpg.sv function round_amplitude branch                                  then-branch ends in a return
+rtl/hmp_gram_basis.sv function basis_saturate branch                                then-branch ends in a return
+rtl/hmp_align.sv function round_sample branch                                       then-branch ends in a return
+rtl/hmp_chan_fir.sv ``for (int p = 1; p < PARTIALS; p++)`` line                     one partial sum in every build
+rtl/hmp_carrier_sum_tree.sv ``if (g * RADIX + k < COUNT) begin`` branch             every group full in every build
+rtl/hmp_interp.sv ``if (ODD != 0) begin`` branch                                    odd phase length in every build
+rtl/hmp_ram_2p.sv ``if (write) begin`` branch                                       enables tied high in every instance
+rtl/hmp_ram_2p.sv ``if (read) begin`` branch                                        enables tied high in every instance
+rtl/hmp_guard.sv ``rounded < ROUNDED_WIDTH'(SAMPLE_MIN)`` branch                    gain never above unity
+rtl/hmp_guard.sv ``if (&count[COUNT_WIDTH-1:1]) begin`` branch                      saturation after 2^31 cycles
+rtl/hmp_guard.sv ``room = count[0] ? 2'd0`` branch                                  saturation after 2^31 cycles
+rtl/hmp_adapt_seq.sv ``assign phase_total =`` branch                                saturation after 2^32 - 1 cycles
+rtl/hmp_adapt_seq.sv ``assign iter_total =`` branch                                 saturation after 2^32 - 1 cycles
+rtl/hmp_adapt_seq.sv ``default: state_next = SEQ_IDLE;`` line                       state register holds named states only
+rtl/hmp_regs.sv ``default: commit_state_q <= COMMIT_IDLE;`` line                    state register holds named states only
+rtl/hmp_align.sv:360 line                                                           state register holds named states only
+rtl/hmp_solve.sv ``if (result_valid) begin`` branch                                 fixed one-cycle normalize latency
+rtl/hmp_recip.sv ``estimate_q <= (|scaled_estimate[PRODUCT-1:MANT])`` branch        Newton step stays below 1
+rtl/hmp_recip.sv ``right_q <= OPERAND'((|scaled_estimate[PRODUCT-1:MANT])`` branch  Newton step stays below 1
+rtl/hmp_cfr_stage.sv module                                                         no statements
+rtl/hmp_dpd_csa.sv module                                                           no statements
+==================================================================================  ======================================
+
+The reasons in full:
+
+* Elaboration only. These constant functions size the adder trees and fold
+  the coefficient tables. Verilator instruments them, but they run only while
+  the design is elaborated, so no simulation counts them.
+* Then-branch ends in a return. Verilator 5.052 leaves the counter out of
+  the then-branch of an ``if`` whose body returns from the function (the
+  generated code jumps past it), so that branch reads zero however often it
+  runs. The guard's histogram count shows it: in ``hist_saturation`` the
+  conditional inside the returning branch counts 67 and 1 while the branch
+  itself counts 0. The rows exclude every branch point of these lines or
+  functions. The tests that run the returning branches are the actuator
+  tests (``read_position`` of a diagonal branch), ``hist_saturation`` and the
+  CFR stage's ``amplitude_saturation``, whose bit-exact outputs include the
+  saturated amplitudes ±511 that the model gives. No test is known to
+  saturate the scaled basis or an alignment sample (see Not yet covered).
+* One partial sum, every group full. The 58 digits of the channel filter pack
+  into exactly TREE_RADIX (8) groups, so its sum tree has one full group and
+  one partial sum. The filter is the same in every build.
+* Odd phase length. Every polyphase branch of the interpolator has 11 taps
+  (INTERP_PHASE_TAPS), so the centre tap is always present.
+* Enables tied high. The two-port RAM wrapper is used only for the CFR main
+  delay, which writes and reads every cycle.
+* Gain never above unity. The ramp gain is at most 16384, which the guard
+  checker asserts, so the rounded product of a 16-bit sample never lies below
+  -32768.
+* Saturation after 2^31 or 2^32 - 1 cycles. The trip, saturation and clip
+  counters (COUNT_WIDTH, 32 bits) take at most two events a cycle, and the
+  phase and iteration cycle counts take one, so they saturate only after 28 s
+  and 56 s at 76.8 MHz. Both widths are package or local constants, so no
+  narrow build exists.
+* State register holds named states only. The default arm of the sequencer,
+  commit and alignment state machines catches an encoding that reset and
+  every assignment exclude. The register checker asserts it for the commit
+  state.
+* Fixed one-cycle normalize latency. The normalized pivot leaves the shifter
+  of ``hmp_solve_path`` in the cycle after NORMALIZE, so NORMALIZE_WAIT never
+  waits a second cycle.
+* Newton step stays below 1. For a mantissa *m* in [1, 2) the step
+  ``x (2 - m x)`` equals ``1/m - m (x - 1/m)^2``, so it never exceeds ``1/m``,
+  and the truncation of ``m x`` to 32 fractional bits adds less than 2^-32.
+  For ``m = 1`` the product is exact and the step stays below 1, and every
+  larger *m* has ``1/m <= 1 - 2^-31 + 2^-62``, so the estimate never reaches
+  1 and the clamp of ``hmp_recip`` is never taken.
+* No statements. These modules hold only instances and continuous
+  assignments, which Verilator does not count.
 
 Formal proofs
 -------------
@@ -633,8 +776,8 @@ of deliberate test bugs, to its own copy of the source and runs the test named
 in the row, and CI runs it. It fails on a mutant that is neither killed,
 proved equivalent by ``eqy`` nor one of at most two waivers, and an ``eqy``
 proof that cannot run counts as not proved. ``make mutants`` runs the rows of
-the units listed in ``dv/mutants.mk``, which is every unit. The table holds 102
-rows, 51 of them in control logic, with six to eleven rows and both classes in
+the units listed in ``dv/mutants.mk``, which is every unit. The table holds 100
+rows, 51 of them in control logic, with six to nine rows and both classes in
 every unit. Ten rows were redrawn, because they are equivalent and a proof
 would need a neighbouring unit or a RAM model, and their faults and reasons
 stay in the table as comment lines. ``dv/mutants/README.rst`` describes the draw, the
@@ -643,7 +786,7 @@ proofs and the run time.
 ==============  =====  ======  ==========  ======
 unit            rows   killed  equivalent  waived
 ==============  =====  ======  ==========  ======
-hmp_dpd_act     11     11
+hmp_dpd_act     9      9
 hmp_carrier     6      6
 hmp_gram        8      8
 hmp_cfr_peak    6      4       2
@@ -657,7 +800,7 @@ hmp_lutgen      7      4       3
 hmp_obs         8      8
 hmp_adapt_seq   8      8
 hmp_regs_adapt  6      6
-total           102    88      14          0
+total           100    86      14          0
 ==============  =====  ======  ==========  ======
 
 The figures are those of ``make mutants-all``. Two cases were added for
@@ -681,3 +824,10 @@ one ended by a measured guard trip.
 Two trips of both causes in one window, and an IRQ_STATUS write-one-to-clear
 in the same cycle as a new event, cannot be placed at an exact cycle from the
 ports, so the guard and register file testbenches place them.
+
+No test is known to saturate the scaled basis of ``hmp_gram_basis`` or a
+filtered or normalized alignment sample of ``hmp_align``. Both need an
+aligned observation with a magnitude of 2^15 or more, which only a capture
+near full scale gives, and Verilator cannot count those branches either (see
+the coverage exclusions). The sequencer and alignment state machines have no
+assertion that their state register holds a named state.

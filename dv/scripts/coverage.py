@@ -12,6 +12,15 @@ BRANCH_TARGET = 90.0
 EXCLUSION_HEADING = "Coverage exclusions"
 # cover properties and covergroup bins
 COVER_KINDS = ("user", "covergroup")
+# exclusion rows: rtl/x.sv:12 branch, rtl/x.sv ``text`` line, rtl/x.sv function name [kind],
+# rtl/x.sv module, and a cover bin by its printed name
+ROW_PATTERNS = (
+    ("point", r"^(rtl/\S+\.sv):(\d+)\s+(line|branch)\s+(.*)$"),
+    ("text", r"^(rtl/\S+\.sv)\s+``(.+?)``\s+(line|branch)\s+(.*)$"),
+    ("function", r"^(rtl/\S+\.sv)\s+function\s+(\w+)(?:\s+(line|branch)\b)?\s+(.*)$"),
+    ("module", r"^(rtl/\S+\.sv)\s+module\s+(.*)$"),
+    ("bin", r"^(cg_\w+\.\S+)\s+(.*)$"),
+)
 
 
 class CoverageError(Exception):
@@ -57,20 +66,61 @@ def rtl_modules(root):
 
 
 def read_exclusions(path):
-    """Rows of the exclusion table in the verification document: file:line, kind, reason."""
+    """Rows of the exclusion table in the verification document, each with its reason.
+
+    A row names points by file and line, by a unique text of a file line, by a function of a file (every
+    point inside its body), a module without statements, or a cover bin.
+    """
     lines = path.read_text().splitlines()
     try:
         start = lines.index(EXCLUSION_HEADING)
     except ValueError:
         raise CoverageError(f"{path}: no section '{EXCLUSION_HEADING}'")
-    exclusions = {}
+    rows = []
     for line in lines[start + 2:]:
         if re.fullmatch(r"[-~^]{3,}", line):
             break
-        match = re.match(r"^(rtl/\S+\.sv):(\d+)\s+(line|branch)\s+(\S.*)$", line)
-        if match:
-            exclusions[(match.group(1), int(match.group(2)), match.group(3))] = match.group(4).strip()
-    return exclusions
+        for kind, pattern in ROW_PATTERNS:
+            match = re.match(pattern, line)
+            if match:
+                *fields, reason = match.groups()
+                if not reason.strip():
+                    raise CoverageError(f"{path}: exclusion without a reason: {line}")
+                rows.append((kind, *fields))
+                break
+    return rows
+
+
+def source_lines(file, row):
+    """Line numbers of a file that a text or function row names."""
+    text = (ROOT / file).read_text().splitlines()
+    if row[0] == "text":
+        found = [number for number, line in enumerate(text, 1) if row[2] in line]
+        if len(found) != 1:
+            raise CoverageError(f"exclusion text of {file} is on {len(found)} lines, not one: {row[2]}")
+        return found
+    found = []
+    for number, line in enumerate(text, 1):
+        if re.match(rf"\s*function\b.*\b{row[2]}\s*\(", line):
+            end = next(index for index in range(number, len(text) + 1)
+                       if re.match(r"\s*endfunction\b", text[index - 1]))
+            found.extend(range(number, end + 1))
+    if not found:
+        raise CoverageError(f"exclusion names no function {row[2]} in {file}")
+    return found
+
+
+def point_rows(rows):
+    """Maps (file, line, kind or None) to the row that excludes it."""
+    mapped = {}
+    for row in rows:
+        if row[0] == "point":
+            mapped[(row[1], int(row[2]), row[3])] = row
+        elif row[0] in ("text", "function"):
+            kind = row[3] if row[0] == "text" else row[3] or None
+            for number in source_lines(row[1], row):
+                mapped[(row[1], number, kind)] = row
+    return mapped
 
 
 def main():
@@ -107,7 +157,8 @@ def main():
             raise CoverageError("no coverage files")
         for path in inputs:
             read_points(path, points)
-        exclusions = read_exclusions(args.doc)
+        rows = read_exclusions(args.doc)
+        excluded_points = point_rows(rows)
     except CoverageError as error:
         print(f"coverage: {error}")
         return 1
@@ -116,7 +167,7 @@ def main():
     modules = rtl_modules(ROOT)
     figures = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
     uncovered = []
-    used_exclusions = set()
+    used_rows = set()
     bins = []
     for (kind, module, file, line, column, comment), count in sorted(points.items()):
         if kind in COVER_KINDS or file.startswith("dv/"):
@@ -126,9 +177,9 @@ def main():
             continue
         if module not in modules or kind not in ("line", "branch"):
             continue
-        excluded = (file, line, kind) in exclusions
-        if excluded:
-            used_exclusions.add((file, line, kind))
+        row = excluded_points.get((file, line, kind)) or excluded_points.get((file, line, None))
+        if row:
+            used_rows.add(row)
             continue
         figure = figures[module][kind]
         figure[1] += 1
@@ -138,10 +189,16 @@ def main():
             uncovered.append(f"{file}:{line} {kind} {comment} ({module})")
 
     failed = False
+    without_statements = {modules_file for kind, modules_file, *_ in rows if kind == "module"}
     print(f"{'unit':28s} {'lines':>14s} {'branches':>14s}")
     for module in sorted(modules):
         if module not in figures:
-            print(f"{module:28s} no statements")
+            if modules[module] in without_statements:
+                used_rows.add(("module", modules[module]))
+                print(f"{module:28s} no statements")
+            else:
+                print(f"{module:28s} no coverage data")
+                failed = True
             continue
         lines, branches = figures[module]["line"], figures[module]["branch"]
         text = []
@@ -152,17 +209,20 @@ def main():
             text.append(f"{percent:6.1f} % {hit:4d}/{total:<4d}{mark}")
         print(f"{module:28s} " + "  ".join(text))
 
-    stale = sorted(set(exclusions) - used_exclusions)
-    for file, line, kind in stale:
-        print(f"exclusion {file}:{line} {kind} matches no coverage point")
-        failed = True
+    excluded_bins = {row[1] for row in rows if row[0] == "bin"}
+    used_rows.update(("bin", name) for name, _ in bins if name in excluded_bins)
+    for row in rows:
+        if row not in used_rows:
+            print(f"exclusion {' '.join(str(field) for field in row[1:] if field)} matches no coverage point")
+            failed = True
 
     if bins:
         groups = defaultdict(lambda: [0, 0])
         print("cover points")
         for name, count in sorted(bins):
-            print(f"  {name} {count}")
-            failed |= count == 0
+            listed = count == 0 and name in excluded_bins
+            print(f"  {name} {count}{' (listed)' if listed else ''}")
+            failed |= count == 0 and not listed
             group = groups[name.split(".", 1)[0]]
             group[1] += 1
             group[0] += count > 0

@@ -1202,6 +1202,64 @@ void hist_gap(Context& context) {
   }
 }
 
+// LUT_SWAP placed so that the new bank starts on the pair that carries a commit marker; the first swap
+// measures the cycles from the call to the first new pair on the predistorter output
+void swap_at_commit(Context& context) {
+  Plan plan = one_carrier_plan(context);
+  plan.ofdm = false;
+  int64_t length = run_length(context, 40000);
+  start(context);
+  Traffic traffic = make_traffic(context, plan, length);
+  configure(context, plan, traffic);
+  uint64_t first = traffic.first_composite;
+  Firmware& firmware = context.firmware;
+  Bench& bench = context.bench;
+
+  run_to(context, plan, traffic, first + length / 5);
+  firmware.load_lut(random_bank(context.params, context.options.seed * 31, 500));
+  int64_t called = bench.cycle();
+  firmware.lut_swap();
+  const ActChange calibration = firmware.act_changes.back();
+  firmware.set_dpd_enable(true);
+  if (!checks().expect(calibration.swap_ts_read, "scenario", "no SWAP_TS from the first swap")) {
+    finish(context);
+    return;
+  }
+  int64_t lead = bench.act.beat_cycle[calibration.swap_ts / 2] - called;
+
+  bool placed = false;
+  for (int round = 0; round < 4 && !placed; round++) {
+    run_to(context, plan, traffic, first + (round + 2) * length / 7);
+    firmware.load_lut(random_bank(context.params, context.options.seed * 31 + round + 1, 300 + 100 * round));
+    firmware.set_gain_out(round % 2 == 0 ? 24000 : hmp::kUnityGain);
+    size_t marks = bench.interp.marks.size();
+    firmware.commit(true);
+    while (bench.interp.marks.size() == marks) bench.step();
+
+    // the marked pair reaches the predistorter output after the fixed latency of the two CFR stages
+    uint64_t mark = bench.interp.marks.back();
+    uint64_t recent = bench.act.beats() - 1;
+    int64_t stages = bench.act.beat_cycle[recent] - bench.interp.beat_cycle[recent];
+    int64_t target = bench.interp.beat_cycle[mark / 2] + stages - lead;
+    if (!checks().expect(target > bench.cycle(), "scenario",
+                         format("round %d: the swap would have to start in cycle %lld, before cycle %lld", round,
+                                static_cast<long long>(target), static_cast<long long>(bench.cycle())))) {
+      break;
+    }
+    bench.run_until_cycle(target);
+    firmware.lut_swap();
+    firmware.wait_commit();
+    const ActChange& change = firmware.act_changes.back();
+    placed = change.swap_ts_read && change.swap_ts == mark;
+    checks().note(format("round %d: marker on sample %llu, SWAP_TS %u", round, static_cast<unsigned long long>(mark),
+                         change.swap_ts));
+    if (!placed && change.swap_ts_read) lead += (static_cast<int64_t>(change.swap_ts) - static_cast<int64_t>(mark)) / 2;
+  }
+  checks().expect(placed, "scenario", "no swap started on the pair of a commit marker");
+  run_to(context, plan, traffic, first + length);
+  finish(context);
+}
+
 }  // namespace
 
 const std::map<std::string, Scenario>& scenarios() {
@@ -1212,7 +1270,7 @@ const std::map<std::string, Scenario>& scenarios() {
       {"cfr_overflow", cfr_overflow}, {"reset_traffic", reset_traffic}, {"guard", guard},
       {"sample_count", sample_count}, {"counters", counters},
       {"guard_retrip", guard_retrip}, {"lut_window_refusals", lut_window_refusals},
-      {"hist_gap", hist_gap},
+      {"hist_gap", hist_gap}, {"swap_at_commit", swap_at_commit},
   };
   return table;
 }

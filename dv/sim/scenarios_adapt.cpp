@@ -1748,6 +1748,64 @@ void phase_cycles(Context& context) {
   adapt.finish();
 }
 
+// BUILD placed so that its swap lands on the pair of a commit marker; a first BUILD and a first commit
+// measure the cycles from the BUILD write to the first new pair and from the arming edge to the marked pair
+void build_at_commit(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  Bench& bench = context.bench;
+  CoefVector candidate = identity_vector(context);
+
+  candidate[4].i = fixed(0.01);
+  checks().expect(adapt.write_coef(HMP_VEC_NEW, candidate), "window", "c_new write got PSLVERR");
+  int64_t called = bench.cycle();
+  checks().expect(adapt.start_build(), "build", "first BUILD got PSLVERR");
+  RunEnd end = adapt.wait_end(kBuildWatchdog);
+  checks().expect(end.done && end.swaps == 1, "build", "the first BUILD did not swap");
+  uint32_t stamp = firmware.read(HMP_SWAP_TS);
+  int64_t build_lead = bench.act.beat_cycle[stamp / 2] - called;
+
+  firmware.set_gain_out(26000);
+  int64_t edge = bench.next_strobe_pattern_edge(bench.cycle() + 4);
+  size_t marks = bench.act.marks.size();
+  firmware.commit(true);
+  while (bench.act.marks.size() == marks) bench.step();
+  int64_t commit_lead = bench.act.beat_cycle[bench.act.marks.back() / 2] - edge;
+  firmware.wait_commit();
+
+  bool placed = false;
+  for (int round = 1; round < 5 && !placed; round++) {
+    candidate[4].i = fixed(0.01 * (round + 1));
+    checks().expect(adapt.write_coef(HMP_VEC_NEW, candidate), "window", "c_new write got PSLVERR");
+    firmware.set_gain_out(round % 2 == 0 ? 26000 : hmp::kUnityGain);
+
+    // the marker follows the arming edge by more than a BUILD takes, so the BUILD starts after the commit
+    edge = bench.next_strobe_pattern_edge(bench.cycle() + 4);
+    marks = bench.act.marks.size();
+    firmware.commit(true);
+    if (!checks().expect(edge + commit_lead - build_lead > bench.cycle(), "scenario",
+                         format("round %d: the BUILD would have to start before the commit", round))) {
+      break;
+    }
+    bench.run_until_cycle(edge + commit_lead - build_lead);
+    checks().expect(adapt.start_build(), "build", "BUILD got PSLVERR");
+    end = adapt.wait_end(kBuildWatchdog);
+    checks().expect(end.done && end.swaps == 1, "build", format("round %d: the BUILD did not swap", round));
+    firmware.wait_commit();
+    stamp = firmware.read(HMP_SWAP_TS);
+    if (!checks().expect(bench.act.marks.size() > marks, "scenario", "no marker after the commit")) break;
+    uint64_t mark = bench.act.marks.back();
+    placed = stamp == mark;
+    checks().note(format("round %d: marker on sample %llu, SWAP_TS %u", round, static_cast<unsigned long long>(mark),
+                         stamp));
+    build_lead += (static_cast<int64_t>(stamp) - static_cast<int64_t>(mark)) / 2;
+  }
+  checks().expect(placed, "scenario", "no BUILD swap started on the pair of a commit marker");
+  adapt.finish();
+}
+
 ScenarioRegistration registrations[] = {
     {"adapt_reset", adapt_reset},
     {"adapt_refusals", adapt_refusals},
@@ -1774,6 +1832,7 @@ ScenarioRegistration registrations[] = {
     {"align_range", align_range},
     {"phase_cycles", phase_cycles},
     {"coef_range", coef_range},
+    {"build_at_commit", build_at_commit},
 };
 
 }  // namespace

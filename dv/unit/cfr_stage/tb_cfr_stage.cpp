@@ -1027,6 +1027,27 @@ void test_random(Bench& bench) {
   expect_stimulus(bench, model.clips > 0 && model.peaks.size() > 100, "peaks and hard clips");
 }
 
+// full-scale peaks over a low threshold give an excess beyond the 10-bit amplitude, which saturates
+void test_amplitude_saturation(Bench& bench) {
+  bench.reset(2);
+  bench.noise_amplitude = 8;
+  bench.load(smooth_table(30000.0, 0.2), true, 16);
+  const uint64_t pair = bench.fed_pairs + 20;
+  const std::array<Iq, 4> peaks = {Iq{32767, 0}, Iq{-32767, 5}, Iq{3, 32767}, Iq{-4, -32767}};
+  std::vector<uint64_t> placed;
+  for (size_t k = 0; k < peaks.size(); ++k) {
+    const uint64_t sample = 2 * (pair + 300 * k) + (k % 2);
+    bench.place(sample, peaks[k]);
+    placed.push_back(sample);
+  }
+  bench.drain();
+  const auto model = bench.check();
+  for (uint64_t sample : placed) {
+    expect_stimulus(bench, has(model.peaks, sample), "an allocated peak at sample " + std::to_string(sample));
+  }
+  bench.noise_amplitude = 2000;
+}
+
 const tb::Test<Bench> kTests[] = {
     {"reset_state", test_reset_state, 1, false},
     {"apb_first_cycle", test_apb_first_cycle, 2, false},
@@ -1043,6 +1064,7 @@ const tb::Test<Bench> kTests[] = {
     {"reset_mid_traffic", test_reset_mid_traffic, 13, false},
     {"random_init", test_random, 14, true},
     {"random_traffic", test_random, 15, true},
+    {"amplitude_saturation", test_amplitude_saturation, 16, false},
 };
 
 }  // namespace

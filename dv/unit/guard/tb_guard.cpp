@@ -111,7 +111,7 @@ class Bench : public tb::BenchBase<Vtb_guard> {
   }
 
   void step() {
-    if (++test_cycles > kWatchdogCycles) {
+    if (++test_cycles > watchdog_cycles) {
       throw Abort("cycle watchdog expired");
     }
     Pulses now;
@@ -365,6 +365,7 @@ class Bench : public tb::BenchBase<Vtb_guard> {
   bool in_reset = false;
   bool reset_failed = false;
   uint64_t test_cycles = 0;
+  uint64_t watchdog_cycles = kWatchdogCycles;
   int64_t epoch_cycle = 0;
 
   double amplitude = 6000.0;
@@ -710,6 +711,160 @@ void test_random(Bench& bench) {
   bench.note = std::to_string(trips) + " trips";
 }
 
+// trips, MUTE and RELEASE while the gain ramps up, MUTE while muted, and RELEASE of every combined cause
+void test_ramp_up_corners(Bench& bench) {
+  bench.reset(2);
+  bench.ramp_step = 0x100;
+  bench.amplitude = 200.0;
+  bench.run(40);
+  hmp::GuardLimits limits;
+  limits.window_log2 = 4;
+  limits.power_limit = 200000;
+  limits.peak_limit = 1000000000;
+  limits.peak_count = 0;
+  uint64_t window_start = enable_guard(bench, limits);
+  bench.run(1);
+  std::vector<hmp::GuardEvent> events;
+  constexpr int64_t kRampPairs = 16384 / 0x100;
+
+  auto mute = [&]() {
+    const int64_t cycle = bench.epoch_cycle;
+    bench.at(cycle).mute = true;
+    bench.run(1);
+    return bench.first_pair_from(cycle - kDecisionStage);
+  };
+  auto release = [&]() {
+    const int64_t cycle = bench.epoch_cycle;
+    bench.at(cycle).release_mute = true;
+    bench.releases.push_back(cycle);
+    bench.run(2);
+    const uint64_t first_up = bench.first_pair_from(cycle + 1);
+    events.push_back({first_up, hmp::GuardEvent::kRampUp});
+    return first_up;
+  };
+  // a sample in the last pair of the first window from `window` on that is still to come
+  auto condition_at = [&](uint64_t start, uint64_t window, uint32_t cause) {
+    while (start + 8 * window + 7 < bench.cfr_pairs + 2) {
+      ++window;
+    }
+    const uint64_t pair = start + 8 * window + 7;
+    bench.place(2 * pair + 1, cause == kCausePower ? Iq{3000, 3000} : Iq{32767, 32767});
+    bench.ensure(pair + 200);
+    return pair;
+  };
+  auto expect_condition = [&](uint64_t start, uint64_t pair, uint32_t cause, const std::string& what) {
+    const auto conditions = hmp::guard_conditions(bench.source, start, limits);
+    const bool found = std::any_of(conditions.begin(), conditions.end(), [&](const hmp::GuardCondition& c) {
+      return c.pair == pair && c.cause == cause;
+    });
+    expect_stimulus(bench, found && conditions.front().pair >= pair, what);
+  };
+
+  // firmware mute from unity, then power and peak while muted, and MUTE again
+  const uint64_t muted_pair = mute();
+  events.push_back({muted_pair + 1, hmp::GuardEvent::kRampDown});
+  run_until_pair(bench, muted_pair + kRampPairs + 4);
+  const uint64_t both_pair = condition_at(window_start, 0, kCausePower | kCausePeak);
+  run_until_pair(bench, both_pair);
+  bench.run(kDecisionStage + 2);
+  expect_status(bench, true, 7, 0, "power and peak while muted");
+  mute();
+  bench.run(4);
+  expect_status(bench, true, 7, 0, "MUTE while muted");
+
+  // power trip in the ramp up, released with the firmware cause added
+  window_start = release();
+  expect_status(bench, false, 0, 0, "after the release of every cause");
+  const uint64_t power_pair = condition_at(window_start, 1, kCausePower);
+  expect_condition(window_start, power_pair, kCausePower, "a power condition in the ramp up");
+  events.push_back({power_pair + 1, hmp::GuardEvent::kRampDown});
+  run_until_pair(bench, power_pair);
+  bench.run(kDecisionStage + 2);
+  expect_status(bench, true, kCausePower, 1, "power trip in the ramp up");
+  run_until_pair(bench, power_pair + 8);
+  mute();
+  bench.run(4);
+  expect_status(bench, true, kCausePower | 4, 1, "MUTE after a power trip");
+
+  // MUTE in the ramp up, then RELEASE in the ramp up, which has no effect
+  window_start = release();
+  run_until_pair(bench, window_start + 10);
+  const uint64_t ramp_mute = mute();
+  events.push_back({ramp_mute + 1, hmp::GuardEvent::kRampDown});
+  bench.run(4);
+  expect_status(bench, true, 4, 1, "MUTE in the ramp up");
+  run_until_pair(bench, ramp_mute + 6);
+  window_start = release();
+  run_until_pair(bench, window_start + 3);
+  bench.at(bench.epoch_cycle).release_mute = true;
+  bench.run(3);
+  expect_status(bench, false, 0, 1, "RELEASE in the ramp up");
+
+  // power and peak in one pair of the ramp up
+  const uint64_t both_up = condition_at(window_start, 1, kCausePower | kCausePeak);
+  expect_condition(window_start, both_up, kCausePower | kCausePeak, "power and peak in the ramp up");
+  events.push_back({both_up + 1, hmp::GuardEvent::kRampDown});
+  run_until_pair(bench, both_up);
+  bench.run(kDecisionStage + 2);
+  expect_status(bench, true, kCausePower | kCausePeak, 2, "power and peak trip in the ramp up");
+  run_until_pair(bench, both_up + 20);
+  release();
+  bench.enable = false;
+  bench.run(kRampPairs + 40);
+  bench.drain();
+  bench.check_dac(events);
+  // the two conditions and the two mutes of an untripped guard each raise GUARD_TRIP, the mute while muted not
+  if (bench.trip_cycles.size() != 4) {
+    bench.fail(std::to_string(bench.trip_cycles.size()) + " trip pulses, expected 4");
+  }
+}
+
+// WINDOW_LOG2 above 20 measures over 2^20 samples
+void test_window_limit(Bench& bench) {
+  bench.reset(2);
+  bench.amplitude = 200.0;
+  bench.watchdog_cycles = 700000;
+  bench.run(40);
+  hmp::GuardLimits limits;
+  limits.window_log2 = 31;
+  limits.power_limit = 100;
+  limits.peak_limit = 1000000000;
+  limits.peak_count = 1000;
+  const uint64_t start = enable_guard(bench, limits);
+  bench.run(1);
+  const uint64_t last = start + (uint64_t{1} << 19) - 1;
+  bench.ensure(last + 100);
+  hmp::GuardLimits clamped = limits;
+  clamped.window_log2 = 20;
+  const auto conditions = hmp::guard_conditions(bench.source, start, clamped);
+  expect_stimulus(bench, !conditions.empty() && conditions.front().pair == last, "a power trip in the first window");
+  run_until_pair(bench, last);
+  bench.run(kDecisionStage - 1);
+  expect_status(bench, false, 0, 0, "before the end of the 2^20-sample window");
+  bench.run(3);
+  expect_status(bench, true, kCausePower, 1, "at the end of the 2^20-sample window");
+  bench.run(kActLatency + 100);
+  bench.drain();
+  bench.check_dac({hmp::GuardEvent{last + 1, hmp::GuardEvent::kRampDown}});
+}
+
+// a bin saturates at 2^24 - 1 when every sample of a long histogram falls into it
+void test_hist_saturation(Bench& bench) {
+  bench.reset(2);
+  bench.amplitude = 3000.0;
+  bench.watchdog_cycles = 9000000;
+  bench.run(20);
+  const uint32_t pairs = (1u << 23) + 5;
+  bench.start_histogram(bench.epoch_cycle, false, 31, pairs);
+  bench.run(pairs + 40);
+  bench.drain();
+  bench.last_events.clear();
+  bench.check_histograms(1);
+  if (bench.hist_results.size() == 1 && bench.hist_results[0].bins[0] != 0xFFFFFF) {
+    bench.fail("bin 0 holds " + std::to_string(bench.hist_results[0].bins[0]) + ", expected 16777215");
+  }
+}
+
 const tb::Test<Bench> kTests[] = {
     {"reset_state", test_reset_state, 1, false},
     {"both_causes_same_pair", test_both_causes_same_pair, 2, false},
@@ -721,6 +876,9 @@ const tb::Test<Bench> kTests[] = {
     {"counters_reset", test_counters_reset, 10, false},
     {"random_init", test_random, 7, true},
     {"random_traffic", test_random, 8, false},
+    {"ramp_up_corners", test_ramp_up_corners, 10, false},
+    {"window_limit", test_window_limit, 11, false},
+    {"hist_saturation", test_hist_saturation, 12, false},
 };
 
 }  // namespace

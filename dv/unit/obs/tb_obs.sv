@@ -950,6 +950,110 @@ module tb_obs #(
     cfg.settle = 20'd7;
   endtask
 
+  task automatic test_sequencer_corners();
+    phase_e later[5] = '{PHASE_ALIGN, PHASE_ACCUM, PHASE_SOLVE, PHASE_BUILD, PHASE_SWAP};
+    $display("test sequencer corners");
+
+    // ADAPT and BUILD during the vector reset, with transmission off and ABORT there
+    clear_events();
+    default_units();
+    @(negedge clk);
+    cfg.vec_init = 1'b1;
+    pulse_adapt(1);
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    tdd_tx_on = 1'b0;
+    @(negedge clk);
+    tdd_tx_on = 1'b1;
+    if (cfg.phase != PHASE_IDLE || !cfg.adapt_busy) fail("a run must wait in IDLE for the vectors");
+    pulse_abort();
+    wait_idle(100);
+    expect_outcome("run aborted in the vector reset", 0, 1, REJECT_ABORTED);
+    if (capture_starts != 0) fail("capture after an abort in the vector reset");
+
+    clear_events();
+    pulse_build();
+    repeat (5) @(posedge clk);
+    pulse_abort();
+    wait_idle(100);
+    expect_outcome("build aborted in the vector reset", 0, 1, REJECT_ABORTED);
+    if (starts[BUILD] != 0) fail("build phase started after an abort in the vector reset");
+
+    clear_events();
+    pulse_adapt(1);
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    cfg.vec_init = 1'b0;
+    wait_idle(RUN_LIMIT);
+    expect_outcome("run started in the vector reset", 1, 0, REJECT_NONE);
+    if (capture_starts != 1 || swaps != 1) fail("one capture and one swap after the vector reset");
+
+    // transmission off after the capture leaves the iteration running
+    for (int index = 0; index < 5; index++) begin
+      clear_events();
+      default_units();
+      latency[GRAM] = 30;
+      latency[SOLVE] = 40;
+      latency[BUILD] = 40;
+      swap_delay = 20;
+      pulse_adapt(1);
+      wait_phase(later[index], RUN_LIMIT);
+      @(negedge clk);
+      tdd_tx_on = 1'b0;
+      repeat (3) @(negedge clk);
+      tdd_tx_on = 1'b1;
+      wait_idle(RUN_LIMIT);
+      expect_outcome("transmission off after the capture", 1, 0, REJECT_NONE);
+      if (restarts != 0 || capture_starts != 1 || swaps != 1) begin
+        fail($sformatf("transmission off in phase %0d changed the iteration", later[index]));
+      end
+    end
+
+    // no valid pair on v after the settle time, then the conditions fail
+    clear_events();
+    default_units();
+    @(negedge clk);
+    ref_on = 1'b0;
+    pulse_adapt(1);
+    wait_phase(PHASE_CAPTURE, RUN_LIMIT);
+    repeat (6) @(posedge clk);
+    if (capture_starts != 0 || cfg.phase != PHASE_CAPTURE)
+      fail("capture must wait for a valid pair");
+    @(negedge clk);
+    tdd_tx_on = 1'b0;
+    repeat (2) @(negedge clk);
+    if (cfg.phase != PHASE_WAIT)
+      fail("conditions failing before the first pair must return to WAIT");
+    tdd_tx_on = 1'b1;
+    ref_on = 1'b1;
+    wait_idle(RUN_LIMIT);
+    expect_outcome("conditions failed before the first pair", 1, 0, REJECT_NONE);
+    if (restarts != 0 || capture_starts != 1)
+      fail("a return to WAIT before the first pair is no restart");
+
+    // ABORT after the grant of a BUILD lets the swap finish
+    clear_events();
+    default_units();
+    swap_delay = 30;
+    pulse_build();
+    wait_phase(PHASE_SWAP, RUN_LIMIT);
+    repeat (2) @(posedge clk);
+    pulse_abort();
+    wait_idle(RUN_LIMIT);
+    expect_outcome("build aborted after the grant", 0, 1, REJECT_ABORTED);
+    if (swaps != 1) fail("the granted build must swap");
+
+    // a run whose build overflows the LUT format
+    clear_events();
+    default_units();
+    answer[BUILD] = ANSWER_REJECT;
+    answer_reason[BUILD] = REJECT_LUT_OVERFLOW;
+    pulse_adapt(2);
+    wait_idle(RUN_LIMIT);
+    expect_outcome("run rejected by its build", 0, 1, REJECT_LUT_OVERFLOW);
+    if (grants != 0 || swaps != 0) fail("grant after a rejected build");
+  endtask
+
   always @(posedge clk) cycle <= cycle + 1;
 
   initial begin
@@ -993,6 +1097,7 @@ module tb_obs #(
     test_guard();
     test_build();
     test_settle();
+    test_sequencer_corners();
 
     if (errors == 0) begin
       $display("tb_obs CAPTURE_LEN=%0d: PASS", CAPTURE_LEN);

@@ -1,7 +1,7 @@
 UNIT_OBS_DIR := dv/unit/obs
 UNIT_OBS_LENGTHS := 1024 4096
 UNIT_OBS_RTL = -F rtl/common.f rtl/hmp_adapt_seq.sv rtl/hmp_obs.sv \
-  dv/sva/hmp_adapt_seq_chk.sv dv/sva/hmp_obs_chk.sv
+  dv/sva/hmp_adapt_seq_chk.sv dv/sva/hmp_obs_chk.sv dv/sva/hmp_adapt_cov.sv
 UNIT_OBS_FLAGS := --binary --timing --assert -O2 -j 4 --x-assign unique --x-initial unique -Wno-fatal \
   -Wno-lint -Wno-style $(COVERAGE_FLAGS)
 

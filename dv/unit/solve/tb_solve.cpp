@@ -1276,6 +1276,39 @@ struct Test {
   uint64_t seed;
 };
 
+// LAMBDA 31 with PIVOT_LOG2 0 puts the pivot limit below the loading term, at 2^-31 G_ii
+void test_lambda_limit(Bench& bench) {
+  const auto y = ofdm_like(bench.rng, 4096, 7000.0, 0.6);
+  const Problem problem = build_problem(y, pa_inverse(bench.rng, y));
+  const SolveOutcome outcome = solve_case(bench, problem, 31, 0, 0x4000, true);
+  expect_solved(bench, outcome, "LAMBDA 31");
+
+  // a diagonal Gram matrix of 2^20 gives pivots that are exact powers of two, the edge of the reciprocal
+  Problem diagonal;
+  diagonal.gram.assign(kCoefs * kCoefs, Cint(0, 0));
+  diagonal.cross.assign(kCoefs, Cint(0, 0));
+  for (int i = 0; i < kCoefs; ++i) {
+    diagonal.gram[i * kCoefs + i] = Cint(int64_t{1} << 20, 0);
+    diagonal.cross[i] = Cint((int64_t{1} << 18) * (1 + i % 3), -(int64_t{1} << 17) * (i % 2));
+  }
+  const SolveOutcome exact = solve_case(bench, diagonal, 31, 0, 0x4000, true);
+  expect_solved(bench, exact, "diagonal Gram matrix at LAMBDA 31");
+  bench.note = (outcome.rejected ? std::string("rejected") : db_text(outcome.error)) + ", diagonal " +
+               (exact.rejected ? std::string("rejected") : db_text(exact.error));
+}
+
+// an abort that meets an idle build unit, as after a reject in the cycle of ABORT, marks nothing stale
+void test_build_idle_abort(Bench& bench) {
+  const auto current = bench.read_vector(kCurBase);
+  bench.mark_stale = 0;
+  bench.top->cfg_phase = kPhaseBuild;
+  const int waited = bench.abort_phase(false);
+  bench.expect(waited == 1, "idle build abort acknowledged after " + std::to_string(waited) + " cycles");
+  bench.expect(bench.mark_stale == 0, "idle build abort marked the shadow stale");
+  bench.expect(bench.read_vector(kCurBase) == current, "c_cur changed after an idle abort");
+  bench.top->cfg_phase = kPhaseIdle;
+}
+
 const Test kTests[] = {
     {"healthy", test_healthy, 1},
     {"ill_conditioned", test_ill_conditioned, 2},
@@ -1291,6 +1324,8 @@ const Test kTests[] = {
     {"coef_range", test_coef_range, 13},
     {"coef_range_capture", test_coef_range_capture, 14},
     {"coef_range_update", test_coef_range_update, 15},
+    {"lambda_limit", test_lambda_limit, 16},
+    {"build_idle_abort", test_build_idle_abort, 17},
 };
 
 const Test kMeasurements[] = {

@@ -77,7 +77,7 @@ These work on main and are covered by the tests:
 The test command is:
 
 ```
-make lint test elab coverage-report formal mutants-all
+make lint test elab coverage formal mutants-all
 ```
 
 `.ci/run` installs what this needs (Debian and pip packages, ccache for the
@@ -85,13 +85,15 @@ mutant builds) and runs it. It expects Verilator 5.052, slang, Yosys with
 `read_slang`, eqy, sby and bitwuzla on PATH. The shipped builds are default,
 min (NUM_CARRIERS 1, MEM_DEPTH 2, LUT_ENTRIES 16, NUM_CPG 2, CAPTURE_LEN
 1024), mid (MEM_DEPTH 3, CAPTURE_LEN 2048) and max (LUT_ENTRIES 64, NUM_CPG
-8). Every simulation build counts coverage, and `make coverage-report` prints
-the line, branch and cover-point figures of the last test run per module.
-`make coverage` applies the coverage targets and fails on a miss, which it
-does today (see Known issues). `make formal` runs the SymbiYosys proofs.
-`make mutants-all` runs the whole mutation table, and `make mutants` the rows
-of the units listed in `dv/mutants.mk`, which is every unit. Further targets
-are `make synth` (OpenROAD flow synthesis for IHP SG13G2 with per-unit area),
+8). Every simulation build counts coverage. `make coverage` prints the line,
+branch and cover-point figures of the test run per module and fails when a
+module misses 95 % of its lines or 90 % of its branches, or a cover bin is not
+hit, after the exclusions listed in the verification document, and
+`make coverage-report` prints the same figures without applying the targets.
+`make formal` runs the SymbiYosys proofs. `make mutants-all` runs the whole
+mutation table, and `make mutants` the rows of the units whose tests pass,
+which is every unit. Further targets are
+`make synth` (OpenROAD flow synthesis for IHP SG13G2 with per-unit area),
 `make timing` (synthesis, floorplan and global placement with resize, then
 timing after buffering and the placed area), `make unit-area UNIT=u_carrier`
 (a quick per-unit area with the SRAM macros as black boxes),
@@ -187,7 +189,7 @@ on a clean clone on an 8-core machine.
 | Standard-cell area is over the 4.5 mm² target. | 5.68 mm² without synthesis buffers in `make synth`, from 7.54 mm², after the third round of structure changes. The three largest remaining contributors are the adaptation units (1.60 mm² against their shared 0.78 mm² line: flops 0.40, multiplexers 0.13, logic 1.07 mm², 50 multipliers of 43.8 in 16 by 16 equivalents, most of them in the Gram unit's array and basis generation), the predistorter (1.49 mm², under its 1.55 mm² line: latches 0.39, flops 0.16, logic 0.91 mm², 30.1 multiplier equivalents) and the two CFR stages (1.22 mm² against 0.95: flops 0.30, logic 0.89 mm², 32.2 multiplier equivalents). The guard (0.33 against 0.18) and `hmp_obs` (0.14 against 0.06) are also over their lines. |
 | The basis generation of the Gram unit is not rebuilt. | Forming `conj(y_b) y_b'` once per branch pair and scaling it by the real power product changes the specified Gram arithmetic and the -40 dB check; it was not built in this round. The per-basis exponents of the solve also stay in flops. |
 | Setup timing fails at 13.02 ns at the slow corner. | After global placement and resize `make timing` gives -4.94 ns worst slack and -2,045.6 ns in total, from -12.24 ns, and the reset and APB port paths that failed before now meet. The failing paths are logic depth: the Gram unit's basis products (an 18 by 18 product behind the slot multiplexer, -4.94 ns, 337 endpoints), the solve's range flags (-4.54 ns, 285), the predistorter's shared `x(n)` gain products (-3.54 ns, 1,241), the guard's histogram power sum (-3.16 ns, 88), and smaller misses in the register read multiplexer, the CFR stage-1 power, the sequencer cycle counters, the interpolator and the carrier mixer. Each needs a pipeline stage or a narrower operand. |
-| The coverage targets are not met, and no exclusion is listed yet. | `make coverage-report` gives at least 95 % of lines and 90 % of branches in most modules, but `hmp_chan_fir`, `hmp_interp`, `hmp_cfr_scale` and `hmp_carrier_sum_tree` miss mostly in constant functions that only run during elaboration, and `hmp_guard`, `hmp_gram_basis` and the RAM wrappers miss a few branches. 27 of 296 cover bins are not hit. `make coverage`, which applies the targets, fails, so CI runs `make coverage-report`. Figures and the unhit bins are in the verification document. |
+| Two saturations have no test, and Verilator cannot count a branch that returns. | `make coverage` passes: every module has at least 95 % of its lines and 90 % of its branches and every cover bin is hit, with the exclusions and their reasons listed in the verification document. No test saturates the scaled basis of `hmp_gram_basis` or a filtered or normalized sample of `hmp_align`, which needs an aligned observation of 2^15 or more. Verilator 5.052 leaves the counter out of the then-branch of an `if` that returns from a function, so those two saturations, and the ones that tests do reach (CFR pulse amplitude, histogram bins, predistorter read positions), are excluded for that reason. |
 | `make mutants-all` has not been timed on an idle machine against the ten-minute CI aim. | The 102 rows took 863 s with three jobs on the shared 8-core machine at a load average of 10 to 25, with every compilation in the `ccache`, and 1,566 s in the run before with 136 compilations missed. In CI the cache starts empty, so the baseline harness build compiles in full, and the `eqy` proofs that read a whole unit (M53, M75) take minutes each. Ten equivalent rows were redrawn rather than proved, because their proofs need a neighbouring unit or a RAM model. |
 | Not every formal property is proved. | The done or reject of the solve has no proved bound (only its abort acknowledge is bounded), because no elapsed-time function of its nested row, column and inner-product loops has been written. The latch array check is bounded at 24 cycles because the induction step of the two-phase clock model does not advance the clock, and the proofs run at the smallest parameters except the peak allocator, which is proved at NUM_CPG 2, 4 and 8. |
 | At 16 LUT entries the 4-bit interpolation fraction is close to the 2 dB margin. | `make width-sweep-act` now also sweeps the 16-entry build and fails there on the strong PA (2.12 dB from the double-precision actuator against 2 dB); a fraction of `(rc - i S) >> 6`, five bits at 16 entries, would give 1.03 dB. The default PA and the tested builds hold. |
