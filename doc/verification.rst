@@ -673,9 +673,9 @@ hmp_align      The phase rules: an abort is acknowledged within 64 cycles, a don
 hmp_gram       The phase rules, and the array and the Gram RAM serve exactly the   k-induction, 12     51 s
                running phase's client. A start is answered within the
                accumulation bound below (159,897 cycles here).
-hmp_solve      The phase rules. The induction helpers fix a group's result at      k-induction, 16     86 s
-               ``RAM_READ_LATENCY + MAC_LATENCY + 6`` cycles after its last
-               product (a pivot two cycles earlier) and equate the outstanding
+hmp_solve      The phase rules. The induction helpers fix a group's result at      k-induction, 12     52 s
+               ``RAM_READ_LATENCY + MAC_LATENCY + 5`` cycles after its last
+               product (a pivot one cycle earlier) and equate the outstanding
                count with the groups in flight.
 hmp_lutgen     The phase rules, and a build start is answered by done, reject or   k-induction, 12     17 s
                abort acknowledge within ``7 MEM_DEPTH LUT_ENTRIES + 23`` cycles

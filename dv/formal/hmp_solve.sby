@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 16
+depth 12
 
 [engines]
 smtbmc bitwuzla
