@@ -389,10 +389,7 @@ next cycle. After the build's done the build phase still runs until
 an abort is only remembered. One phase counter and one iteration counter count
 every cycle of an iteration into exactly one of the six phase slots (BUILD and
 SWAP share one), so CYCLES_ITER is the sum of the six when the iteration had no
-restart. The end of a phase and the acceptance are registered first, with the
-slot of the ending phase, and the count register is written in the next cycle
-from the counter, which has counted on. The phase answers of the units then
-reach one flop each instead of the enables of the 224 count flops.
+restart.
 
 Alignment
 ---------
@@ -483,21 +480,18 @@ normalization        14      ``u = r 2^(17 - L)``
 powers               15-17   ``rho_2``, ``rho_3``, ``rho_4``, one product each
 late read            13      the same word again, for ``y'``
 windows              17      ``y'`` of M samples, powers of M + 1 samples
-slot operands        18      window sample, power and shift of each slot
-slot products        19      ``y' rho_k`` of each slot
-basis                20      rounding by ``t_k`` and saturation
-reference read       17      ``v`` for the cross-vector lanes
-issue                20      array operands, result visible at 23
+slot products        18      ``y' rho_k`` of the sample and power of each slot
+basis                19      rounding by ``t_k`` and saturation
+reference read       16      ``v`` for the cross-vector lanes
+issue                19      array operands, result visible at 22
 ===================  ======  ====================================================
 
 The early and late reads of a word fall on clocks of opposite parity, so one
 single-port RAM serves both and no sample is carried through the magnitude
 pipeline. Each of the four slots picks a branch and an order, that is a window
 sample for ``y'``, a window sample and a power for ``rho``, and the shift of
-the power. The selected operands are registered before the products, because
-the window multiplexers of the four slots and an 18 by 18 product do not fit
-one clock after placement. The lanes then take ``conj`` of a row slot times a
-column slot or the reference, with ``MAC_MUL_CONJ``.
+the power. The lanes then take ``conj`` of a row slot times a column slot or
+the reference, with ``MAC_MUL_CONJ``.
 
 A pass computes exactly four entries over the valid rows and writes them to
 the Gram RAM once. Two kinds of pass cover the triangle:
@@ -527,8 +521,8 @@ accumulation writes zero to words 0 to 559 instead.
 =============================  =========  ===============
 build                          cycles     over the minimum
 =============================  =========  ===============
-M = 4, 4,096 samples           577,875    0.9 %
-M = 2, 1,024 samples           40,071     3.2 %
+M = 4, 4,096 samples           577,877    0.9 %
+M = 2, 1,024 samples           40,073     3.2 %
 =============================  =========  ===============
 
 The minimum is the number of entries times the valid rows over four, 572,880
@@ -606,13 +600,8 @@ by high and low by low, the low pieces unsigned), so the lanes accumulate a
 whole dot product exactly and ``hmp_solve_path`` combines them once per group
 into an 80-bit value in two stages. A shifter then rounds and saturates the
 result into its word, and flags a coefficient that does not fit its 32-bit
-field for the COEF_RANGE check. The range is decided from the high bits of
-the shifted value and the carry that the rounding bias would take out of its
-low bits, so the flag does not wait for the rounding add. The saturated value
-and the flag are registered before the length of the value is taken for the
-block exponents and before the flag reaches the reject. Vector operands take a
-window of 33 bits at the block exponent of the vector, tracked from the
-lengths of the values written. A
+field for the COEF_RANGE check. Vector operands take a window of 33 bits at the block
+exponent of the vector, tracked from the lengths of the values written. A
 group ends with an injected product by one, which adds the matrix or vector
 term of the recurrence, so no separate adder is needed. Passes that depend on
 the previous one wait until no group is in flight.
@@ -627,7 +616,7 @@ below 2^-4.6, and each Newton step squares the error, so three steps reach
 2^-37, beyond the truncation of the 32-bit steps. The result stays within one
 LSB of ``1 / D'`` at 30 fractional bits, as with the 64-entry 10-bit table it
 replaced, while a table of eight entries leaves 2^-32 after three steps and
-misses that by a fraction of an LSB. The default build solves in 23,290
+misses that by a fraction of an LSB. The default build solves in 23,067
 clocks against the budget of 40,000 (solve unit testbench).
 An abort clears every pipeline flag in the clock it is seen and answers in
 the next clock.
@@ -982,55 +971,6 @@ window position that gates adder rows, where it used to drive the slope
 multipliers of several branches (the -7.58 ns path of the previous
 ``make synth``), and its index registers drive the read ports of their
 position directly.
-
-Three adaptation paths failed in the last ``make timing``: the basis products
-of ``hmp_gram`` (-4.94 ns), the range flags of the solve result (-4.54 ns)
-and the cycle counters of the sequencer (-1.0 ns). Each now has a register
-ahead of its long part, as the unit sections above describe: the slot
-operands of the basis products, the saturated solve result with its range
-flag, and the end of a phase with its slot. The Gram words, the solve results
-and every reject decision are unchanged. An accumulation takes two cycles
-more, a solve of the default build 223 more, and a CYCLES register is written
-one cycle later. The basis product stage now holds one 18 by 18 product and
-nothing else, like the stage of the array that met after placement.
-
-The table gives the slow-corner setup slack before placement from
-``make unit-timing`` (pin loads only) and the area from the same synthesis
-(``make unit-area``, typical corner, SRAM macros as black boxes).
-
-=========================================  ===========  ===========
-path or figure                             before       after
-=========================================  ===========  ===========
-hmp_gram slot operand registers            none         9.82 ns
-hmp_gram basis product registers           3.43 ns      4.31 ns
-hmp_gram worst (array sums, unchanged)     3.25 ns      3.17 ns
-hmp_solve block length registers           0.02 ns      7.25 ns
-hmp_solve COEF_RANGE flag                  4.40 ns      8.48 ns
-hmp_solve Gram RAM write data              4.22 ns      6.59 ns
-hmp_solve saturated result registers       none         9.14 ns
-hmp_solve worst (array input port)         -0.37 ns     -0.41 ns
-hmp_obs CYCLES registers                   5.82 ns      11.46 ns
-hmp_obs phase cycle counter                5.88 ns      7.82 ns
-hmp_obs phase end register                 none         6.62 ns
-hmp_obs worst (DC estimate, unchanged)     2.21 ns      2.21 ns
-hmp_gram area (flops, muxes, logic)        0.718 mm²    0.728 mm²
-                                           (0.160,      (0.168,
-                                           0.024,       0.025,
-                                           0.534)       0.535)
-hmp_solve area (flops, muxes, logic)       0.273 mm²    0.278 mm²
-                                           (0.096,      (0.102,
-                                           0.021,       0.021,
-                                           0.156)       0.155)
-hmp_obs area (flops, muxes, logic)         0.106 mm²    0.107 mm²
-                                           (0.041,      (0.042,
-                                           0.003,       0.003,
-                                           0.062)       0.063)
-=========================================  ===========  ===========
-
-The worst path of the ``hmp_solve`` run starts at the accumulators of the
-array, which that run sees as ports with 30 % of the period as input delay.
-In the chip they are registers of ``hmp_gram``. Total negative slack is zero
-in every run except that one (-1.2 ns before, -1.3 ns after).
 
 After global placement and resize, ``make timing`` on the whole design found
 three paths of these units over the period: the predistorter's products with

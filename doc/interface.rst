@@ -723,14 +723,6 @@ PHASE  name      activity
 7      SWAP      waiting for the swap
 =====  ========  ==========================================================
 
-Every cycle of an iteration outside IDLE is counted in exactly one of
-CYCLES_WAIT to CYCLES_BUILD, BUILD and SWAP both in CYCLES_BUILD. A phase
-count is written one cycle after its phase ends, and CYCLES_ITER one cycle
-after the swap that accepts the iteration. When that phase or iteration ends
-the run, its count is written on the same clock edge as the IRQ_STATUS bit. A
-discarded capture ends its phase, so after a restart CYCLES_WAIT and
-CYCLES_CAPTURE hold the last wait and capture only.
-
 Coefficients
 ~~~~~~~~~~~~
 

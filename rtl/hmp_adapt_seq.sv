@@ -118,9 +118,6 @@ module hmp_adapt_seq (
   logic [6:0][CYCLE_WIDTH-1:0] cycles_q;
   logic phase_closes;
   logic [2:0] slot;
-  logic closed_q;
-  logic [2:0] closed_slot_q;
-  logic accepted_q;
 
   assign unit_done = {build_phase.done, solve_phase.done, gram_phase.done, align_phase.done};
   assign unit_reject = {
@@ -395,47 +392,28 @@ module hmp_adapt_seq (
     endcase
   end
 
-  // A closing phase or an accepted iteration is recorded one clock later from the full
-  // count, so the wide count registers are enabled from a local register and not from
-  // the phase answers of the units.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      closed_q <= 1'b0;
-      closed_slot_q <= '0;
-      accepted_q <= 1'b0;
-    end else begin
-      closed_q <= phase_closes;
-      closed_slot_q <= slot;
-      accepted_q <= accepted;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase_cycles_q <= '0;
       iter_cycles_q <= '0;
       cycles_q <= '0;
     end else begin
-      if (phase_q == PHASE_IDLE) begin
+      if (phase_q == PHASE_IDLE || phase_closes) begin
         phase_cycles_q <= '0;
-      end else if (closed_q) begin
-        phase_cycles_q <= CYCLE_WIDTH'(1);
       end else begin
         phase_cycles_q <= phase_total;
       end
-      if (closed_q) begin
-        cycles_q[closed_slot_q] <= phase_cycles_q;
+      if (phase_closes) begin
+        cycles_q[slot] <= phase_total;
       end
 
-      if (phase_q == PHASE_IDLE || build_mode_q) begin
+      if (phase_q == PHASE_IDLE || build_mode_q || accepted) begin
         iter_cycles_q <= '0;
-      end else if (accepted_q) begin
-        iter_cycles_q <= CYCLE_WIDTH'(1);
       end else begin
         iter_cycles_q <= iter_total;
       end
-      if (accepted_q) begin
-        cycles_q[SLOT_ITER] <= iter_cycles_q;
+      if (accepted) begin
+        cycles_q[SLOT_ITER] <= iter_total;
       end
     end
   end

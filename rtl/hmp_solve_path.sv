@@ -35,6 +35,7 @@ module hmp_solve_path
   localparam int unsigned SUM_WIDTH = ACC_WIDTH + 1;
   localparam int unsigned LOW_WIDTH = 32;
   localparam int unsigned HIGH_WIDTH = WIDE_WIDTH - LOW_WIDTH;
+  localparam int unsigned ROUND_WIDTH = WIDE_WIDTH + 1;
   localparam logic signed [MANT_WIDTH-1:0] ONE = MANT_WIDTH'(1) << MANT_FRAC;
   localparam logic signed [MANT_WIDTH-1:0] UNIT15 = MANT_WIDTH'(1) << MU_FRAC;
 
@@ -81,15 +82,9 @@ module hmp_solve_path
   post_t shift_post_q;
   wide_t shifted_q[2];
   logic [1:0] overflow_q;
-  field_t saturated[2];
-  logic [1:0] fits;
-
-  // saturated result
-  logic result_valid_q;
-  post_t result_post_q;
-  field_t result_field_q[2];
-  logic result_unfit_q;
+  field_t result_field[2];
   logic [LENGTH_WIDTH-1:0] result_lengths[2];
+  logic [1:0] result_fits;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -319,98 +314,49 @@ module hmp_solve_path
 
   // round half up or floor, then saturate to the field
   for (genvar part = 0; part < 2; part++) begin : g_result
-    logic [FIELD_WIDTH-1:0] rounded;
+    logic signed [ROUND_WIDTH-1:0] biased;
+    logic signed [WIDE_WIDTH-1:0] rounded;
     logic signed [WIDE_WIDTH-1:0] limit;
-    logic bias;
-    logic range_fits;
+    logic fits;
 
-    assign bias = !shift_post_q.floor;
-    assign rounded = shifted_q[part][FIELD_WIDTH:1] + FIELD_WIDTH'(bias && shifted_q[part][0]);
+    assign biased  = ROUND_WIDTH'(shifted_q[part]) + ROUND_WIDTH'(!shift_post_q.floor);
+    assign rounded = WIDE_WIDTH'(biased >>> 1);
 
-    // The range is decided from the shifted value and the bias, not from the rounded sum,
-    // so the compare does not wait for the carry of the wide add. Out of range, the sign of
-    // the rounded value is that of the shifted value.
     always_comb begin
       case (shift_post_q.width)
-        WIDTH_VECTOR: begin
-          limit = WIDE_WIDTH'(1) <<< (FIELD_WIDTH - 1);
-          range_fits = rounded_fits(shifted_q[part], bias, FIELD_WIDTH);
-        end
-        WIDTH_COEF: begin
-          limit = WIDE_WIDTH'(1) <<< (COEF_FIELD_WIDTH - 1);
-          range_fits = rounded_fits(shifted_q[part], bias, COEF_FIELD_WIDTH);
-        end
-        default: begin
-          limit = WIDE_WIDTH'(1) <<< (MANT_WIDTH - 1);
-          range_fits = rounded_fits(shifted_q[part], bias, MANT_WIDTH);
-        end
+        WIDTH_VECTOR: limit = WIDE_WIDTH'(1) <<< (FIELD_WIDTH - 1);
+        WIDTH_COEF: limit = WIDE_WIDTH'(1) <<< (COEF_FIELD_WIDTH - 1);
+        default: limit = WIDE_WIDTH'(1) <<< (MANT_WIDTH - 1);
       endcase
-      fits[part] = !overflow_q[part] && range_fits;
-      if (fits[part]) begin
-        saturated[part] = rounded;
-      end else if (shifted_q[part][WIDE_WIDTH-1]) begin
-        saturated[part] = FIELD_WIDTH'(-limit);
+      fits = !overflow_q[part] && (rounded < limit) && (rounded >= -limit);
+      if (fits) begin
+        result_field[part] = FIELD_WIDTH'(rounded);
+      end else if (overflow_q[part] ? shifted_q[part][WIDE_WIDTH-1] : rounded[WIDE_WIDTH-1]) begin
+        result_field[part] = FIELD_WIDTH'(-limit);
       end else begin
-        saturated[part] = FIELD_WIDTH'(limit - 1);
+        result_field[part] = FIELD_WIDTH'(limit - 1);
       end
     end
+
+    assign result_lengths[part] = length_of(result_field[part]);
+    assign result_fits[part] = fits;
   end
 
-  // (value + bias) >>> 1 fits width bits when the bits from width up are a sign extension,
-  // or with a carry out of the low bits, when the bits above width are all ones
-  function automatic logic rounded_fits(wide_t value, logic bias, int width);
-    logic low_ones;
-    logic high_equal;
-    logic high_ones;
-    low_ones   = 1'b1;
-    high_equal = 1'b1;
-    high_ones  = 1'b1;
-    for (int bit_index = 0; bit_index < WIDE_WIDTH; bit_index++) begin
-      if (bit_index < width) begin
-        low_ones = low_ones && value[bit_index];
-      end else begin
-        high_equal = high_equal && (value[bit_index] == value[WIDE_WIDTH-1]);
-      end
-      if (bit_index > width) begin
-        high_ones = high_ones && value[bit_index];
-      end
-    end
-    return (bias && low_ones) ? high_ones : high_equal;
-  endfunction
+  assign result_unfit = (shift_post_q.width == WIDTH_COEF) && !(&result_fits);
 
-  // The saturated value is registered before its length and range flag are used, because
-  // the rounding add, the range compare and the length tracking do not fit one clock.
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      result_valid_q <= 1'b0;
-    end else begin
-      result_valid_q <= shift_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    result_post_q  <= shift_post_q;
-    result_field_q <= saturated;
-    result_unfit_q <= (shift_post_q.width == WIDTH_COEF) && !(&fits);
-  end
-
-  assign result_lengths[0] = length_of(result_field_q[0]);
-  assign result_lengths[1] = length_of(result_field_q[1]);
-
-  assign result_unfit = result_unfit_q;
-  assign result_valid = result_valid_q;
-  assign result_post = result_post_q;
+  assign result_valid = shift_valid_q;
+  assign result_post = shift_post_q;
   assign result_length = (result_lengths[0] > result_lengths[1]) ? result_lengths[0] : result_lengths[1];
 
   always_comb begin
-    if (result_post_q.width == WIDTH_COEF) begin
+    if (shift_post_q.width == WIDTH_COEF) begin
       result_wdata = {
         COEF_FIELD_WIDTH'(0),
-        result_field_q[1][COEF_FIELD_WIDTH-1:0],
-        result_field_q[0][COEF_FIELD_WIDTH-1:0]
+        result_field[1][COEF_FIELD_WIDTH-1:0],
+        result_field[0][COEF_FIELD_WIDTH-1:0]
       };
     end else begin
-      result_wdata = {result_field_q[1], result_field_q[0]};
+      result_wdata = {result_field[1], result_field[0]};
     end
   end
 
