@@ -194,8 +194,9 @@ SG13G2, timed after routing with extracted parasitics):
 | power reported by the flow, slow and fast corner | 38.50 mW, 58.70 mW |
 | routed netlist from unknown state in Icarus (`make pnr-gate UNIT=u_lutgen`) | every control output known after reset |
 
-`.ci/run` (`make lint test elab coverage-report formal mutants`) took 2,337 s
-on a clean clone on an 8-core machine.
+`.ci/run` (`make lint test elab coverage formal mutants-all`) took 3,271 s
+on a clean clone on an 8-core machine that also ran a four-core layout and,
+for the first half of the run, a whole-design synthesis.
 
 ## Known issues
 
@@ -205,7 +206,7 @@ on a clean clone on an 8-core machine.
 | The basis generation of the Gram unit is not rebuilt. | Forming `conj(y_b) y_b'` once per branch pair and scaling it by the real power product changes the specified Gram arithmetic and the -40 dB check; it was not built in this round. The per-basis exponents of the solve also stay in flops. |
 | Setup timing fails at 13.02 ns at the slow corner. | After global placement and resize `make timing` gives -4.94 ns worst slack and -2,045.6 ns in total, from -12.24 ns, and the reset and APB port paths that failed before now meet. The failing paths are logic depth: the Gram unit's basis products (an 18 by 18 product behind the slot multiplexer, -4.94 ns, 337 endpoints), the solve's range flags (-4.54 ns, 285), the predistorter's shared `x(n)` gain products (-3.54 ns, 1,241), the guard's histogram power sum (-3.16 ns, 88), and smaller misses in the register read multiplexer, the CFR stage-1 power, the sequencer cycle counters, the interpolator and the carrier mixer. Each needs a pipeline stage or a narrower operand. The predistorter's operand sums now form a clock early so no adder precedes a multiplier, the guard registers its histogram magnitudes, and the register file decodes its read selects in the setup phase, all at unchanged latency and bit-exact (`make unit-timing` before placement: +4.91, +4.29 and +7.78 ns on those paths); `make timing` has not been run on them. Registers ahead of the Gram basis products, the solve's range flag and the sequencer's phase end were built and backed out, because the later captures they caused left `mid_adapt_one_carrier` 3.9 dB from the double-precision model (see the adaptation figures row). |
 | Two saturations have no test, and Verilator cannot count a branch that returns. | `make coverage` passes: every module has at least 95 % of its lines and 90 % of its branches and every cover bin is hit, with the exclusions and their reasons listed in the verification document. No test saturates the scaled basis of `hmp_gram_basis` or a filtered or normalized sample of `hmp_align`, which needs an aligned observation of 2^15 or more. Verilator 5.052 leaves the counter out of the then-branch of an `if` that returns from a function, so those two saturations, and the ones that tests do reach (CFR pulse amplitude, histogram bins, predistorter read positions), are excluded for that reason. |
-| `make mutants-all` has not been timed on an idle machine against the ten-minute CI aim. | The 102 rows took 863 s with three jobs on the shared 8-core machine at a load average of 10 to 25, with every compilation in the `ccache`, and 1,566 s in the run before with 136 compilations missed. In CI the cache starts empty, so the baseline harness build compiles in full, and the `eqy` proofs that read a whole unit (M53, M75) take minutes each. Ten equivalent rows were redrawn rather than proved, because their proofs need a neighbouring unit or a RAM model. |
+| The CI run has not been timed on an idle machine. | `.ci/run` took 3,271 s, over the 45-minute aim, while the machine also ran a four-core layout and a whole-design synthesis; `make mutants-all` (100 rows, 86 killed and 14 proved equivalent by `eqy`) is its longest part after the test suite, because the mutant copies build their harnesses with an empty `ccache` and the `eqy` proofs that read a whole unit (M53, M75) take minutes each. Ten equivalent rows were redrawn rather than proved, because their proofs need a neighbouring unit or a RAM model. |
 | Not every formal property is proved. | The done or reject of the solve has no proved bound (only its abort acknowledge is bounded), because no elapsed-time function of its nested row, column and inner-product loops has been written. The latch array check is bounded at 24 cycles because the induction step of the two-phase clock model does not advance the clock, and the proofs run at the smallest parameters except the peak allocator, which is proved at NUM_CPG 2, 4 and 8. |
 | At 16 LUT entries the 4-bit interpolation fraction is close to the 2 dB margin. | `make width-sweep-act` now also sweeps the 16-entry build and fails there on the strong PA (2.12 dB from the double-precision actuator against 2 dB); a fraction of `(rc - i S) >> 6`, five bits at 16 entries, would give 1.03 dB. The default PA and the tested builds hold. |
 | The adaptation figures move with the capture positions. | A change of latency moves every capture, and the hold of the LUT at the capture's peak depends on that one capture, so a test's ACLR moves by up to about 2 dB between trees on the same seed. Registers that made an accumulation 2 cycles and a solve 223 cycles longer moved the captures of `mid_adapt_one_carrier` so that its last capture's peak (24,442) fell just below the grid point 24,576 while the double-precision model's fell above it; the chip's LUT then held one grid point lower and ended 3.94 dB from the model (-53.01 against -56.95 dBc), a failed check. Those registers were backed out. A hold with a margin above the capture's peak, or at the largest peak of the run, would remove this dependence and is not built. Each test runs one seed. |
