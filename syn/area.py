@@ -405,7 +405,6 @@ def main():
     multipliers = count_multipliers(text)
     adders = count_adders(text)
     roms = check_memories(results / "mem.json")
-    summary = parse_timing(reports / "synth_timing_paths.txt")
 
     std_area = {}
     class_area = {}
@@ -458,6 +457,7 @@ def main():
         print_timing("after global placement and resize, ideal clock", summary)
         return 0
 
+    summary = parse_timing(reports / "synth_timing_paths.txt")
     units = list(REQUIRED_UNITS) + sorted(unit for unit in std_area if unit not in REQUIRED_UNITS and unit != REST)
     units.append(REST)
     shared_name, shared_units, shared_budget = SHARED_BUDGET
