@@ -43,6 +43,22 @@ unit-area:
 	  $(YOSYS) -q -l $(BUILD)/unit_area/$(UNIT).log -c syn/unit.tcl
 	@grep -i 'chip area' $(BUILD)/unit_area/$(UNIT).txt
 
+# the largest area contributors below unit level: every unit is mapped flat for its area and read
+# again as generic gates that keep their source lines (make area-contributors)
+CONTRIBUTOR_UNITS := u_regs u_carrier u_interp u_cfr1 u_dpd_act u_guard u_obs u_align u_gram u_solve u_lutgen
+UNIT_AREA_ENV = HMP_RTL=$(HMP_RTL) PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2
+
+.PHONY: area-contributors
+area-contributors:
+	@mkdir -p $(BUILD)/unit_area
+	@printf '%s\n' $(CONTRIBUTOR_UNITS) | xargs -P $(SYN_CORES) -I{} sh -c \
+	  '$(UNIT_AREA_ENV) HMP_UNIT={} HMP_UNIT_REPORT=$(CURDIR)/$(BUILD)/unit_area/{}.txt \
+	     $(YOSYS) -q -l $(BUILD)/unit_area/{}.log -c syn/unit.tcl || echo "area-contributors: {} failed"; \
+	   $(UNIT_AREA_ENV) HMP_UNIT={} HMP_UNIT_REPORT=$(CURDIR)/$(BUILD)/unit_area/{}_gates.txt \
+	     HMP_UNIT_JSON=$(CURDIR)/$(BUILD)/unit_area/{}_gates.json \
+	     $(YOSYS) -q -l $(BUILD)/unit_area/{}_gates.log -c syn/unit.tcl || echo "area-contributors: {} failed"'
+	$(PYTHON) syn/contributors.py --unit-dir $(BUILD)/unit_area $(CONTRIBUTOR_UNITS)
+
 # slow-corner timing of one unit before placement, after high-fanout repair (make unit-timing UNIT=u_gram)
 unit-timing:
 	@mkdir -p $(BUILD)/unit_area
@@ -54,3 +70,25 @@ unit-timing:
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 \
 	  openroad -exit -no_init -log $(BUILD)/unit_area/$(UNIT)_timing.log syn/unit_timing.tcl > /dev/null
 	@grep -E '^(worst slack|tns)' $(BUILD)/unit_area/$(UNIT)_timing.log
+
+# The synthesized netlist replays one run of the harness (make netlist-test after make synth or make timing).
+# The run loads a fixed LUT and has both CFR stages active, and the trace holds every port in every cycle.
+NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
+NETLIST_BUILD := $(CURDIR)/$(BUILD)/netlist
+NETLIST_RUN := --scenario one_carrier --pa default --backoff 6 --cfr-papr 8.0 --seed 11 --samples 4000 --no-figures
+SRAM_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+NETLIST_MACROS = $(foreach macro,$(shell grep -ohE 'RM_IHPSG13_[A-Za-z0-9_]+' $(NETLIST) 2>/dev/null | sort -u),\
+  $(SRAM_VERILOG)/$(macro).v) $(SRAM_VERILOG)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+  $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
+
+.PHONY: netlist-test
+netlist-test: $(SIM_BUILD)/default/hmp_sim
+	@test -f $(NETLIST) || { echo "no netlist $(NETLIST): run make synth first"; exit 1; }
+	@mkdir -p $(NETLIST_BUILD)
+	$(SIM_BUILD)/default/hmp_sim $(NETLIST_RUN) --port-trace $(NETLIST_BUILD)/trace.txt > $(NETLIST_BUILD)/reference.log
+	@tail -n 1 $(NETLIST_BUILD)/reference.log | grep -qx PASS || { cat $(NETLIST_BUILD)/reference.log; exit 1; }
+	iverilog -g2012 -gno-specify -s hmp_top_gate_tb -o $(NETLIST_BUILD)/netlist.vvp syn/hmp_top_gate_tb.sv \
+	  $(NETLIST) $(NETLIST_MACROS) $(STDCELL_VERILOG)/sg13g2_stdcell.v $(STDCELL_VERILOG)/sg13g2_udp.v \
+	  > $(NETLIST_BUILD)/compile.log 2>&1 || { cat $(NETLIST_BUILD)/compile.log; exit 1; }
+	vvp -n $(NETLIST_BUILD)/netlist.vvp +trace=$(NETLIST_BUILD)/trace.txt | tee $(NETLIST_BUILD)/netlist.log
+	@grep -q '^pass' $(NETLIST_BUILD)/netlist.log

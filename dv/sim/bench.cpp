@@ -101,12 +101,18 @@ Bench::Bench(const Options& options, const hmp::Params& params) : params_(params
   strobe_phase_ = 1 + static_cast<int>(random() % static_cast<uint64_t>(strobe_period_ - 1));
   for (int index = 0; index < 2; index++) carrier[index].restart(options.seed * 31 + index);
 
+  if (!options.port_trace.empty()) {
+    port_trace_ = std::fopen(options.port_trace.c_str(), "w");
+    if (port_trace_ == nullptr) checks().miss("setup", "cannot write the port trace " + options.port_trace);
+  }
+
   top_->clk = 0;
   top_->rst_n = 0;
   top_->eval();
 }
 
 Bench::~Bench() {
+  if (port_trace_ != nullptr) std::fclose(port_trace_);
   top_->final();
 #if VM_COVERAGE
   if (const char* coverage_file = std::getenv("HMP_COVERAGE_FILE")) context_->coveragep()->write(coverage_file);
@@ -282,6 +288,7 @@ void Bench::step() {
   top_->eval();
 
   observe();
+  if (port_trace_ != nullptr) trace_ports();
 
   int errors_before = context_->errorCount();
   top_->clk = 1;
@@ -292,6 +299,16 @@ void Bench::step() {
                                       static_cast<long long>(cycle_), context_->errorCount() - errors_before));
   }
   previous_edge_reset_ = !unit_reset_n_;
+}
+
+// One line a cycle: the inputs as driven before the rising edge, then the outputs seen before it.
+void Bench::trace_ports() {
+  std::fprintf(port_trace_, "%x %x %x %x %04x %08x %x %x %08x %x %08x %x %014llx %x %x  %08x %x %x %x %x %x %x %016llx %x\n",
+               top_->rst_n, top_->psel, top_->penable, top_->pwrite, top_->paddr, top_->pwdata, top_->pstrb,
+               top_->s0_axis_tvalid, top_->s0_axis_tdata, top_->s1_axis_tvalid, top_->s1_axis_tdata, top_->obs_valid,
+               static_cast<unsigned long long>(top_->obs_data), top_->frame_strobe, top_->tdd_tx_on, top_->prdata,
+               top_->pready, top_->pslverr, top_->irq, top_->s0_axis_tready, top_->s1_axis_tready, top_->dac_valid,
+               static_cast<unsigned long long>(top_->dac_data), top_->pa_mute);
 }
 
 void Bench::observe() {

@@ -2,6 +2,7 @@
 #define HMP_SIM_BENCH_H
 
 #include <cstdint>
+#include <cstdio>
 #include <functional>
 #include <memory>
 #include <random>
@@ -142,6 +143,8 @@ class Bench {
   hmp::Params params_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vhmp_top> top_;
+  std::FILE* port_trace_ = nullptr;
+  void trace_ports();
   int64_t cycle_ = -1;
   bool reset_n_ = false;
   uint32_t reset_history_ = 0;  // rst_n driven in earlier cycles, bit 0 the last one

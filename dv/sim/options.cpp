@@ -75,6 +75,10 @@ std::string parse_options(int argc, char** argv, Options& options) {
   for (int index = 1; index < argc; index++) {
     std::string name = argv[index];
     if (name.rfind("+verilator", 0) == 0) continue;
+    if (name == "--no-figures") {
+      options.no_figures = true;
+      continue;
+    }
     if (name == "--random-init") {
       options.random_init = true;
       continue;
@@ -131,6 +135,8 @@ std::string parse_options(int argc, char** argv, Options& options) {
       options.samples = number;
     } else if (name == "--dump") {
       options.dump = value;
+    } else if (name == "--port-trace") {
+      options.port_trace = value;
     } else if (name == "--frame") {
       if (!parse_int(value, number) || number < 20) return "bad --frame: " + value;
       options.frame_period = static_cast<int>(number);
@@ -157,6 +163,8 @@ std::string Options::text() const {
   if (drive_set) text += format(" drive=%.1f", drive_dbfs);
   if (samples > 0) text += format(" samples=%lld", static_cast<long long>(samples));
   if (!dump.empty()) text += " dump=" + dump;
+  if (!port_trace.empty()) text += " port-trace=" + port_trace;
+  if (no_figures) text += " no-figures";
   if (random_init) text += " random-init";
   text += format(" frame=%d", frame_period);
   return text;

@@ -29,6 +29,8 @@ struct Options {
   bool drive_set = false;
   int64_t samples = 0;
   std::string dump;
+  std::string port_trace;  // every port value in every cycle, for the netlist test
+  bool no_figures = false;  // bit-exact checks only, for runs too short for the figures
   bool random_init = false;
   int frame_period = 2000;
   std::vector<std::string> arguments;  // the command line as given, for a companion run

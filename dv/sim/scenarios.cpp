@@ -465,6 +465,11 @@ void dump_and_analyze(Context& context, const Plan& plan, const Traffic& traffic
   checks().note(format("sample files: %s (composite samples %llu to %llu)", directory.c_str(),
                        static_cast<unsigned long long>(first), static_cast<unsigned long long>(end)));
 
+  if (context.options.no_figures) {
+    checks().note("filter check, ACLR, EVM and CCDF not computed (--no-figures)");
+    return;
+  }
+
   std::string filter_output;
   std::map<std::string, double> filter_values;
   int status = run_script("dv/scripts/check_filters.py", directory, filter_values, filter_output);
