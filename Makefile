@@ -57,7 +57,7 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 test: model-check signal-check adapt-check unit-test sim
-	HMP_BUILD=$(BUILD) $(PYTHON) dv/tests/run_tests.py --jobs $(JOBS)
+	HMP_BUILD=$(BUILD) $(PYTHON) dv/tests/run_tests.py --jobs $(JOBS) --record $(BUILD)/tests/durations.txt
 
 # figures of the coverage that the test run left; coverage fails on a missed target,
 # coverage-report only on missing or unreadable data

@@ -10,8 +10,10 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 CASES = ROOT / "dv" / "tests" / "cases" / "tests.txt"
 KNOWN = ROOT / "dv" / "tests" / "known_failures.txt"
+# seconds each test took in a whole run on an idle 8-core machine, so the longest start first
+DURATIONS = ROOT / "dv" / "tests" / "cases" / "durations.txt"
 BUILD = Path(os.environ.get("HMP_BUILD", ROOT / "build")).resolve()
-MAX_JOBS = 6
+MAX_JOBS = 8
 TIME_LIMIT = 1200
 
 
@@ -47,6 +49,20 @@ def read_known(path):
     return known
 
 
+def read_durations(path):
+    durations = {}
+    if not path.exists():
+        return durations
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        if len(fields) != 2:
+            raise SystemExit(f"{path}:{number}: a duration needs a test name and seconds")
+        durations[fields[0]] = float(fields[1])
+    return durations
+
+
 def run_case(name, config, arguments):
     binary = BUILD / "sim" / config / "hmp_sim"
     directory = BUILD / "tests" / name
@@ -77,6 +93,7 @@ def run_case(name, config, arguments):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=MAX_JOBS)
+    parser.add_argument("--record", type=Path, help="write the seconds of every test run here")
     parser.add_argument("names", nargs="*", help="run only these tests")
     options = parser.parse_args()
 
@@ -91,12 +108,19 @@ def main():
             raise SystemExit(f"no such tests: {missing}")
         cases = [case for case in cases if case[0] in options.names]
 
+    # longest first, and a test with no recorded time counts as long
+    durations = read_durations(DURATIONS)
+    longest = max(durations.values(), default=0.0)
+    cases.sort(key=lambda case: -durations.get(case[0], longest + 1.0))
+
     jobs = max(1, min(options.jobs, MAX_JOBS))
+    seconds_taken = {}
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = [pool.submit(run_case, *case) for case in cases]
         for future in concurrent.futures.as_completed(futures):
             name, ok, seconds, detail = future.result()
+            seconds_taken[name] = seconds
             if ok:
                 passed += 1
                 verdict = "PASS"
@@ -109,6 +133,9 @@ def main():
                 failed += 1
                 verdict = f"FAIL ({detail}, log {BUILD / 'tests' / name / 'log.txt'})"
             print(f"{name:32s} {seconds:7.1f} s  {verdict}", flush=True)
+
+    if options.record:
+        options.record.write_text("".join(f"{name} {seconds_taken[name]:.0f}\n" for name in sorted(seconds_taken)))
 
     summary = f"{passed} passed, {failed} failed"
     if known_failed:
