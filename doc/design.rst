@@ -480,18 +480,21 @@ normalization        14      ``u = r 2^(17 - L)``
 powers               15-17   ``rho_2``, ``rho_3``, ``rho_4``, one product each
 late read            13      the same word again, for ``y'``
 windows              17      ``y'`` of M samples, powers of M + 1 samples
-slot products        18      ``y' rho_k`` of the sample and power of each slot
-basis                19      rounding by ``t_k`` and saturation
-reference read       16      ``v`` for the cross-vector lanes
-issue                19      array operands, result visible at 22
+slot operands        18      window sample, power and shift of each slot
+slot products        19      ``y' rho_k`` of each slot
+basis                20      rounding by ``t_k`` and saturation
+reference read       17      ``v`` for the cross-vector lanes
+issue                20      array operands, result visible at 23
 ===================  ======  ====================================================
 
 The early and late reads of a word fall on clocks of opposite parity, so one
 single-port RAM serves both and no sample is carried through the magnitude
 pipeline. Each of the four slots picks a branch and an order, that is a window
 sample for ``y'``, a window sample and a power for ``rho``, and the shift of
-the power. The lanes then take ``conj`` of a row slot times a column slot or
-the reference, with ``MAC_MUL_CONJ``.
+the power. The selected operands are registered before the products, because
+the window multiplexers of the four slots and an 18 by 18 product do not fit
+one clock after placement. The lanes then take ``conj`` of a row slot times a
+column slot or the reference, with ``MAC_MUL_CONJ``.
 
 A pass computes exactly four entries over the valid rows and writes them to
 the Gram RAM once. Two kinds of pass cover the triangle:
@@ -521,8 +524,8 @@ accumulation writes zero to words 0 to 559 instead.
 =============================  =========  ===============
 build                          cycles     over the minimum
 =============================  =========  ===============
-M = 4, 4,096 samples           577,877    0.9 %
-M = 2, 1,024 samples           40,073     3.2 %
+M = 4, 4,096 samples           577,875    0.9 %
+M = 2, 1,024 samples           40,071     3.2 %
 =============================  =========  ===============
 
 The minimum is the number of entries times the valid rows over four, 572,880

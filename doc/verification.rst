@@ -672,7 +672,7 @@ hmp_align      The phase rules: an abort is acknowledged within 64 cycles, a don
                within the alignment bound below (10,670 cycles here).
 hmp_gram       The phase rules, and the array and the Gram RAM serve exactly the   k-induction, 12     51 s
                running phase's client. A start is answered within the
-               accumulation bound below (159,895 cycles here).
+               accumulation bound below (159,897 cycles here).
 hmp_solve      The phase rules. The induction helpers fix a group's result at      k-induction, 12     52 s
                ``RAM_READ_LATENCY + MAC_LATENCY + 5`` cycles after its last
                product (a pivot one cycle earlier) and equate the outstanding
@@ -720,7 +720,7 @@ unit          bound (cycles from the start)                        proof       d
 ============  ===================================================  ==========  ===========
 hmp_align     ``17 (W - 43) + 5 W + 137`` with                     10,670      44,462
               ``W = CAPTURE_LEN / 2``
-hmp_gram      ``2 (2^11 + 10) + 2 (2^11 + 1) P + 55`` with         159,895     577,891
+hmp_gram      ``2 (2^11 + 10) + 2 (2^11 + 1) P + 57`` with         159,897     577,893
               ``P = 7 M + 4 M (2 M - 1)`` passes and
               ``M = MEM_DEPTH``
 hmp_solve     not proved                                           none        none
@@ -736,8 +736,8 @@ end of the lag range comes earlier.
 The accumulation bound takes the longest window that any ``n_first`` and ``n_last`` give,
 every capture word of the 2^11-word address range, so it does not depend on ``CAPTURE_LEN``. A
 peak pass with ``n_last`` below ``n_first`` streams every word with ten padding words. The
-20-cycle drain after the peak pass and the 23-cycle drain and write-out after the last pass are
-included. The unit testbench measures 577,873 cycles in the default build with the whole
+21-cycle drain after the peak pass and the 24-cycle drain and write-out after the last pass are
+included. The unit testbench measures 577,875 cycles in the default build with the whole
 capture as the window (``make unit-gram``). Below ``CAPTURE_LEN`` 4096 the assertion is looser
 by the words that lie outside the capture.
 

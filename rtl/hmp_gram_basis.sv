@@ -144,13 +144,17 @@ module hmp_gram_basis
     end
   end
 
-  // slot operands and products in one stage, then the rounding
+  // slot operands, products, then the rounding
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     iq_t y_select;
     rho_t rho_select;
     basis_t y_re;
     basis_t y_im;
     basis_t rho;
+    basis_t operand_re_q;
+    basis_t operand_im_q;
+    basis_t operand_rho_q;
+    logic [SHIFT_WIDTH-1:0] operand_shift_q;
     logic signed [ROUND_WIDTH-1:0] shifted_re;
     logic signed [ROUND_WIDTH-1:0] shifted_im;
     logic signed [ROUND_WIDTH-1:0] rounded_re;
@@ -177,10 +181,19 @@ module hmp_gram_basis
     assign y_im = inject ? '0 : BASIS_WIDTH'(y_select.q);
     assign rho  = BASIS_WIDTH'(rho_select);
 
+    // The selected operands are registered ahead of the products, because the window
+    // multiplexers and an 18 by 18 product do not fit one clock together.
     always_ff @(posedge clk) begin
-      product_re_q[slot] <= y_re * rho;
-      product_im_q[slot] <= y_im * rho;
-      product_shift_q[slot] <= power_shift[slot_power[slot]];
+      operand_re_q <= y_re;
+      operand_im_q <= y_im;
+      operand_rho_q <= rho;
+      operand_shift_q <= power_shift[slot_power[slot]];
+    end
+
+    always_ff @(posedge clk) begin
+      product_re_q[slot] <= operand_re_q * operand_rho_q;
+      product_im_q[slot] <= operand_im_q * operand_rho_q;
+      product_shift_q[slot] <= operand_shift_q;
     end
 
     // round half up by t: shift the doubled product by t, add one, halve

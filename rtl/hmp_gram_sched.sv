@@ -60,9 +60,9 @@ module hmp_gram_sched
   localparam int unsigned STAGE_LATE_READ = 13;
   localparam int unsigned STAGE_LATE_ARRIVAL = STAGE_LATE_READ + RAM_READ_LATENCY;
   localparam int unsigned STAGE_CONFIG = 17;
-  localparam int unsigned STAGE_REF_READ = 16;
+  localparam int unsigned STAGE_REF_READ = 17;
   localparam int unsigned STAGE_REF_ARRIVAL = STAGE_REF_READ + RAM_READ_LATENCY;
-  localparam int unsigned STAGE_ISSUE = 19;
+  localparam int unsigned STAGE_ISSUE = 20;
   localparam int unsigned STAGE_WRITE = STAGE_ISSUE + MAC_LATENCY;
   localparam int unsigned STAGES = STAGE_WRITE + 1;
 
