@@ -479,8 +479,8 @@ magnitude            3-13    ``hmp_magnitude`` on the early sample
 normalization        14      ``u = r 2^(17 - L)``
 powers               15-17   ``rho_2``, ``rho_3``, ``rho_4``, one product each
 late read            13      the same word again, for ``y'``
-windows              17      ``y'`` of M samples, powers of M + 1 samples
-slot operands        18      window sample, power and shift of each slot
+windows              17      ``y'`` of M samples, the powers of the row sample
+slot operands        18      window sample of each pair, power and shift of each slot
 slot products        19      ``y' rho_k`` of each slot
 basis                20      rounding by ``t_k`` and saturation
 reference read       17      ``v`` for the cross-vector lanes
@@ -490,11 +490,17 @@ issue                20      array operands, result visible at 23
 The early and late reads of a word fall on clocks of opposite parity, so one
 single-port RAM serves both and no sample is carried through the magnitude
 pipeline. Each of the four slots picks a branch and an order, that is a window
-sample for ``y'``, a window sample and a power for ``rho``, and the shift of
-the power. The selected operands are registered before the products, because
-the window multiplexers of the four slots and an 18 by 18 product do not fit
-one clock after placement. The lanes then take ``conj`` of a row slot times a
-column slot or the reference, with ``MAC_MUL_CONJ``.
+sample for ``y'``, a power and a sample depth for ``rho``, and the shift of the
+power. Slots 0 and 1 always take the same branch, and so do slots 2 and 3, so
+each pair shares one registered window sample. A slot delays only its own
+power. The power of the row sample enters the slot's delay line at the depth
+of its sample, and the end of the line is the registered operand. No
+multiplexer sits between a register and a slot product, because a window
+multiplexer and an 18 by 18 product do not fit one clock after placement. The
+slot sources of a pass are loaded at stage 16, one clock ahead of the lanes,
+so that the power of the pass's first sample already enters with them. The
+lanes then take ``conj`` of a row slot times a column slot or the reference,
+with ``MAC_MUL_CONJ``.
 
 A pass computes exactly four entries over the valid rows and writes them to
 the Gram RAM once. Two kinds of pass cover the triangle:
@@ -511,9 +517,12 @@ M = 2, and no lane is idle. A pass streams the words of the aligned range and
 one idle word, padded to ten words for a short range. Rows issue from sample
 ``n_first + M``, the first row clears the accumulators, and the four lanes
 are written out in the four clocks after the last row's result appears,
-before the next pass's first result at least M + 3 clocks later. Because the
-window only ever holds samples of the current pass once rows issue, passes
-follow each other without draining the pipeline.
+before the next pass's first result at least M + 3 clocks later. The
+scheduler keeps the pass of the last row and forms the Gram word of one lane
+a clock, one clock ahead of its write, from a constant table of the row
+starts ``p N - p (p - 1) / 2 - p``, so no address is a product of signals.
+Because the window only ever holds samples of the current pass once rows
+issue, passes follow each other without draining the pipeline.
 
 Before the passes, one pass streams the range through the magnitude alone to
 find ``R``. For eight clocks ``R`` is then forced into the normalization and
@@ -939,6 +948,9 @@ adaptation: MAC_LATENCY 3, gated accumulators, row         partly       gram, so
 exponents in Gram RAM, 16-entry reciprocal seed                         and align 1.363 to
                                                                         1.278
 adaptation: basis generation from ``conj(y_b) y_b'``       no           not measured
+Gram unit: powers delayed per slot, one window sample per   yes          hmp_gram 0.727 to
+slot pair, one write address a clock from a table of row                0.714
+starts
 register file: registered request, gated registers         yes          0.070 to 0.072
 =========================================================  ===========  ====================
 

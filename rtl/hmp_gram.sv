@@ -23,6 +23,7 @@ module hmp_gram
 );
 
   localparam int unsigned SLOTS = MAC_LANES;
+  localparam int unsigned PAIRS = SLOTS / 2;
   localparam int unsigned SHIFT_WIDTH = 6;
   localparam int unsigned SHIFT_LIMIT = 2 * BASIS_WIDTH;
   localparam int unsigned SAMPLE_SELECT_WIDTH = $clog2(MEM_DEPTH + 1);
@@ -81,7 +82,7 @@ module hmp_gram
   logic early_arrival;
   logic late_arrival;
   logic peak_valid;
-  logic [SLOTS-1:0][SAMPLE_SELECT_WIDTH-1:0] slot_sample_y;
+  logic [PAIRS-1:0][SAMPLE_SELECT_WIDTH-1:0] pair_sample_y;
   logic [SLOTS-1:0][SAMPLE_SELECT_WIDTH-1:0] slot_sample_rho;
   logic [SLOTS-1:0][POWER_SELECT_WIDTH-1:0] slot_power;
   logic [SAMPLE_WIDTH-1:0] magnitude;
@@ -95,7 +96,7 @@ module hmp_gram
   logic [SLOTS-1:0] lane_reference;
   iq_t reference;
   logic write_start;
-  logic [MAC_LANES-1:0][GRAM_ADDR_WIDTH-1:0] write_addr;
+  logic [GRAM_ADDR_WIDTH-1:0] write_addr;
 
   // prescale
   logic [SAMPLE_WIDTH-1:0] peak_q;
@@ -251,7 +252,7 @@ module hmp_gram
       .early_arrival(early_arrival),
       .late_arrival(late_arrival),
       .peak_valid(peak_valid),
-      .slot_sample_y(slot_sample_y),
+      .pair_sample_y(pair_sample_y),
       .slot_sample_rho(slot_sample_rho),
       .slot_power(slot_power),
       .issue(issue),
@@ -278,7 +279,7 @@ module hmp_gram
       .power_shift(shift_q),
       .inject(state_q == STATE_SCALE),
       .inject_peak(peak_q),
-      .slot_sample_y(slot_sample_y),
+      .pair_sample_y(pair_sample_y),
       .slot_sample_rho(slot_sample_rho),
       .slot_power(slot_power),
       .magnitude(magnitude),
@@ -591,7 +592,7 @@ module hmp_gram
         end else if (write_enable) begin
           ram_enable = '1;
           ram_write  = 1'b1;
-          ram_addr   = write_addr[write_lane];
+          ram_addr   = write_addr;
           ram_wdata  = {array_bus.acc_im[write_lane], array_bus.acc_re[write_lane]};
         end
       end

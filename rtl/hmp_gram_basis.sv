@@ -4,6 +4,7 @@ module hmp_gram_basis
     parameter int unsigned MEM_DEPTH = 4,
     parameter int unsigned SLOTS = 4,
     parameter int unsigned SHIFT_WIDTH = 6,
+    localparam int unsigned PAIRS = SLOTS / 2,
     localparam int unsigned SAMPLE_SELECT_WIDTH = $clog2(MEM_DEPTH + 1),
     localparam int unsigned POWER_SELECT_WIDTH = $clog2(POWERS),
     localparam int unsigned PRODUCT_WIDTH = 2 * BASIS_WIDTH
@@ -22,10 +23,10 @@ module hmp_gram_basis
     input logic inject,
     input logic [SAMPLE_WIDTH-1:0] inject_peak,
 
-    // sample and power of every slot
-    input logic [SLOTS-1:0][SAMPLE_SELECT_WIDTH-1:0] slot_sample_y,
+    // window sample of every pair, power of every slot
+    input logic [PAIRS-1:0][SAMPLE_SELECT_WIDTH-1:0] pair_sample_y,
     input logic [SLOTS-1:0][SAMPLE_SELECT_WIDTH-1:0] slot_sample_rho,
-    input logic [SLOTS-1:0][POWER_SELECT_WIDTH-1:0] slot_power,
+    input logic [SLOTS-1:0][ POWER_SELECT_WIDTH-1:0] slot_power,
 
     output logic [SAMPLE_WIDTH-1:0] magnitude,
     output logic signed [SLOTS-1:0][PRODUCT_WIDTH-1:0] slot_product,
@@ -61,8 +62,10 @@ module hmp_gram_basis
   logic [RHO_PRODUCT_WIDTH-1:0] fourth_full;
 
   iq_t y_window[MEM_DEPTH];
-  rho_t rho_tap[CHAIN_POWERS][MEM_DEPTH+1];
+  rho_t power_now[CHAIN_POWERS];
 
+  basis_t operand_re_q[PAIRS];
+  basis_t operand_im_q[PAIRS];
   product_t product_re_q[SLOTS];
   product_t product_im_q[SLOTS];
   logic [SHIFT_WIDTH-1:0] product_shift_q[SLOTS];
@@ -126,34 +129,48 @@ module hmp_gram_basis
     fourth_q <= rho_round(fourth_full);
   end
 
-  // sample windows, entry d holds sample n - d of the row n
-  assign rho_tap[0][0] = unit_q[3];
-  assign rho_tap[1][0] = square_q[2];
-  assign rho_tap[2][0] = cube_q[1];
-  assign rho_tap[3][0] = fourth_q;
+  // powers of the row sample, and the sample window where entry d holds sample n - d
+  assign power_now[0] = unit_q[3];
+  assign power_now[1] = square_q[2];
+  assign power_now[2] = cube_q[1];
+  assign power_now[3] = fourth_q;
 
   always_ff @(posedge clk) begin
     y_window[0] <= late_q;
     for (int depth = 1; depth < MEM_DEPTH; depth++) begin
       y_window[depth] <= y_window[depth-1];
     end
-    for (int power = 0; power < CHAIN_POWERS; power++) begin
-      for (int depth = 1; depth <= MEM_DEPTH; depth++) begin
-        rho_tap[power][depth] <= rho_tap[power][depth-1];
+  end
+
+  // The two slots of a pair always take the same branch, so they share the window sample.
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
+    iq_t y_select;
+
+    always_comb begin
+      y_select = y_window[0];
+      for (int depth = 1; depth < MEM_DEPTH; depth++) begin
+        if (32'(pair_sample_y[pair]) == depth) begin
+          y_select = y_window[depth];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (inject) begin
+        operand_re_q[pair] <= BASIS_WIDTH'(inject_peak) + BASIS_WIDTH'(1);
+        operand_im_q[pair] <= '0;
+      end else begin
+        operand_re_q[pair] <= BASIS_WIDTH'(y_select.i);
+        operand_im_q[pair] <= BASIS_WIDTH'(y_select.q);
       end
     end
   end
 
   // slot operands, products, then the rounding
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    iq_t y_select;
     rho_t rho_select;
-    basis_t y_re;
-    basis_t y_im;
-    basis_t rho;
-    basis_t operand_re_q;
-    basis_t operand_im_q;
-    basis_t operand_rho_q;
+    rho_t rho_delay_q[MEM_DEPTH+1];
+    basis_t rho_operand;
     logic [SHIFT_WIDTH-1:0] operand_shift_q;
     logic signed [ROUND_WIDTH-1:0] shifted_re;
     logic signed [ROUND_WIDTH-1:0] shifted_im;
@@ -161,38 +178,37 @@ module hmp_gram_basis
     logic signed [ROUND_WIDTH-1:0] rounded_im;
 
     always_comb begin
-      y_select = y_window[0];
-      for (int depth = 1; depth < MEM_DEPTH; depth++) begin
-        if (32'(slot_sample_y[slot]) == depth) begin
-          y_select = y_window[depth];
-        end
-      end
       rho_select = RHO_UNITY;
       for (int power = 1; power < POWERS; power++) begin
-        for (int depth = 0; depth <= MEM_DEPTH; depth++) begin
-          if (32'(slot_power[slot]) == power && 32'(slot_sample_rho[slot]) == depth) begin
-            rho_select = rho_tap[power-1][depth];
-          end
+        if (32'(slot_power[slot]) == power) begin
+          rho_select = power_now[power-1];
         end
       end
     end
 
-    assign y_re = inject ? BASIS_WIDTH'(inject_peak) + BASIS_WIDTH'(1) : BASIS_WIDTH'(y_select.i);
-    assign y_im = inject ? '0 : BASIS_WIDTH'(y_select.q);
-    assign rho  = BASIS_WIDTH'(rho_select);
-
-    // The selected operands are registered ahead of the products, because the window
-    // multiplexers and an 18 by 18 product do not fit one clock together.
+    // Each slot delays only its own power, which enters at the depth of its sample, so
+    // delay entry 0 is the registered operand and no window multiplexer sits in front of
+    // the product.
     always_ff @(posedge clk) begin
-      operand_re_q <= y_re;
-      operand_im_q <= y_im;
-      operand_rho_q <= rho;
+      rho_delay_q[MEM_DEPTH] <= rho_select;
+      for (int depth = 0; depth < MEM_DEPTH; depth++) begin
+        if (32'(slot_sample_rho[slot]) == depth) begin
+          rho_delay_q[depth] <= rho_select;
+        end else begin
+          rho_delay_q[depth] <= rho_delay_q[depth+1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
       operand_shift_q <= power_shift[slot_power[slot]];
     end
 
+    assign rho_operand = BASIS_WIDTH'(rho_delay_q[0]);
+
     always_ff @(posedge clk) begin
-      product_re_q[slot] <= operand_re_q * operand_rho_q;
-      product_im_q[slot] <= operand_im_q * operand_rho_q;
+      product_re_q[slot] <= operand_re_q[slot/2] * rho_operand;
+      product_im_q[slot] <= operand_im_q[slot/2] * rho_operand;
       product_shift_q[slot] <= operand_shift_q;
     end
 

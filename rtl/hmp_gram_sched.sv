@@ -3,9 +3,11 @@ module hmp_gram_sched
 #(
     parameter int unsigned MEM_DEPTH = 4,
     parameter int unsigned SLOTS = 4,
+    localparam int unsigned PAIRS = SLOTS / 2,
     localparam int unsigned SAMPLE_SELECT_WIDTH = $clog2(MEM_DEPTH + 1),
     localparam int unsigned POWER_SELECT_WIDTH = $clog2(POWERS),
     localparam int unsigned SLOT_SELECT_WIDTH = $clog2(SLOTS),
+    localparam int unsigned LANE_WIDTH = $clog2(MAC_LANES),
     localparam int unsigned INDEX_WIDTH = CAP_ADDR_WIDTH + 1
 ) (
     input logic clk,
@@ -27,7 +29,7 @@ module hmp_gram_sched
     output logic early_arrival,
     output logic late_arrival,
     output logic peak_valid,
-    output logic [SLOTS-1:0][SAMPLE_SELECT_WIDTH-1:0] slot_sample_y,
+    output logic [PAIRS-1:0][SAMPLE_SELECT_WIDTH-1:0] pair_sample_y,
     output logic [SLOTS-1:0][SAMPLE_SELECT_WIDTH-1:0] slot_sample_rho,
     output logic [SLOTS-1:0][POWER_SELECT_WIDTH-1:0] slot_power,
 
@@ -39,7 +41,7 @@ module hmp_gram_sched
     output logic [SLOTS-1:0] lane_reference,
     output iq_t reference,
     output logic write_start,
-    output logic [MAC_LANES-1:0][GRAM_ADDR_WIDTH-1:0] write_addr
+    output logic [GRAM_ADDR_WIDTH-1:0] write_addr
 );
 
   localparam int unsigned COEFS = COEF_PER_BRANCH * 2 * MEM_DEPTH;
@@ -59,6 +61,7 @@ module hmp_gram_sched
   localparam int unsigned STAGE_PEAK = 13;
   localparam int unsigned STAGE_LATE_READ = 13;
   localparam int unsigned STAGE_LATE_ARRIVAL = STAGE_LATE_READ + RAM_READ_LATENCY;
+  localparam int unsigned STAGE_SELECT = 16;
   localparam int unsigned STAGE_CONFIG = 17;
   localparam int unsigned STAGE_REF_READ = 17;
   localparam int unsigned STAGE_REF_ARRIVAL = STAGE_REF_READ + RAM_READ_LATENCY;
@@ -90,6 +93,20 @@ module hmp_gram_sched
     logic [SLOT_SELECT_WIDTH-1:0] column;
     logic to_reference;
   } lane_t;
+
+  typedef struct packed {
+    pass_kind_e kind;
+    logic [SUB_WIDTH-1:0] sub;
+    logic [BRANCH_WIDTH-1:0] branch_a;
+    logic [BRANCH_WIDTH-1:0] branch_b;
+  } pass_t;
+
+  typedef struct packed {
+    slot_t [SLOTS-1:0] slots;
+    lane_t [MAC_LANES-1:0] lanes;
+  } pattern_t;
+
+  typedef logic [COEFS-1:0][GRAM_ADDR_WIDTH-1:0] word_table_t;
 
   // stream state
   logic active_q;
@@ -130,15 +147,19 @@ module hmp_gram_sched
   iq_t reference_high_q;
 
   // configuration
-  slot_t slot_pattern[SLOTS];
-  lane_t lane_pattern[MAC_LANES];
-  logic [MAC_LANES-1:0][GRAM_ADDR_WIDTH-1:0] lane_addr;
-  logic [SLOTS-1:0][SAMPLE_SELECT_WIDTH-1:0] slot_sample_y_q;
+  pass_t pass_now;
+  pattern_t pattern_now;
+  logic [PAIRS-1:0][SAMPLE_SELECT_WIDTH-1:0] pair_sample_y_q;
   logic [SLOTS-1:0][SAMPLE_SELECT_WIDTH-1:0] slot_sample_rho_q;
   logic [SLOTS-1:0][POWER_SELECT_WIDTH-1:0] slot_power_q;
   lane_t lane_q[MAC_LANES];
-  logic [MAC_LANES-1:0][GRAM_ADDR_WIDTH-1:0] lane_addr_q;
-  logic [MAC_LANES-1:0][GRAM_ADDR_WIDTH-1:0] write_addr_q;
+  pass_t config_pass_q;
+
+  // write-out addresses
+  pass_t write_pass_q;
+  logic [LANE_WIDTH-1:0] address_lane_q;
+  logic [LANE_WIDTH-1:0] address_lane;
+  logic [GRAM_ADDR_WIDTH-1:0] write_addr_q;
 
   // sample slot flags
   assign sample = {word_q, half_q};
@@ -315,16 +336,18 @@ module hmp_gram_sched
   logic unused_ram;
   assign unused_ram = ^obs_ram.rdata;
 
-  // slot and lane patterns of the current pass
-  always_comb begin
+  // slot and lane patterns of a pass
+  function automatic pattern_t pass_pattern(pass_kind_e kind, logic [SUB_WIDTH-1:0] sub);
+    slot_t [SLOTS-1:0] slot_pattern;
+    lane_t [MAC_LANES-1:0] lane_pattern;
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_pattern[slot] = '{second: 1'b0, order: ORDER_WIDTH'(slot)};
     end
     for (int lane = 0; lane < MAC_LANES; lane++) begin
       lane_pattern[lane] = '{row: '0, column: '0, to_reference: 1'b0};
     end
-    if (kind_q == PASS_DIAG) begin
-      if (sub_q == SUB_WIDTH'(DIAG_SUBS - 1)) begin
+    if (kind == PASS_DIAG) begin
+      if (sub == SUB_WIDTH'(DIAG_SUBS - 1)) begin
         slot_pattern[0] = '{second: 1'b0, order: ORDER_WIDTH'(2)};
         slot_pattern[1] = '{second: 1'b0, order: ORDER_WIDTH'(3)};
         slot_pattern[2] = '{second: 1'b1, order: ORDER_WIDTH'(2)};
@@ -334,9 +357,9 @@ module hmp_gram_sched
         end
       end else begin
         for (int slot = 0; slot < SLOTS; slot++) begin
-          slot_pattern[slot].second = (sub_q >= SUB_WIDTH'(3));
+          slot_pattern[slot].second = (sub >= SUB_WIDTH'(3));
         end
-        case (sub_q)
+        case (sub)
           SUB_WIDTH'(0), SUB_WIDTH'(3): begin
             for (int lane = 0; lane < MAC_LANES; lane++) begin
               lane_pattern[lane] = '{
@@ -362,69 +385,88 @@ module hmp_gram_sched
       end
     end else begin
       // two by two block, orders 2 i and 2 j upwards
-      slot_pattern[0] = '{second: 1'b0, order: {sub_q[1], 1'b0}};
-      slot_pattern[1] = '{second: 1'b0, order: {sub_q[1], 1'b1}};
-      slot_pattern[2] = '{second: 1'b1, order: {sub_q[0], 1'b0}};
-      slot_pattern[3] = '{second: 1'b1, order: {sub_q[0], 1'b1}};
+      slot_pattern[0] = '{second: 1'b0, order: {sub[1], 1'b0}};
+      slot_pattern[1] = '{second: 1'b0, order: {sub[1], 1'b1}};
+      slot_pattern[2] = '{second: 1'b1, order: {sub[0], 1'b0}};
+      slot_pattern[3] = '{second: 1'b1, order: {sub[0], 1'b1}};
       lane_pattern[0] = '{row: 2'd0, column: 2'd2, to_reference: 1'b0};
       lane_pattern[1] = '{row: 2'd0, column: 2'd3, to_reference: 1'b0};
       lane_pattern[2] = '{row: 2'd1, column: 2'd2, to_reference: 1'b0};
       lane_pattern[3] = '{row: 2'd1, column: 2'd3, to_reference: 1'b0};
     end
-  end
+    return '{slots: slot_pattern, lanes: lane_pattern};
+  endfunction
 
-  // gram words of the lanes
-  always_comb begin
-    for (int lane = 0; lane < MAC_LANES; lane++) begin
-      logic [COEF_WIDTH_LOCAL-1:0] row_coef;
-      logic [COEF_WIDTH_LOCAL-1:0] column_coef;
-      row_coef = coef_index(slot_pattern[lane_pattern[lane].row]);
-      column_coef = coef_index(slot_pattern[lane_pattern[lane].column]);
-      if (lane_pattern[lane].to_reference) begin
-        lane_addr[lane] = GRAM_ADDR_WIDTH'(CROSS_BASE) + GRAM_ADDR_WIDTH'(row_coef);
-      end else begin
-        lane_addr[lane] = gram_word(row_coef, column_coef);
-      end
-    end
-  end
-
-  function automatic logic [COEF_WIDTH_LOCAL-1:0] coef_index(slot_t pattern);
+  function automatic logic [COEF_WIDTH_LOCAL-1:0] coef_index(
+      logic [BRANCH_WIDTH-1:0] branch_a, logic [BRANCH_WIDTH-1:0] branch_b, slot_t pattern);
     logic [BRANCH_WIDTH-1:0] branch;
-    branch = pattern.second ? branch_b_q : branch_a_q;
+    branch = pattern.second ? branch_b : branch_a;
     return COEF_WIDTH_LOCAL'({branch, pattern.order});
   endfunction
 
-  // word p N - p (p - 1) / 2 + (q - p) of the upper triangle
-  function automatic logic [GRAM_ADDR_WIDTH-1:0] gram_word(logic [COEF_WIDTH_LOCAL-1:0] row,
-                                                           logic [COEF_WIDTH_LOCAL-1:0] column);
-    logic [GRAM_ADDR_WIDTH:0] row_start;
-    logic [GRAM_ADDR_WIDTH:0] triangle;
-    row_start = (GRAM_ADDR_WIDTH + 1)'(row) * (GRAM_ADDR_WIDTH + 1)'(COEFS);
-    triangle = ((GRAM_ADDR_WIDTH + 1)'(row) * ((GRAM_ADDR_WIDTH + 1)'(row) - (GRAM_ADDR_WIDTH + 1)'(1)))
-        >> 1;
-    return GRAM_ADDR_WIDTH'(row_start - triangle + (GRAM_ADDR_WIDTH + 1)'(column) - (GRAM_ADDR_WIDTH + 1)'(row));
+  // entry (p, q) of the upper triangle is word p N - p (p - 1) / 2 + (q - p)
+  function automatic word_table_t row_words();
+    word_table_t words;
+    for (int row = 0; row < COEFS; row++) begin
+      words[row] = GRAM_ADDR_WIDTH'(row * COEFS - row * (row - 1) / 2 - row);
+    end
+    return words;
   endfunction
 
-  // slot sources of a branch and order
+  localparam word_table_t ROW_WORD = row_words();
+
+  function automatic logic [GRAM_ADDR_WIDTH-1:0] lane_word(pass_t pass,
+                                                           logic [LANE_WIDTH-1:0] lane);
+    pattern_t pattern;
+    lane_t route;
+    logic [COEF_WIDTH_LOCAL-1:0] row;
+    logic [COEF_WIDTH_LOCAL-1:0] column;
+    logic [GRAM_ADDR_WIDTH-1:0] word;
+    pattern = pass_pattern(pass.kind, pass.sub);
+    route = pattern.lanes[lane];
+    row = coef_index(pass.branch_a, pass.branch_b, pattern.slots[route.row]);
+    column = coef_index(pass.branch_a, pass.branch_b, pattern.slots[route.column]);
+    if (route.to_reference) begin
+      word = GRAM_ADDR_WIDTH'(CROSS_BASE) + GRAM_ADDR_WIDTH'(row);
+    end else begin
+      word = ROW_WORD[row] + GRAM_ADDR_WIDTH'(column);
+    end
+    return word;
+  endfunction
+
+  assign pass_now = '{kind: kind_q, sub: sub_q, branch_a: branch_a_q, branch_b: branch_b_q};
+  assign pattern_now = pass_pattern(kind_q, sub_q);
+
+  // The slot sources change one clock ahead of the lanes, because the first row of a pass
+  // takes the power of the pass's first sample, which enters a slot's delay line at stage 17.
   always_ff @(posedge clk) begin
     if (load_scale) begin
+      pair_sample_y_q <= '0;
       for (int slot = 0; slot < SLOTS; slot++) begin
-        slot_sample_y_q[slot] <= '0;
         slot_sample_rho_q[slot] <= '0;
         slot_power_q[slot] <= POWER_SELECT_WIDTH'(slot + 1);
       end
-    end else if (flags_q[STAGE_CONFIG].pass && accumulate_q) begin
+    end else if (flags_q[STAGE_SELECT].pass && accumulate_q) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic [BRANCH_WIDTH-1:0] branch;
-        branch = slot_pattern[slot].second ? branch_b_q : branch_a_q;
+        slot_t pattern;
+        pattern = pattern_now.slots[slot];
+        branch  = pattern.second ? branch_b_q : branch_a_q;
         if (32'(branch) < MEM_DEPTH) begin
-          slot_sample_y_q[slot] <= SAMPLE_SELECT_WIDTH'(branch);
           slot_sample_rho_q[slot] <= SAMPLE_SELECT_WIDTH'(branch);
-          slot_power_q[slot] <= POWER_SELECT_WIDTH'(slot_pattern[slot].order);
+          slot_power_q[slot] <= POWER_SELECT_WIDTH'(pattern.order);
         end else begin
-          slot_sample_y_q[slot] <= '0;
           slot_sample_rho_q[slot] <= SAMPLE_SELECT_WIDTH'(32'(branch) - MEM_DEPTH + 1);
-          slot_power_q[slot] <= POWER_SELECT_WIDTH'(slot_pattern[slot].order) + POWER_SELECT_WIDTH'(1);
+          slot_power_q[slot] <= POWER_SELECT_WIDTH'(pattern.order) + POWER_SELECT_WIDTH'(1);
+        end
+      end
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        logic [BRANCH_WIDTH-1:0] branch;
+        branch = pattern_now.slots[2*pair].second ? branch_b_q : branch_a_q;
+        if (32'(branch) < MEM_DEPTH) begin
+          pair_sample_y_q[pair] <= SAMPLE_SELECT_WIDTH'(branch);
+        end else begin
+          pair_sample_y_q[pair] <= '0;
         end
       end
     end
@@ -433,16 +475,31 @@ module hmp_gram_sched
   always_ff @(posedge clk) begin
     if (flags_q[STAGE_CONFIG].pass && accumulate_q) begin
       for (int lane = 0; lane < MAC_LANES; lane++) begin
-        lane_q[lane] <= lane_pattern[lane];
+        lane_q[lane] <= pattern_now.lanes[lane];
       end
-      lane_addr_q <= lane_addr;
+      config_pass_q <= pass_now;
     end
     if (flags_q[STAGE_ISSUE].last) begin
-      write_addr_q <= lane_addr_q;
+      write_pass_q <= config_pass_q;
     end
   end
 
-  assign slot_sample_y = slot_sample_y_q;
+  // one gram word a clock for the lane written next, the first a clock before write_start
+  assign address_lane = flags_q[STAGE_WRITE-1].last ? '0 : address_lane_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      address_lane_q <= '0;
+    end else begin
+      address_lane_q <= address_lane + LANE_WIDTH'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_addr_q <= lane_word(write_pass_q, address_lane);
+  end
+
+  assign pair_sample_y = pair_sample_y_q;
   assign slot_sample_rho = slot_sample_rho_q;
   assign slot_power = slot_power_q;
 
