@@ -480,8 +480,8 @@ normalization        14      ``u = r 2^(17 - L)``
 powers               15-17   ``rho_2``, ``rho_3``, ``rho_4``, one product each
 late read            13      the same word again, for ``y'``
 windows              17      ``y'`` of M samples, the powers of the row sample
-slot operands        18      window sample of each pair, power and shift of each slot
-slot products        19      ``y' rho_k`` of each slot
+slot operands        18      window sample of each pair, power of each slot
+slot products        19      ``y' rho_k`` and the shift ``t_k`` of each slot
 basis                20      rounding by ``t_k`` and saturation
 reference read       17      ``v`` for the cross-vector lanes
 issue                20      array operands, result visible at 23

@@ -171,7 +171,6 @@ module hmp_gram_basis
     rho_t rho_select;
     rho_t rho_delay_q[MEM_DEPTH+1];
     basis_t rho_operand;
-    logic [SHIFT_WIDTH-1:0] operand_shift_q;
     logic signed [ROUND_WIDTH-1:0] shifted_re;
     logic signed [ROUND_WIDTH-1:0] shifted_im;
     logic signed [ROUND_WIDTH-1:0] rounded_re;
@@ -200,16 +199,12 @@ module hmp_gram_basis
       end
     end
 
-    always_ff @(posedge clk) begin
-      operand_shift_q <= power_shift[slot_power[slot]];
-    end
-
     assign rho_operand = BASIS_WIDTH'(rho_delay_q[0]);
 
     always_ff @(posedge clk) begin
       product_re_q[slot] <= operand_re_q[slot/2] * rho_operand;
       product_im_q[slot] <= operand_im_q[slot/2] * rho_operand;
-      product_shift_q[slot] <= operand_shift_q;
+      product_shift_q[slot] <= power_shift[slot_power[slot]];
     end
 
     // round half up by t: shift the doubled product by t, add one, halve
