@@ -500,7 +500,10 @@ multiplexer and an 18 by 18 product do not fit one clock after placement. The
 slot sources of a pass are loaded at stage 16, one clock ahead of the lanes,
 so that the power of the pass's first sample already enters with them. The
 lanes then take ``conj`` of a row slot times a column slot or the reference,
-with ``MAC_MUL_CONJ``.
+with ``MAC_MUL_CONJ``. The five worst paths of ``make unit-timing UNIT=u_gram``
+(slow corner, before placement) are now the array's products into its sums,
+from 2.68 ns of slack, and no basis path is among them. ``make timing`` has
+not been run on these registers.
 
 A pass computes exactly four entries over the valid rows and writes them to
 the Gram RAM once. Two kinds of pass cover the triangle:
