@@ -334,3 +334,66 @@ reviewed for lines that the named structure changes cannot reach.
        after placement and resize beside the ``make synth`` figures, and the
        split sums to 4.45 mm².
      - ``make synth`` and ``make timing``
+
+Review of the fourth area round and the LUT hold point
+------------------------------------------------------
+
+One reviewer read the requirements and the plan for the fourth area round (a
+factored Gram basis, three-multiplier array lanes, a margin on the LUT hold
+point and new area lines) and recomputed its budgets with a numerical model of
+its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - A Gram entry formed as an 18-bit ``conj(y(n - a)) y(n - a')`` times an
+       18-bit real power product is rounded per entry, not per basis, so the
+       matrix is no longer the Gram matrix of one rounded basis. The error is
+       amplified by the condition number of the loaded matrix (about
+       2 x 10^6 at LAMBDA 16) and gives -28 to -41 dB coefficient error
+       against -40 dB, failing every seed at full drive.
+     - serious
+     - The factored basis is dropped. Every basis value is rounded once to 18
+       bits, and the Gram line is 0.80 mm².
+     - the -40 dB coefficient check in every adaptation test
+   * - C2
+     - In the factored basis the cross-vector factor ``conj(y) v`` peaks at
+       ``R R_v`` with the reference peak 1.11 to 1.16 times the observation
+       peak, so a prescale from the observation peak alone saturates it at
+       about a fifth of the drive levels.
+     - serious
+     - Moot with C1. The array's cross-vector operand ``v`` keeps its own
+       range.
+     - the coefficient check of ``adapt_low_drive``,
+       ``adapt_very_low_drive`` and ``adapt_one_carrier``
+   * - C3
+     - Rounding the hold point ``(1 + m) R`` up to a grid point makes
+       ``H / R`` jump from 1.27 to 2.47 when ``R`` crosses 0.8 of a grid step,
+       so at low drive a 2 % change of the capture peak moves the held gain by
+       5 to 8 dB or causes a GAIN_BOUND reject.
+     - minor
+     - The hold point is ``H = R + floor(R m)`` exactly, the build evaluates
+       at ``min(i S, H)``, and the double-precision model holds at
+       ``(1 + m) R``.
+     - ``adapt_capture_offset``, ``make hold-sweep``, ``adapt_low_drive``
+       and ``adapt_very_low_drive``
+   * - C4
+     - One squarer pair for the capture statistics sees every other sample
+       at two samples a clock, so the recorded peak can be 0.6 dB low.
+     - minor
+     - The statistics keep four squares a clock.
+     - the capture statistics checks of the ``hmp_obs`` unit testbench
+   * - C5
+     - Three-multiplier lanes widen the operands to 19 bits behind their
+       pre-adders, save about 0.03 mm² and cut the alignment search to four
+       lags a pass (about 79,000 cycles).
+     - minor
+     - The array keeps four multipliers a lane.
+     - ``make unit-area UNIT=u_gram`` and ``adapt_phase_cycles``
