@@ -127,19 +127,23 @@ products. Phases 0 and 4, and phases 1 and 3, are mirror images, so each pair
 is formed as a sum and a difference, which needs 28 constant products instead
 of 55. The generator quantizes the coefficients to a budget of signed digits
 against the specified response, and the 28 products hold 98 digits. The
-products are added in groups of up to eight digits as in the channel filter,
-and each group sum is registered without the zero bits below its lowest
-digit. The next stage adds the groups of each phase, rounds, saturates and
-writes the rate buffer. Every sum is taken modulo the width of the rounded
-phase output before saturation, which is exact because only the final value
-must fit.
+folded operands are registered, and the products are added in groups of up
+to 12 digits, because no adder or select precedes them. Each group sum is
+registered without the zero bits below its lowest digit, ten groups in all.
+The next stage adds the one or two groups of each phase sum, rounds,
+saturates and writes the rate buffer. Every sum is taken modulo the width of
+the rounded phase output before saturation, which is exact because only the
+final value must fit.
 
 Inputs arrive at most two in five clocks and never in adjacent clocks, so
 one engine serves both components: it filters I in the clock after an input
-and Q in the clock after that, while the history holds. The component select
-has one register per tap, so no net drives all 176 history multiplexers, and
-a checker asserts the spacing of the inputs. The rate buffer takes
-the I results one clock before the Q results. That clock is safe because the
+and Q in the clock after that. The folds are registered one clock ahead of
+the engine. The I folds are taken in the input clock from the window that the
+history will hold after its shift (the input sample and the first ten
+history taps), and the Q folds in the clock after it from the shifted
+history. The component select has one register per tap, so no net drives all
+176 window multiplexers, and a checker asserts the spacing of the inputs. The
+rate buffer takes the I results one clock before the Q results. That clock is safe because the
 half of the buffer being written was read out completely at least one clock
 earlier, which the occupancy pattern below guarantees.
 

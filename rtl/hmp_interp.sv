@@ -23,8 +23,11 @@ module hmp_interp
   localparam int unsigned OCCUPANCY_WIDTH = $clog2(RING + 1);
   localparam int unsigned NO_DIGIT = 32;
 
-  // the output stage adds at most this many registered groups per sum
-  localparam int unsigned MAX_GROUPS = 4;
+  // The folded operands come from registers, so a group takes up to 12 digits, one
+  // carry-save level more than the channel filter's groups, and the output stage adds
+  // at most two groups per sum.
+  localparam int unsigned DIGITS_PER_GROUP = 12;
+  localparam int unsigned MAX_GROUPS = 2;
 
   function automatic int phase_coef(int unsigned phase, int unsigned k);
     return int'(INTERP_COEF[INTERP_FACTOR*k+phase]);
@@ -81,7 +84,7 @@ module hmp_interp
   typedef logic [SUMS-1:0][SUM_TERMS-1:0][31:0] term_map_t;
 
   // consecutive products, which are close in size, greedily packed up to
-  // GROUP_DIGITS digits
+  // DIGITS_PER_GROUP digits
   function automatic term_map_t group_map();
     term_map_t map = '0;
     for (int unsigned sum_index = 0; sum_index < SUMS; sum_index++) begin
@@ -89,7 +92,7 @@ module hmp_interp
       int unsigned digits = 0;
       for (int unsigned k = 0; k < SUM_TERMS; k++) begin
         int unsigned weight = (k < term_count(sum_index)) ? csd_weight(term_coef(sum_index, k)) : 0;
-        if ((digits != 0) && (digits + weight > GROUP_DIGITS)) begin
+        if ((digits != 0) && (digits + weight > DIGITS_PER_GROUP)) begin
           group++;
           digits = 0;
         end
@@ -207,7 +210,7 @@ module hmp_interp
   logic push;
   logic push_mark;
   logic write_i;
-  sample_t engine_history[TAPS];
+  sample_t engine_window[TAPS];
   logic signed [FOLD_WIDTH-1:0] fold_sum[SUM_TERMS];
   logic signed [FOLD_WIDTH-1:0] fold_diff[HALF];
   logic signed [TOTAL_WIDTH-1:0] total[SUMS];
@@ -248,33 +251,38 @@ module hmp_interp
     end
   end
 
-  // One engine filters I in the cycle after an input and Q in the cycle after that.
-  // Inputs are at least two cycles apart, so the history holds for both. The
-  // component select has one register per tap, each a one-bit register with the
-  // keep attribute, so no net drives the multiplexers of the whole history.
+  // One engine filters I in the cycle after an input and Q in the cycle after that, from
+  // folds registered a cycle earlier. The I fold is taken in the input cycle itself, from the
+  // window that the history will hold after the shift. Inputs are at least two cycles apart,
+  // so the Q fold never meets an input. The select has one register per tap, each a one-bit
+  // register with the keep attribute, so no net drives the multiplexers of the whole history.
   for (genvar k = 0; k < TAPS; k++) begin : g_tap
-    logic select_q;
+    logic q_select_q;
 
     (* keep *)
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        select_q <= 1'b1;
+        q_select_q <= 1'b0;
       end else begin
-        select_q <= !in.valid;
+        q_select_q <= in.valid;
       end
     end
 
-    assign engine_history[k] = select_q ? history[1][k] : history[0][k];
+    if (k == 0) begin : g_newest
+      assign engine_window[k] = q_select_q ? history[1][k] : in.data[0].i;
+    end else begin : g_older
+      assign engine_window[k] = q_select_q ? history[1][k] : history[0][k-1];
+    end
   end
 
   // symmetric fold
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int k = 0; k < HALF; k++) begin
-      fold_sum[k]  = FOLD_WIDTH'(engine_history[k]) + FOLD_WIDTH'(engine_history[TAPS-1-k]);
-      fold_diff[k] = FOLD_WIDTH'(engine_history[k]) - FOLD_WIDTH'(engine_history[TAPS-1-k]);
+      fold_sum[k]  <= FOLD_WIDTH'(engine_window[k]) + FOLD_WIDTH'(engine_window[TAPS-1-k]);
+      fold_diff[k] <= FOLD_WIDTH'(engine_window[k]) - FOLD_WIDTH'(engine_window[TAPS-1-k]);
     end
     if (ODD != 0) begin
-      fold_sum[SUM_TERMS-1] = FOLD_WIDTH'(engine_history[HALF]);
+      fold_sum[SUM_TERMS-1] <= FOLD_WIDTH'(engine_window[HALF]);
     end
   end
 
