@@ -37,9 +37,9 @@ unit             cycles     main contents
 hmp_carrier      10         cadence, channel filter, NCO, mixer, gains, sum
 hmp_interp       5          five polyphase outputs of I, then of Q, rate buffer
 CFR stage (x2)   79         peak pipeline and scale unit, main delay, pulse sum
-hmp_dpd_act      10         index (5), lookup, interpolation, products, gain
+hmp_dpd_act      11         index (5), lookup, interpolation (2), products, gain
 hmp_guard        8          power measurement, gain, rounding
-total            191        carrier slot to the DAC pair
+total            192        carrier slot to the DAC pair
 ===============  =========  ===================================================
 
 The total is measured by ``hmp_sim`` and printed with every run.
@@ -256,14 +256,19 @@ shares the multiplexer of the row for 8.
 
 The diagonal branch 0 and the cross terms both multiply ``x(n)``, so the rows
 of ``Lint_0`` and of every cross-term value go into one carry-save tree
-(``hmp_dpd_csa``) whose sum is the gain of ``x(n)``. The other diagonal values
-are summed in trees of their own. A lane has M complex products of three
-multipliers, ``k1 = a (c + d)``, ``k2 = d (a + b)`` and ``k3 = c (b - a)`` for
+(``hmp_dpd_csa``) whose sum is the gain of ``x(n)``. In the default build
+that tree takes 30 rows, so its sum and carry words are registered before any
+carry is propagated. The other diagonal values are summed in trees of
+six rows and completed in the same clock. A lane has M complex products
+of three multipliers, ``k1 = a (c + d)``, ``k2 = d (a + b)`` and ``k3 = c (b - a)`` for
 ``x = a + jb`` and ``L = c + jd``, so ``re = k1 - k2`` and ``im = k1 + k3``.
-In this form only one product needs the sum of two gain components, and that
-sum ``c + d`` is formed in the interpolation clock from the sum and carry
-words of both component trees, through a four-input carry-save level and one
-adder. The products then start from registers with no adder in front of them.
+In this form only one product needs the sum of two gain components. For the
+gain of ``x(n)`` that sum ``c + d`` is formed in the clock after the trees
+from the registered sum and carry words of both components, through a
+four-input carry-save level and one adder, beside the two component adders.
+For the other diagonal branches it is one adder on the registered
+components. The products then start from registers with no adder in front of
+them.
 The trees are one bit wider than the value they sum (18 bits for the gain of
 ``x(n)``, 15 for the diagonal values), so the sum and carry words of the two
 components add to the exact ``c + d``, and the components themselves are
@@ -278,22 +283,24 @@ clock        registered at the end of the clock
 1            power of each lane (radicand bits and the overflow flag)
 2 to 5       root steps, then bank addresses and weight of each lane
 6            every lookup of the pair: even entry, ``dH`` and the low term
-7            gain of ``x(n)`` and the diagonal values of branches 1 to M-1, each
-             with the sum of its components, and ``a``, ``a + b``, ``b - a``
-8            the three products of every complex product
-9            ``v``, rounded and saturated
-10           ``z`` after ``G_out``, and ``v`` beside it
+7            sum and carry words of the gain of ``x(n)``, and the diagonal
+             values of branches 1 to M-1
+8            gain of ``x(n)`` and the diagonal values, each with the sum of its
+             components, and ``a``, ``a + b``, ``b - a``
+9            the three products of every complex product
+10           ``v``, rounded and saturated
+11           ``z`` after ``G_out``, and ``v`` beside it
 ===========  ===================================================================
 
-The sample pair is delayed once, beside the index units, to clock 6. The
-index and sample histories move only with a valid pair and the output gain
+The sample pair is delayed beside the index units and the lookup to clock 7.
+The index and sample histories move only with a valid pair and the output gain
 only at the marker, so each runs on a clock gated by ``hmp_clock_gate``
 rather than through an enable multiplexer per flop. Of the registers, only
 the control state, the histories (samples before reset are zero) and the gain
 are reset.
 DPD_CTRL.ENABLE is sampled with each pair on the edge that captures its LUT
 reads. In bypass the gain of ``x(n)`` and its component sum are replaced by
-unity and the other diagonal values by zero at clock 7, so ``v = x`` through
+unity and the other diagonal values by zero at clock 8, so ``v = x`` through
 the same products.
 This is exact because the input never holds -32768, the CFR stages saturating
 symmetrically.
@@ -315,8 +322,8 @@ The latch gates are closed in reset, so the clear never meets a write or a
 copy. The index registers of a window position drive every read port of that
 position, because the selects are buffered after placement.
 
-In ``make unit-area UNIT=u_dpd_act`` the unit is 1.294 mm²: latches 0.390,
-flops 0.170 (3,475), multiplexers 0.007 and other logic 0.727, with 24
+In ``make unit-area UNIT=u_dpd_act`` the unit is 1.303 mm²: latches 0.390,
+flops 0.188 (3,843), multiplexers 0.007 and other logic 0.717, with 24
 multipliers in the complex products and four in the output gain. The same
 measurement of the design with 16-bit entries gave 2.073 mm².
 
@@ -1045,3 +1052,29 @@ hmp_regs       71,520       74,614       flops 40,514 (827), multiplexers 653,
 The remaining predistorter paths before placement are the LUT lookup (read
 multiplexer, difference and low product) and the root steps of the index
 unit, which were not changed.
+
+The next ``make timing`` of the whole design still found two of these paths
+over the period. In the predistorter, the 30-row tree of the gain of
+``x(n)``, its four-input level and the adder of ``c + d`` sat in one clock
+behind the interpolation weight (-6.10 ns, 239 endpoints). The tree now ends
+in registered sum and carry words, and the adders follow in a clock of their
+own. This adds one clock to the predistorter (11) and to the transmit latency
+(192). The other diagonal trees complete their values in the first of the two
+clocks and add the components in the second. In the interpolator, the
+component select, the fold adders and a group sum of up to eight digits sat in
+one clock (-2.37 ns, 10 endpoints). The folds are now registered one clock
+earlier at the same latency, and without the adder and the select in front of
+it a group takes up to 12 digits, which leaves ten group registers instead of
+17. ``make timing`` has not been run on these changes. Their area in
+``make unit-area`` (typical corner):
+
+=============  ===========  ===========  =======================================
+unit           before       after        class split after (µm²)
+               (µm²)        (µm²)
+=============  ===========  ===========  =======================================
+hmp_dpd_act    1,294,293    1,302,529    flops 188,264 (3,843), latches
+                                         390,169, multiplexers 6,913, clock
+                                         gates 7,267, logic 709,917
+hmp_interp     165,629      164,065      flops 58,640 (1,197), multiplexers
+                                         3,302, clock gates 136, logic 101,987
+=============  ===========  ===========  =======================================

@@ -59,10 +59,11 @@ module hmp_dpd_act #(
   // stages counted from the input pair
   localparam int unsigned STAGE_INDEX = 5;
   localparam int unsigned STAGE_LOOKUP = 6;
-  localparam int unsigned STAGE_LINT = 7;
-  localparam int unsigned STAGE_PRODUCT = 8;
-  localparam int unsigned STAGE_SUM = 9;
-  localparam int unsigned STAGE_OUT = 10;
+  localparam int unsigned STAGE_CARRY_SAVE = 7;
+  localparam int unsigned STAGE_LINT = 8;
+  localparam int unsigned STAGE_PRODUCT = 9;
+  localparam int unsigned STAGE_SUM = 10;
+  localparam int unsigned STAGE_OUT = 11;
 
   typedef struct packed {
     logic valid;
@@ -150,6 +151,9 @@ module hmp_dpd_act #(
   logic [BRANCHES-1:0][LANES-1:0][ENTRY_WIDTH-1:0] odd_data;
   lookup_t lookup_i_q[LANES][BRANCHES];
   lookup_t lookup_q_q[LANES][BRANCHES];
+  logic [PREADD0_WIDTH-1:0] gain0_sum_q[LANES][2];
+  logic [PREADD0_WIDTH-1:0] gain0_carry_q[LANES][2];
+  logic signed [LUT_WIDTH-1:0] diagonal_q[LANES][2][1:MEM_DEPTH-1];
   entry_t lint_q[LANES][1:MEM_DEPTH-1];
   logic signed [PREADD_WIDTH-1:0] lint_total_q[LANES][1:MEM_DEPTH-1];
   logic signed [GAIN0_WIDTH-1:0] gain0_i_q[LANES];
@@ -386,8 +390,9 @@ module hmp_dpd_act #(
     end
   end
 
-  // Rows of one interpolation: Lint = base + low + delta_high * weight. The weight is 16
-  // only when its low bits are zero, so its top row shares the multiplexer of the row below.
+  // Rows of one interpolation: Lint = base + low + delta_high * weight. The weight reaches
+  // 2^FRACTION_BITS only when its low bits are zero, so its top row shares the multiplexer
+  // of the row below.
   function automatic void lint_rows(lookup_t value, logic [WEIGHT_WIDTH-1:0] weight,
                                     output logic signed [GAIN0_WIDTH-1:0] rows[LINT_TERMS]);
     logic signed [GAIN0_WIDTH-1:0] delta;
@@ -401,18 +406,14 @@ module hmp_dpd_act #(
         (weight[FRACTION_BITS-1] ? (delta <<< (FRACTION_BITS - 1)) : '0);
   endfunction
 
-  // Interpolation, and the gain of x(n): Lint_0 plus the cross-term gains. Each gain also
-  // leaves this stage as c + d of its two components, so the products take no pre-add. The
-  // row sums are one bit wider than their values, so that the two components can be added
-  // from their sum and carry words.
+  // Interpolation, and the gain of x(n): Lint_0 plus the cross-term gains. The rows of the
+  // gain are only reduced to a sum and a carry word in this stage, and the diagonal values
+  // are completed.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lint
-    logic [PREADD0_WIDTH-1:0] gain0_sum[2];
-    logic [PREADD0_WIDTH-1:0] gain0_carry[2];
-    logic [PREADD_WIDTH-1:0] lint_sum[2][1:MEM_DEPTH-1];
-    logic [PREADD_WIDTH-1:0] lint_carry[2][1:MEM_DEPTH-1];
-
     for (genvar component = 0; component < 2; component++) begin : g_component
-      logic [PREADD0_WIDTH-1:0] gain0_terms[GAIN0_TERMS];
+      logic [PREADD0_WIDTH-1:0] gain0_terms [GAIN0_TERMS];
+      logic [PREADD0_WIDTH-1:0] gain0_sum;
+      logic [PREADD0_WIDTH-1:0] gain0_carry;
 
       for (genvar term = 0; term <= MEM_DEPTH; term++) begin : g_gain0_term
         localparam int unsigned BRANCH = (term == 0) ? 0 : MEM_DEPTH + term - 1;
@@ -432,12 +433,20 @@ module hmp_dpd_act #(
           .TERMS(GAIN0_TERMS)
       ) u_gain0_csa (
           .terms(gain0_terms),
-          .sum  (gain0_sum[component]),
-          .carry(gain0_carry[component])
+          .sum  (gain0_sum),
+          .carry(gain0_carry)
       );
 
+      always_ff @(posedge clk) begin
+        gain0_sum_q[lane][component]   <= gain0_sum;
+        gain0_carry_q[lane][component] <= gain0_carry;
+      end
+
       for (genvar m = 1; m < MEM_DEPTH; m++) begin : g_diagonal
-        logic [PREADD_WIDTH-1:0] terms[LINT_TERMS];
+        logic [PREADD_WIDTH-1:0] terms [LINT_TERMS];
+        logic [PREADD_WIDTH-1:0] sum;
+        logic [PREADD_WIDTH-1:0] carry;
+        logic [PREADD_WIDTH-1:0] value;
 
         always_comb begin
           logic signed [GAIN0_WIDTH-1:0] rows[LINT_TERMS];
@@ -453,13 +462,22 @@ module hmp_dpd_act #(
             .TERMS(LINT_TERMS)
         ) u_csa (
             .terms(terms),
-            .sum  (lint_sum[component][m]),
-            .carry(lint_carry[component][m])
+            .sum  (sum),
+            .carry(carry)
         );
+
+        assign value = sum + carry;
+
+        always_ff @(posedge clk) begin
+          diagonal_q[lane][component][m] <= value[LUT_WIDTH-1:0];
+        end
+
+        logic unused_value_bit;
+        assign unused_value_bit = value[PREADD_WIDTH-1];
       end
     end
 
-    // gain of x(n), its components and their sum
+    // gain of x(n), its components and their sum, from the carry-save words
     logic [PREADD0_WIDTH-1:0] gain0_i;
     logic [PREADD0_WIDTH-1:0] gain0_q;
     logic [PREADD0_WIDTH-1:0] gain0_total_terms [4];
@@ -467,13 +485,13 @@ module hmp_dpd_act #(
     logic [PREADD0_WIDTH-1:0] gain0_total_carry;
     logic [PREADD0_WIDTH-1:0] gain0_total;
 
-    assign gain0_i = gain0_sum[0] + gain0_carry[0];
-    assign gain0_q = gain0_sum[1] + gain0_carry[1];
+    assign gain0_i = gain0_sum_q[lane][0] + gain0_carry_q[lane][0];
+    assign gain0_q = gain0_sum_q[lane][1] + gain0_carry_q[lane][1];
 
-    assign gain0_total_terms[0] = gain0_sum[0];
-    assign gain0_total_terms[1] = gain0_carry[0];
-    assign gain0_total_terms[2] = gain0_sum[1];
-    assign gain0_total_terms[3] = gain0_carry[1];
+    assign gain0_total_terms[0] = gain0_sum_q[lane][0];
+    assign gain0_total_terms[1] = gain0_carry_q[lane][0];
+    assign gain0_total_terms[2] = gain0_sum_q[lane][1];
+    assign gain0_total_terms[3] = gain0_carry_q[lane][1];
 
     hmp_dpd_csa #(
         .WIDTH(PREADD0_WIDTH),
@@ -488,7 +506,7 @@ module hmp_dpd_act #(
 
     // bypass is x(n) times unity through the same products
     always_ff @(posedge clk) begin
-      if (ctrl_q[STAGE_LOOKUP].enable) begin
+      if (ctrl_q[STAGE_CARRY_SAVE].enable) begin
         gain0_i_q[lane] <= gain0_i[GAIN0_WIDTH-1:0];
         gain0_q_q[lane] <= gain0_q[GAIN0_WIDTH-1:0];
         gain0_total_q[lane] <= gain0_total;
@@ -502,47 +520,19 @@ module hmp_dpd_act #(
     logic unused_gain0_bits;
     assign unused_gain0_bits = gain0_i[PREADD0_WIDTH-1] ^ gain0_q[PREADD0_WIDTH-1];
 
-    // diagonal gains, their components and their sum
-    for (genvar m = 1; m < MEM_DEPTH; m++) begin : g_diagonal
-      logic [PREADD_WIDTH-1:0] diagonal_i;
-      logic [PREADD_WIDTH-1:0] diagonal_q;
-      logic [PREADD_WIDTH-1:0] total_terms [4];
-      logic [PREADD_WIDTH-1:0] total_sum;
-      logic [PREADD_WIDTH-1:0] total_carry;
-      logic [PREADD_WIDTH-1:0] total;
-
-      assign diagonal_i = lint_sum[0][m] + lint_carry[0][m];
-      assign diagonal_q = lint_sum[1][m] + lint_carry[1][m];
-
-      assign total_terms[0] = lint_sum[0][m];
-      assign total_terms[1] = lint_carry[0][m];
-      assign total_terms[2] = lint_sum[1][m];
-      assign total_terms[3] = lint_carry[1][m];
-
-      hmp_dpd_csa #(
-          .WIDTH(PREADD_WIDTH),
-          .TERMS(4)
-      ) u_total_csa (
-          .terms(total_terms),
-          .sum  (total_sum),
-          .carry(total_carry)
-      );
-
-      assign total = total_sum + total_carry;
-
-      always_ff @(posedge clk) begin
-        if (ctrl_q[STAGE_LOOKUP].enable) begin
-          lint_q[lane][m].i <= diagonal_i[LUT_WIDTH-1:0];
-          lint_q[lane][m].q <= diagonal_q[LUT_WIDTH-1:0];
-          lint_total_q[lane][m] <= total;
+    // diagonal gains and the sum of their components
+    always_ff @(posedge clk) begin
+      for (int m = 1; m < MEM_DEPTH; m++) begin
+        if (ctrl_q[STAGE_CARRY_SAVE].enable) begin
+          lint_q[lane][m].i <= diagonal_q[lane][0][m];
+          lint_q[lane][m].q <= diagonal_q[lane][1][m];
+          lint_total_q[lane][m] <= PREADD_WIDTH'(diagonal_q[lane][0][m]) +
+              PREADD_WIDTH'(diagonal_q[lane][1][m]);
         end else begin
           lint_q[lane][m] <= '0;
           lint_total_q[lane][m] <= '0;
         end
       end
-
-      logic unused_lint_bits;
-      assign unused_lint_bits = diagonal_i[PREADD_WIDTH-1] ^ diagonal_q[PREADD_WIDTH-1];
     end
   end
 

@@ -136,9 +136,9 @@ module hmp_dpd_act_fv #(
 
   // A pair reads every LUT in the cycle it leaves the index stage, five cycles after it
   // enters, so a copy falls between two pairs. The first pair read in or after the copy
-  // cycle carries the swap mark to the output, five cycles later.
+  // cycle carries the swap mark to the output, for the rest of the pipeline.
   localparam int unsigned READ_STAGE = 5;
-  localparam int unsigned READ_TO_OUT = 5;
+  localparam int unsigned READ_TO_OUT = ACT_LATENCY - READ_STAGE;
 
   logic [READ_STAGE-1:0] valid_history_q;
   logic [READ_TO_OUT-1:0] first_history_q;

@@ -131,7 +131,7 @@ the requirements' figures.
 | worst setup slack after placement and resize, slow corner, 13.02 ns | no negative slack | -4.94 ns (Gram unit basis products), total negative slack -2,045.6 ns; the reset and APB port paths meet | `make timing` |
 | standard-cell area after placement and resize | | 6.34 mm², 0.44 mm² of it buffers added by resize | `make timing` |
 | NCO spur level, tone at 1.8755 MHz | at most -66 dBc (specification) | -72.19 dBc | `make test` (tests `nco_spur`, `min_nco_spur`) |
-| latency from a carrier slot to the DAC pair | constant | 191 cycles in every mode | `make test` (printed by `hmp_sim`) |
+| latency from a carrier slot to the DAC pair | constant | 192 cycles in every mode | `make test` (printed by `hmp_sim`) |
 | bit-exact match with the reference model at every stream point | every sample | every sample of every test | `make test` |
 
 The `make synth` figures come from a tree that also held the registers ahead
