@@ -821,79 +821,119 @@ Predistorter
 
 The actuator sweep runs a copy of the actuator arithmetic with the entry
 width (two integer bits, the rest fractional) and the fraction width as
-parameters, which must match ``run_actuator`` bit for bit at today's widths
-before any point is measured. The LUT is the fixed LUT of the tests
+parameters, which must match ``run_actuator`` bit for bit at the specified
+widths before any point is measured. The LUT is the fixed LUT of the tests
 ``one_carrier_pa`` and ``one_carrier_pa_strong``, fitted offline from the
 double-precision coefficients and quantized to each entry width. The drive
 is the stage-2 output of one 18 MHz carrier with CFR at 8.0 dB, and the PA
 runs at 6 dB back-off. A point holds when ACLR at the PA output improves by
 at least 15 dB on the PA without predistortion and ends within 2 dB of the
-double-precision actuator with the same coefficients.
+double-precision actuator with the same coefficients. The sweep covers the
+default build (32 entries, MEM_DEPTH 4), the smallest (16 entries,
+MEM_DEPTH 2) and the largest (64 entries, MEM_DEPTH 4), as listed in
+``WIDTH_ACT_BUILDS``, and fails if the specified widths miss in any of them.
 
-Without predistortion the PA output has an ACLR of -34.62 dBc (default) and
--33.43 dBc (strong), and with the double-precision actuator -65.15 and
--71.49 dBc. One width at a time (``make width-sweep-act``):
+At the specified widths, 14-bit entries and a fraction of ``max(4, s - 6)``
+bits, ``make width-sweep-act`` gives the following ACLR figures (dBc, with
+the improvement and the distance to the double-precision actuator in dB):
 
-=======  =====  ========  ======  ===========  =========  =====
-PA       entry  fraction  ACLR    improvement  to double  holds
-=======  =====  ========  ======  ===========  =========  =====
-default  16     10        -65.11  30.49        0.04       yes
-default  15     10        -65.03  30.41        0.12       yes
-default  14     10        -65.13  30.51        0.02       yes
-default  13     10        -64.20  29.58        0.95       yes
-default  12     10        -62.76  28.14        2.39       no
-default  11     10        -59.23  24.61        5.92       no
-default  10     10        -53.95  19.33        11.20      no
-default  16     9         -65.11  30.49        0.04       yes
-default  16     8         -65.11  30.49        0.04       yes
-default  16     7         -65.12  30.50        0.03       yes
-default  16     6         -65.11  30.49        0.04       yes
-default  16     5         -65.08  30.46        0.07       yes
-default  16     4         -64.90  30.28        0.25       yes
-strong   16     10        -71.32  37.89        0.17       yes
-strong   15     10        -71.08  37.65        0.41       yes
-strong   14     10        -71.09  37.66        0.40       yes
-strong   13     10        -68.69  35.26        2.80       no
-strong   12     10        -65.46  32.03        6.03       no
-strong   11     10        -59.98  26.55        11.51      no
-strong   10     10        -55.28  21.85        16.21      no
-strong   16     9         -71.32  37.89        0.17       yes
-strong   16     8         -71.32  37.89        0.17       yes
-strong   16     7         -71.32  37.89        0.17       yes
-strong   16     6         -71.27  37.84        0.22       yes
-strong   16     5         -71.10  37.67        0.39       yes
-strong   16     4         -70.44  37.01        1.05       yes
-=======  =====  ========  ======  ===========  =========  =====
+=======  =======  =======  ======  ========  ======  ===========  =========  =====
+entries  PA       without  double  fraction  ACLR    improvement  to double  holds
+=======  =======  =======  ======  ========  ======  ===========  =========  =====
+16       default  -34.63   -64.87  5         -64.02  29.39        0.85       yes
+16       strong   -33.44   -67.80  5         -66.75  33.31        1.05       yes
+32       default  -34.63   -65.18  4         -64.72  30.09        0.46       yes
+32       strong   -33.44   -71.51  4         -69.85  36.41        1.66       yes
+64       default  -34.63   -65.18  4         -64.72  30.09        0.46       yes
+64       strong   -33.44   -71.51  4         -70.41  36.97        1.10       yes
+=======  =======  =======  ======  ========  ======  ===========  =========  =====
 
-Both widths together (``make width-sweep-act WIDTH_GRID=1 WIDTH_ENTRIES=14,13
-WIDTH_FRACTIONS=8,6,5,4``):
+One width at a time in the default build, from the same run:
 
 =======  =====  ========  ======  ===========  =========  =====
 PA       entry  fraction  ACLR    improvement  to double  holds
 =======  =====  ========  ======  ===========  =========  =====
-default  14     8         -64.67  30.05        0.48       yes
-default  14     6         -64.66  30.04        0.49       yes
-default  14     5         -64.61  29.99        0.54       yes
-default  14     4         -64.41  29.79        0.74       yes
-default  13     8         -63.58  28.96        1.57       yes
-default  13     6         -63.53  28.91        1.62       yes
-default  13     5         -63.55  28.93        1.60       yes
-default  13     4         -63.35  28.73        1.80       yes
-strong   14     8         -70.58  37.15        0.91       yes
-strong   14     6         -70.55  37.12        0.94       yes
-strong   14     5         -70.37  36.94        1.12       yes
-strong   14     4         -69.75  36.32        1.74       yes
-strong   13     8         -68.37  34.94        3.12       no
-strong   13     6         -68.34  34.91        3.15       no
-strong   13     5         -68.20  34.77        3.29       no
-strong   13     4         -67.77  34.34        3.72       no
+default  16     10        -65.05  30.42        0.13       yes
+default  15     10        -65.14  30.51        0.04       yes
+default  14     10        -64.91  30.28        0.27       yes
+default  13     10        -64.27  29.64        0.91       yes
+default  12     10        -62.07  27.44        3.11       no
+default  11     10        -58.89  24.26        6.29       no
+default  10     10        -54.30  19.67        10.88      no
+default  16     9         -65.05  30.42        0.13       yes
+default  16     8         -65.05  30.42        0.13       yes
+default  16     7         -65.05  30.42        0.13       yes
+default  16     6         -65.04  30.41        0.14       yes
+default  16     5         -65.01  30.38        0.17       yes
+default  16     4         -64.84  30.21        0.34       yes
+strong   16     10        -71.36  37.92        0.15       yes
+strong   15     10        -71.56  38.12        -0.05      yes
+strong   14     10        -70.62  37.18        0.89       yes
+strong   13     10        -68.45  35.01        3.06       no
+strong   12     10        -65.83  32.39        5.68       no
+strong   11     10        -59.70  26.26        11.81      no
+strong   10     10        -54.92  21.48        16.59      no
+strong   16     9         -71.35  37.91        0.16       yes
+strong   16     8         -71.35  37.91        0.16       yes
+strong   16     7         -71.34  37.90        0.17       yes
+strong   16     6         -71.30  37.86        0.21       yes
+strong   16     5         -71.11  37.67        0.40       yes
+strong   16     4         -70.51  37.07        1.00       yes
 =======  =====  ========  ======  ===========  =========  =====
 
-The narrowest widths that hold on both PA models are 14-bit entries and a
-4-bit fraction, with 0.26 dB left to the 2 dB limit on the strong PA (a 5-bit
-fraction leaves 0.88 dB). Entries of 13 bits hold on the default PA but miss
-the limit on the strong one by 0.8 dB or more. The specification, the model,
-the LUT build and the actuator use 14-bit entries and the 4-bit fraction.
+Both widths together in the default build (``make width-sweep-act
+WIDTH_GRID=1 WIDTH_ENTRIES=14,13 WIDTH_FRACTIONS=8,6,5,4
+WIDTH_ACT_BUILDS=32,4``):
+
+=======  =====  ========  ======  ===========  =========  =====
+PA       entry  fraction  ACLR    improvement  to double  holds
+=======  =====  ========  ======  ===========  =========  =====
+default  14     8         -64.89  30.26        0.29       yes
+default  14     6         -64.89  30.26        0.29       yes
+default  14     5         -64.84  30.21        0.34       yes
+default  14     4         -64.72  30.09        0.46       yes
+default  13     8         -64.27  29.64        0.91       yes
+default  13     6         -64.24  29.61        0.94       yes
+default  13     5         -64.27  29.64        0.91       yes
+default  13     4         -64.02  29.39        1.16       yes
+strong   14     8         -70.61  37.17        0.90       yes
+strong   14     6         -70.56  37.12        0.95       yes
+strong   14     5         -70.37  36.93        1.14       yes
+strong   14     4         -69.85  36.41        1.66       yes
+strong   13     8         -68.43  34.99        3.08       no
+strong   13     6         -68.41  34.97        3.10       no
+strong   13     5         -68.29  34.85        3.22       no
+strong   13     4         -67.90  34.46        3.61       no
+=======  =====  ========  ======  ===========  =========  =====
+
+Both widths together at 16 entries (``make width-sweep-act WIDTH_GRID=1
+WIDTH_ENTRIES=14,13 WIDTH_FRACTIONS=6,5,4 WIDTH_ACT_BUILDS=16,2``):
+
+=======  =====  ========  ======  ===========  =========  =====
+PA       entry  fraction  ACLR    improvement  to double  holds
+=======  =====  ========  ======  ===========  =========  =====
+default  14     6         -64.17  29.54        0.70       yes
+default  14     5         -64.02  29.39        0.85       yes
+default  14     4         -63.62  28.99        1.25       yes
+default  13     6         -63.81  29.18        1.06       yes
+default  13     5         -63.76  29.13        1.11       yes
+default  13     4         -63.35  28.72        1.52       yes
+strong   14     6         -67.13  33.69        0.67       yes
+strong   14     5         -66.75  33.31        1.05       yes
+strong   14     4         -65.70  32.26        2.10       no
+strong   13     6         -66.33  32.89        1.47       yes
+strong   13     5         -65.96  32.52        1.84       yes
+strong   13     4         -65.02  31.58        2.78       no
+=======  =====  ========  ======  ===========  =========  =====
+
+The narrowest widths that hold on both PA models in the default build are
+14-bit entries and a 4-bit fraction, with 0.34 dB left to the 2 dB limit on
+the strong PA. Entries of 13 bits miss the limit there by 1.1 dB or more. At
+16 entries the grid step is twice as wide, and a 4-bit fraction misses the
+limit on the strong PA (2.10 dB). The fraction therefore has
+``F = max(4, s - 6)`` bits, 5 at 16 entries and 4 at 32 and 64, so its LSB is
+at most 64 magnitude steps in every build. The specification, the model, the
+LUT build and the actuator use 14-bit entries and this fraction.
 
 Memories
 --------

@@ -26,10 +26,11 @@ constexpr int kPulseTaps = 255;
 constexpr int kPulseCenter = 127;
 constexpr int kUnityGain = 16384;
 
-// LUT entry format: signed 14-bit I and Q with 12 fractional bits, interpolated with a 4-bit fraction
+// LUT entry format: signed 14-bit I and Q with 12 fractional bits
 constexpr int kLutWidth = 14;
 constexpr int kLutFrac = 12;
-constexpr int kLutFractionBits = 4;
+constexpr int kLutFractionMinBits = 4;
+constexpr int kLutFractionStepGap = 6;
 constexpr int kLutUnity = 1 << kLutFrac;
 constexpr int32_t kLutMin = -(1 << (kLutWidth - 1));
 constexpr int32_t kLutMax = (1 << (kLutWidth - 1)) - 1;
@@ -172,6 +173,9 @@ struct ActResult {
 };
 
 uint32_t magnitude(const Iq& x);
+// grid step exponent s and interpolation fraction F = max(4, s - 6) of a build
+int lut_step_bits(const Params& params);
+int lut_fraction_bits(const Params& params);
 Iq lut_interpolate(const Params& params, const std::vector<Iq>& lut, uint32_t r);
 ActResult run_actuator(const Params& params, const std::vector<Iq>& in, const LutBank& initial_bank,
                        bool initial_enable, int32_t initial_gain_out, const std::vector<ActEvent>& events);

@@ -46,20 +46,29 @@ int32_t lut_component(uint32_t field) {
   return static_cast<int32_t>(((field & mask) ^ sign) - sign);
 }
 
+int lut_step_bits(const Params& params) {
+  return 15 - log2_exact(params.lut_entries);
+}
+
+int lut_fraction_bits(const Params& params) {
+  return std::max(kLutFractionMinBits, lut_step_bits(params) - kLutFractionStepGap);
+}
+
 Iq lut_interpolate(const Params& params, const std::vector<Iq>& lut, uint32_t r) {
   const int entries = params.lut_entries;
-  const int shift = 15 - log2_exact(entries);
+  const int shift = lut_step_bits(params);
+  const int fraction_bits = lut_fraction_bits(params);
   const uint32_t step = 1u << shift;
   const uint32_t clamped = std::min<uint32_t>(r, static_cast<uint32_t>(entries - 1) * step);
   const uint32_t index = std::min<uint32_t>(clamped >> shift, static_cast<uint32_t>(entries - 2));
   const int64_t fraction = (static_cast<int64_t>(clamped) - static_cast<int64_t>(index) * step) >>
-                           (shift - kLutFractionBits);
+                           (shift - fraction_bits);
 
   const Iq& low = lut[index];
   const Iq& high = lut[index + 1];
   Iq out;
-  out.i = static_cast<int32_t>(low.i + round_shift((static_cast<int64_t>(high.i) - low.i) * fraction, kLutFractionBits));
-  out.q = static_cast<int32_t>(low.q + round_shift((static_cast<int64_t>(high.q) - low.q) * fraction, kLutFractionBits));
+  out.i = static_cast<int32_t>(low.i + round_shift((static_cast<int64_t>(high.i) - low.i) * fraction, fraction_bits));
+  out.q = static_cast<int32_t>(low.q + round_shift((static_cast<int64_t>(high.q) - low.q) * fraction, fraction_bits));
   return out;
 }
 

@@ -753,21 +753,23 @@ void check_magnitude_and_lut() {
   errors += magnitude({-32768, -32768}) != 46340 || magnitude({32767, 32767}) != 46339 || magnitude({3, 4}) != 5;
   report("magnitude", errors == 0, "floor(sqrt(p)) on 100003 samples, " + std::to_string(errors) + " misses");
 
-  // a ramp lut interpolates to 100 (i + f / 16) with the 16ths of a step truncated, and clamps past the last entry
+  // a ramp lut interpolates to 100 (i + f / 2^F) with the parts of a step truncated, and clamps past the last entry;
+  // the fraction has 5 bits at 16 entries and 4 above
   int lut_errors = 0;
   for (const int entries : {16, 32, 64}) {
     Params params;
     params.lut_entries = entries;
     const int step = 1 << (15 - static_cast<int>(std::log2(entries)));
+    const long double parts = entries == 16 ? 32.0L : 16.0L;
     std::vector<Iq> lut(entries);
     for (int i = 0; i < entries; ++i) {
       lut[i] = {100 * i - 3000, -37 * i};
     }
     for (uint32_t r = 0; r <= 46341; r += 7) {
       const long double rc = std::min<long double>(r, static_cast<long double>(entries - 1) * step);
-      const long double sixteenths = std::floor(rc * 16.0L / step);
-      const Iq expected{static_cast<int32_t>(-3000 + std::floor(100.0L * sixteenths / 16.0L + 0.5L)),
-                        static_cast<int32_t>(std::floor(-37.0L * sixteenths / 16.0L + 0.5L))};
+      const long double fraction = std::floor(rc * parts / step);
+      const Iq expected{static_cast<int32_t>(-3000 + std::floor(100.0L * fraction / parts + 0.5L)),
+                        static_cast<int32_t>(std::floor(-37.0L * fraction / parts + 0.5L))};
       lut_errors += lut_interpolate(params, lut, r) != expected;
     }
 
@@ -779,17 +781,17 @@ void check_magnitude_and_lut() {
     for (uint32_t r = 0; r < static_cast<uint32_t>(entries) * step; r += 13) {
       const long double rc = std::min<long double>(r, static_cast<long double>(entries - 1) * step);
       const long double i = std::min<long double>(std::floor(rc / step), entries - 2);
-      const long double f = std::floor((rc - i * step) * 16.0L / step);
+      const long double f = std::floor((rc - i * step) * parts / step);
       const Iq& low = extreme[static_cast<size_t>(i)];
       const Iq& high = extreme[static_cast<size_t>(i) + 1];
-      const Iq expected{static_cast<int32_t>(low.i + std::floor((high.i - low.i) * f / 16.0L + 0.5L)),
-                        static_cast<int32_t>(low.q + std::floor((high.q - low.q) * f / 16.0L + 0.5L))};
+      const Iq expected{static_cast<int32_t>(low.i + std::floor((high.i - low.i) * f / parts + 0.5L)),
+                        static_cast<int32_t>(low.q + std::floor((high.q - low.q) * f / parts + 0.5L))};
       const Iq seen = lut_interpolate(params, extreme, r);
       lut_errors += seen != expected || seen.i < kLutMin || seen.i > kLutMax || seen.q < kLutMin || seen.q > kLutMax;
     }
   }
   report("lut interpolation", lut_errors == 0,
-         "ramp and full-scale luts at 16, 32, 64 entries, 4-bit fraction, " + std::to_string(lut_errors) + " misses");
+         "ramp and full-scale luts at 16, 32, 64 entries, 5 and 4-bit fractions, " + std::to_string(lut_errors) + " misses");
 
   // the window and build-port fields keep bits [13:0] and ignore the two above
   const bool fields_ok = lut_component(0x1FFFu) == 8191 && lut_component(0x2000u) == -8192 &&

@@ -9,8 +9,8 @@ WIDTH_TAPS ?= 16,14,13,12,11,10,9,8
 WIDTH_AMPLITUDES ?= 16,14,13,12,11,10,9,8
 WIDTH_ENTRIES ?= 16,15,14,13,12,11,10
 WIDTH_FRACTIONS ?= 10,9,8,7,6,5,4
-# predistorter builds as LUT_ENTRIES,MEM_DEPTH pairs: the default and the smallest build
-WIDTH_ACT_BUILDS ?= 32,4,16,2
+# predistorter builds as LUT_ENTRIES,MEM_DEPTH pairs: the default, smallest and largest build
+WIDTH_ACT_BUILDS ?= 32,4,16,2,64,4
 
 .PHONY: width-sweep width-sweep-cfr width-sweep-act
 

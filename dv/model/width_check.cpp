@@ -430,7 +430,9 @@ int act_sweep(const std::vector<int>& entries, const std::vector<int>& fractions
     params.lut_entries = lut_entries;
     params.mem_depth = mem_depth;
     const int full_fraction = 15 - log2_exact(params.lut_entries);
-    std::printf("LUT_ENTRIES %d, MEM_DEPTH %d\n", params.lut_entries, params.mem_depth);
+    const int specified_fraction = hmp::lut_fraction_bits(params);
+    std::printf("LUT_ENTRIES %d, MEM_DEPTH %d, specified fraction %d bits\n", params.lut_entries, params.mem_depth,
+                specified_fraction);
     for (const char* pa_name : {"default", "strong"}) {
       hmp::PaModel pa(pa_name);
       pa.set_reference_rms(drive_rms);
@@ -443,10 +445,10 @@ int act_sweep(const std::vector<int>& entries, const std::vector<int>& fractions
       // the copied arithmetic against the model at the specified widths
       const hmp::LutBank specified = entry_bank(params, fit.coefficients, hmp::kLutWidth);
       const hmp::ActResult model = hmp::run_actuator(params, stage2, specified, true, hmp::kUnityGain, {});
-      const std::vector<Iq> copied = actuate(params, specified, stage2, hmp::kLutWidth, hmp::kLutFractionBits);
+      const std::vector<Iq> copied = actuate(params, specified, stage2, hmp::kLutWidth, specified_fraction);
       if (copied != model.v || specified != fit.bank) {
         std::printf("FAIL: the sweep's actuator at %d-bit entries and a %d-bit fraction differs from the model\n",
-                    hmp::kLutWidth, hmp::kLutFractionBits);
+                    hmp::kLutWidth, specified_fraction);
         return 1;
       }
 
@@ -474,21 +476,21 @@ int act_sweep(const std::vector<int>& entries, const std::vector<int>& fractions
         }
       }
       if (!grid) {
-        points.emplace_back(hmp::kLutWidth, hmp::kLutFractionBits);
+        points.emplace_back(hmp::kLutWidth, specified_fraction);
       }
       for (const auto& [entry, fraction] : points) {
         const hmp::LutBank bank = entry_bank(params, fit.coefficients, entry);
         const double aclr = pa_aclr(pa, actuate(params, bank, stage2, entry, std::min(fraction, full_fraction)),
                                     std::string("pa_") + pa_name);
         const bool holds = without - aclr >= kImprovementTarget && aclr - ideal <= kDoubleMargin;
-        const bool specified = entry == hmp::kLutWidth && fraction == hmp::kLutFractionBits;
+        const bool specified = entry == hmp::kLutWidth && fraction == specified_fraction;
         std::printf("%6d %9d %9.2f %12.2f %10.2f  %s%s\n", entry, fraction, aclr, without - aclr, aclr - ideal,
                     holds ? "yes" : "no", specified ? "  (specified)" : "");
         std::fflush(stdout);
         if (specified && !holds) {
           std::printf("FAIL: the specified widths (%d-bit entries, %d-bit fraction) miss the target with its margin on "
                       "PA %s\n",
-                      hmp::kLutWidth, hmp::kLutFractionBits, pa_name);
+                      hmp::kLutWidth, specified_fraction, pa_name);
           ok = false;
         }
       }
