@@ -231,35 +231,38 @@ Predistorter
 ------------
 
 Each lane has an index unit, ``hmp_dpd_index``, that computes only what the
-lookup needs. By the specification ``r >> (s - 4)`` is the square root of the
-power with its low ``2 (s - 4)`` bits dropped, so the unit forms the power in
+lookup needs. By the specification ``r >> (s - F)`` is the square root of the
+power with its low ``2 (s - F)`` bits dropped, so the unit forms the power in
 one clock, from folded squares of the ones' complement of each component
 with the missing ``2c + 1`` added as a row, and resolves the
-``log2(LUT_ENTRIES) + 4`` root bits over four clocks, two or three a clock. A
+``log2(LUT_ENTRIES) + F`` root bits over four clocks, two or three a clock. A
 power of ``2^30`` or more lies past the last grid point and is flagged rather
 than rooted. The last root stage clamps, forms the even-bank and odd-bank
 addresses and registers the weight of the odd entry. ``hmp_magnitude``, the
 exact magnitude of the Gram unit and the LUT build, is not used here.
 
-The interpolation always starts from the even entry. With ``e`` and ``o`` the
-entries read from the even and odd banks, ``Lint = e + round((o - e) w, 4)``,
-where the weight ``w`` is ``f`` for an even index and ``16 - f`` for an odd
-one. Both forms give the specified value exactly, because they differ by a
-multiple of 16 before the rounding, so the two entries never change places
-and no order multiplexer follows the read. At the clamp the index is the last
-(odd) entry with weight 16. The difference ``d = o - e`` is split as
-``d = 16 dH + dL``, and ``round(d w, 4) = dH w + floor((dL w + 8) / 16)``. The
-lookup stage forms the second term from four bits, so the next stage adds
-whole rows (the base, that term and ``dH`` shifted once for each set bit of
-``w``) without rounding. A weight of 16 has no other bit set, so its row
-shares the multiplexer of the row for 8.
+The fraction has ``F = max(4, s - 6)`` bits (``lut_fraction_bits`` in
+``hmp_pkg``), 5 at 16 entries and 4 at 32 and 64. The interpolation always
+starts from the even entry. With ``e`` and ``o`` the entries read from the
+even and odd banks, ``Lint = e + round((o - e) w, F)``, where the weight ``w``
+is ``f`` for an even index and ``2^F - f`` for an odd one. Both forms give the
+specified value exactly, because they differ by a multiple of ``2^F`` before
+the rounding, so the two entries never change places and no order
+multiplexer follows the read. At the clamp the index is the last (odd) entry
+with weight ``2^F``. The difference ``d = o - e`` is split as
+``d = 2^F dH + dL``, and
+``round(d w, F) = dH w + floor((dL w + 2^(F-1)) / 2^F)``. The lookup stage
+forms the second term from the ``F`` low bits, so the next stage adds whole
+rows (the base, that term and ``dH`` shifted once for each set bit of ``w``)
+without rounding. A weight of ``2^F`` has no other bit set, so its row shares
+the multiplexer of the row for ``2^(F-1)``.
 
 The diagonal branch 0 and the cross terms both multiply ``x(n)``, so the rows
 of ``Lint_0`` and of every cross-term value go into one carry-save tree
 (``hmp_dpd_csa``) whose sum is the gain of ``x(n)``. In the default build
 that tree takes 30 rows, so its sum and carry words are registered before any
 carry is propagated. The other diagonal values are summed in trees of
-six rows and completed in the same clock. A lane has M complex products
+``F + 2`` rows and completed in the same clock. A lane has M complex products
 of three multipliers, ``k1 = a (c + d)``, ``k2 = d (a + b)`` and ``k3 = c (b - a)`` for
 ``x = a + jb`` and ``L = c + jd``, so ``re = k1 - k2`` and ``im = k1 + k3``.
 In this form only one product needs the sum of two gain components. For the

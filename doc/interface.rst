@@ -327,16 +327,17 @@ Each branch *b* from 0 to 2M-1 has LUT_ENTRIES complex entries ``L_b[i]``,
 signed 14-bit I and Q with 12 fractional bits, so a component lies from -2 to
 just below 2. Entry *i* belongs to the magnitude ``i S`` with ``S = 2^s`` and
 ``s = 15 - log2(LUT_ENTRIES)``. The interpolated value for magnitude *r* uses
-a 4-bit fraction:
+a fraction of ``F = max(4, s - 6)`` bits, which is 5 bits at 16 entries and
+4 bits at 32 and 64 entries:
 
 * ``rc = min(r, (LUT_ENTRIES - 1) S)``,
-* ``i = min(rc >> s, LUT_ENTRIES - 2)`` and ``f = (rc - i S) >> (s - 4)``,
-  from 0 to 16,
-* ``Lint_b(r) = L_b[i] + round((L_b[i+1] - L_b[i]) f, 4)`` per component.
+* ``i = min(rc >> s, LUT_ENTRIES - 2)`` and ``f = (rc - i S) >> (s - F)``,
+  from 0 to ``2^F``,
+* ``Lint_b(r) = L_b[i] + round((L_b[i+1] - L_b[i]) f, F)`` per component.
 
 ``Lint_b(r)`` lies between ``L_b[i]`` and ``L_b[i+1]``, so it is a 14-bit
-value. Only ``r >> (s - 4)`` enters the lookup, and it equals
-``floor(sqrt(floor((x_I^2 + x_Q^2) / 4^(s-4))))``.
+value. Only ``r >> (s - F)`` enters the lookup, and it equals
+``floor(sqrt(floor((x_I^2 + x_Q^2) / 4^(s-F))))``.
 
 Branches 0 to M-1 are the diagonal branches and M to 2M-1 the cross-term
 branches. The branch sum is

@@ -24,7 +24,7 @@ module hmp_dpd_act #(
   // lut grid
   localparam int unsigned INDEX_WIDTH = $clog2(LUT_ENTRIES);
   localparam int unsigned HALF_INDEX_WIDTH = INDEX_WIDTH - 1;
-  localparam int unsigned FRACTION_BITS = LUT_FRACTION_BITS;
+  localparam int unsigned FRACTION_BITS = lut_fraction_bits(LUT_ENTRIES);
   localparam int unsigned WEIGHT_WIDTH = FRACTION_BITS + 1;
   localparam int unsigned ENTRY_WIDTH = 2 * LUT_WIDTH;
 

@@ -2,7 +2,7 @@ module hmp_dpd_index #(
     parameter int unsigned LUT_ENTRIES = 32,
     localparam int unsigned INDEX_WIDTH = $clog2(LUT_ENTRIES),
     localparam int unsigned HALF_INDEX_WIDTH = INDEX_WIDTH - 1,
-    localparam int unsigned WEIGHT_WIDTH = hmp_pkg::LUT_FRACTION_BITS + 1,
+    localparam int unsigned WEIGHT_WIDTH = hmp_pkg::lut_fraction_bits(LUT_ENTRIES) + 1,
     localparam int unsigned LATENCY = 5
 ) (
     input logic clk,
@@ -16,9 +16,9 @@ module hmp_dpd_index #(
 
   import hmp_pkg::*;
 
-  // Only r >> (s - 4) is needed, the root of the power without its low 2 (s - 4) bits.
+  // Only r >> (s - F) is needed, the root of the power without its low 2 (s - F) bits.
   // A power of 2^30 or more lies past the last grid point, so only bits below 30 are rooted.
-  localparam int unsigned FRACTION_BITS = LUT_FRACTION_BITS;
+  localparam int unsigned FRACTION_BITS = lut_fraction_bits(LUT_ENTRIES);
   localparam int unsigned ROOT_WIDTH = INDEX_WIDTH + FRACTION_BITS;
   localparam int unsigned RADICAND_WIDTH = 2 * ROOT_WIDTH;
   localparam int unsigned POWER_WORD_WIDTH = 2 * SAMPLE_WIDTH;

@@ -14,7 +14,7 @@ package hmp_pkg;
   localparam int unsigned GAIN_FRAC = 14;
   localparam int unsigned LUT_WIDTH = 14;
   localparam int unsigned LUT_FRAC = 12;
-  localparam int unsigned LUT_FRACTION_BITS = 4;
+  localparam int unsigned LUT_MIN_FRACTION_BITS = 4;
   localparam int unsigned TRIG_FRAC = 15;
   localparam int unsigned COEF_WIDTH = 18;
   localparam int unsigned COEF_FRAC = 17;
@@ -230,6 +230,13 @@ package hmp_pkg;
     sample_t q;
     sample_t i;
   } iq_t;
+
+  // interpolation fraction, max(4, s - 6) bits for the grid step 2^s
+  function automatic int unsigned lut_fraction_bits(int unsigned entries);
+    int unsigned step_log2;
+    step_log2 = SAMPLE_WIDTH - 1 - $clog2(entries);
+    return (step_log2 > LUT_MIN_FRACTION_BITS + 6) ? step_log2 - 6 : LUT_MIN_FRACTION_BITS;
+  endfunction
 
   function automatic int unsigned log2_ceil(int unsigned value);
     int unsigned bits = 0;

@@ -35,9 +35,10 @@ These work on main and are covered by the tests:
   amplitudes, and whole-table commits.
 - A predistorter with 2M branches (diagonal and cross-term), latch LUT banks
   of 14-bit entries with a hitless swap between two pairs, linear
-  interpolation with a 4-bit fraction, one complex product with `x(n)` per
-  lane shared by the first diagonal branch and the cross terms, output gain,
-  rounding, saturation and bypass at constant latency.
+  interpolation with a fraction of 5 bits at 16 entries and 4 bits at 32 and
+  64, one complex product with `x(n)` per lane shared by the first diagonal
+  branch and the cross terms, output gain, rounding, saturation and bypass at
+  constant latency.
 - An output guard with power and peak trips, a gain ramp to mute that a
   RELEASE turns around without a step, firmware mute and a 32-bin power
   histogram from the CFR or DAC output.
