@@ -1038,8 +1038,8 @@ keep attribute, because synthesis splits a wider register into bits that lose
 the attribute and merges the copies again. The run on the transmit path before
 the duplication gave -68.05 ns on the carrier filter select.
 
-The predistorter needs no such copies. Its fraction is a five-bit weight per
-window position that gates adder rows, where it used to drive the slope
+The predistorter needs no such copies. Its fraction is a weight of ``F + 1``
+bits per window position that gates adder rows, where it used to drive the slope
 multipliers of several branches (the -7.58 ns path of the previous
 ``make synth``), and its index registers drive the read ports of their
 position directly.
