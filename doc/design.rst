@@ -629,11 +629,23 @@ by high and low by low, the low pieces unsigned), so the lanes accumulate a
 whole dot product exactly and ``hmp_solve_path`` combines them once per group
 into an 80-bit value in two stages. A shifter then rounds and saturates the
 result into its word, and flags a coefficient that does not fit its 32-bit
-field for the COEF_RANGE check. Vector operands take a window of 33 bits at the block
+field for the COEF_RANGE check. The shift direction and amount are formed in
+the second combine stage, so the shifter sees only registers. A left shift
+overflows when any bit that it moves into the sign position differs from the
+sign, which a mask of the top bits shows without shifting the value back. The
+range is decided from the high bits of the shifted value and the carry that
+the rounding bias would take out of its low bits, so the flag does not wait
+for the rounding add. The saturated value and the flag are registered before
+the length of the value is taken for the block exponents and before the flag
+reaches the reject. Vector operands take a window of 33 bits at the block
 exponent of the vector, tracked from the lengths of the values written. A
 group ends with an injected product by one, which adds the matrix or vector
 term of the recurrence, so no separate adder is needed. Passes that depend on
 the previous one wait until no group is in flight.
+
+A pivot is normalized by the same shifter. It enters the first combine stage
+in place of the lane sums, which is free because the solve asks for it only
+when no group is in flight, and its result comes back four clocks later.
 
 The reciprocal unit ``hmp_recip`` seeds ``1 / D'`` from a 16-entry table and
 runs three Newton steps on its own 18 by 18 multiplier, four pieces per
@@ -645,7 +657,7 @@ below 2^-4.6, and each Newton step squares the error, so three steps reach
 2^-37, beyond the truncation of the 32-bit steps. The result stays within one
 LSB of ``1 / D'`` at 30 fractional bits, as with the 64-entry 10-bit table it
 replaced, while a table of eight entries leaves 2^-32 after three steps and
-misses that by a fraction of an LSB. The default build solves in 23,067
+misses that by a fraction of an LSB. The default build solves in 23,354
 clocks against the budget of 40,000 (solve unit testbench).
 An abort clears every pipeline flag in the clock it is seen and answers in
 the next clock.

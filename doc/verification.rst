@@ -591,7 +591,6 @@ rtl/hmp_adapt_seq.sv ``assign iter_total =`` branch                             
 rtl/hmp_adapt_seq.sv ``default: state_next = SEQ_IDLE;`` line                       state register holds named states only
 rtl/hmp_regs.sv ``default: commit_state_q <= COMMIT_IDLE;`` line                    state register holds named states only
 rtl/hmp_align.sv:360 line                                                           state register holds named states only
-rtl/hmp_solve.sv ``if (result_valid) begin`` branch                                 fixed one-cycle normalize latency
 rtl/hmp_recip.sv ``estimate_q <= (|scaled_estimate[PRODUCT-1:MANT])`` branch        Newton step stays below 1
 rtl/hmp_recip.sv ``right_q <= OPERAND'((|scaled_estimate[PRODUCT-1:MANT])`` branch  Newton step stays below 1
 rtl/hmp_cfr_stage.sv module                                                         no statements
@@ -633,9 +632,6 @@ The reasons in full:
   commit and alignment state machines catches an encoding that reset and
   every assignment exclude. The register checker asserts it for the commit
   state.
-* Fixed one-cycle normalize latency. The normalized pivot leaves the shifter
-  of ``hmp_solve_path`` in the cycle after NORMALIZE, so NORMALIZE_WAIT never
-  waits a second cycle.
 * Newton step stays below 1. For a mantissa *m* in [1, 2) the step
   ``x (2 - m x)`` equals ``1/m - m (x - 1/m)^2``, so it never exceeds ``1/m``,
   and the truncation of ``m x`` to 32 fractional bits adds less than 2^-32.
@@ -674,9 +670,9 @@ hmp_align      The phase rules: an abort is acknowledged within 64 cycles, a don
 hmp_gram       The phase rules, and the array and the Gram RAM serve exactly the   k-induction, 12     51 s
                running phase's client. A start is answered within the
                accumulation bound below (159,897 cycles here).
-hmp_solve      The phase rules. The induction helpers fix a group's result at      k-induction, 12     52 s
-               ``RAM_READ_LATENCY + MAC_LATENCY + 5`` cycles after its last
-               product (a pivot one cycle earlier) and equate the outstanding
+hmp_solve      The phase rules. The induction helpers fix a group's result at      k-induction, 16     53 s
+               ``RAM_READ_LATENCY + MAC_LATENCY + 6`` cycles after its last
+               product (a pivot two cycles earlier) and equate the outstanding
                count with the groups in flight.
 hmp_lutgen     The phase rules, and a build start is answered by done, reject or   k-induction, 12     17 s
                abort acknowledge within ``7 MEM_DEPTH LUT_ENTRIES + 23`` cycles

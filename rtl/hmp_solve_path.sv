@@ -35,7 +35,6 @@ module hmp_solve_path
   localparam int unsigned SUM_WIDTH = ACC_WIDTH + 1;
   localparam int unsigned LOW_WIDTH = 32;
   localparam int unsigned HIGH_WIDTH = WIDE_WIDTH - LOW_WIDTH;
-  localparam int unsigned ROUND_WIDTH = WIDE_WIDTH + 1;
   localparam logic signed [MANT_WIDTH-1:0] ONE = MANT_WIDTH'(1) << MANT_FRAC;
   localparam logic signed [MANT_WIDTH-1:0] UNIT15 = MANT_WIDTH'(1) << MU_FRAC;
 
@@ -67,24 +66,31 @@ module hmp_solve_path
 
   // combine
   logic combine1_valid_q;
+  logic combine1_norm_q;
+  post_t norm_post;
   post_t combine1_post_q;
   logic signed [SUM_WIDTH-1:0] middle_q[2];
   wide_t outer_q[2];
   logic combine2_valid_q;
   post_t combine2_post_q;
+  logic combine2_left_q;
+  logic [SHIFT_WIDTH-1:0] combine2_amount_q;
   wide_t value_q[2];
 
   // result shift
-  logic shift_valid;
-  post_t shift_post;
-  wide_t shift_in[2];
   logic shift_valid_q;
   post_t shift_post_q;
   wide_t shifted_q[2];
   logic [1:0] overflow_q;
-  field_t result_field[2];
+  field_t saturated[2];
+  logic [1:0] fits;
+
+  // saturated result
+  logic result_valid_q;
+  post_t result_post_q;
+  field_t result_field_q[2];
+  logic result_unfit_q;
   logic [LENGTH_WIDTH-1:0] result_lengths[2];
-  logic [1:0] result_fits;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -238,11 +244,23 @@ module hmp_solve_path
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       combine1_valid_q <= 1'b0;
+      combine1_norm_q  <= 1'b0;
       combine2_valid_q <= 1'b0;
     end else begin
       combine1_valid_q <= mac_tag_q[MAC_LATENCY-1].valid && mac_tag_q[MAC_LATENCY-1].last;
-      combine2_valid_q <= combine1_valid_q;
+      combine1_norm_q  <= norm_valid;
+      combine2_valid_q <= combine1_valid_q || combine1_norm_q;
     end
+  end
+
+  // A pivot to normalize enters in place of the lane sums. The solve asks for it only when no
+  // group is in flight, and the shifter then sees registered operands alone.
+  always_comb begin
+    norm_post = '0;
+    norm_post.shift = norm_shift;
+    norm_post.width = WIDTH_MATRIX;
+    norm_post.floor = 1'b1;
+    norm_post.dest = DEST_NORM;
   end
 
   always_ff @(posedge clk) begin
@@ -252,14 +270,25 @@ module hmp_solve_path
       lane_sum[0][lane] = mac.acc_re[lane];
       lane_sum[1][lane] = mac.acc_im[lane];
     end
-    combine1_post_q <= mac_tag_q[MAC_LATENCY-1].post;
+    combine1_post_q <= norm_valid ? norm_post : mac_tag_q[MAC_LATENCY-1].post;
     for (int part = 0; part < 2; part++) begin
-      middle_q[part] <= SUM_WIDTH'(lane_sum[part][1]) + SUM_WIDTH'(lane_sum[part][2]);
       outer_high = lane_sum[part][0] + ACC_WIDTH'(signed'(lane_sum[part][3][ACC_WIDTH-1:LOW_WIDTH]));
-      outer_q[part] <= {HIGH_WIDTH'(outer_high), lane_sum[part][3][LOW_WIDTH-1:0]};
+      if (norm_valid) begin
+        middle_q[part] <= '0;
+        outer_q[part]  <= (part == 0) ? norm_value : '0;
+      end else begin
+        middle_q[part] <= SUM_WIDTH'(lane_sum[part][1]) + SUM_WIDTH'(lane_sum[part][2]);
+        outer_q[part]  <= {HIGH_WIDTH'(outer_high), lane_sum[part][3][LOW_WIDTH-1:0]};
+      end
     end
 
     combine2_post_q <= combine1_post_q;
+    combine2_left_q <= $signed(combine1_post_q.shift) <= 0;
+    if ($signed(combine1_post_q.shift) > 0) begin
+      combine2_amount_q <= combine1_post_q.shift - SHIFT_WIDTH'(1);
+    end else begin
+      combine2_amount_q <= SHIFT_WIDTH'(1) - combine1_post_q.shift;
+    end
     for (int part = 0; part < 2; part++) begin
       value_q[part] <= outer_q[part] + (WIDE_WIDTH'(middle_q[part]) <<< PIECE_WIDTH);
     end
@@ -272,91 +301,135 @@ module hmp_solve_path
   assign pivot_valid = combine2_valid_q && (combine2_post_q.dest == DEST_PIVOT);
   assign pivot_value = value_q[0];
 
-  always_comb begin
-    shift_valid = combine2_valid_q && (combine2_post_q.dest != DEST_PIVOT);
-    shift_post  = combine2_post_q;
-    shift_in[0] = value_q[0];
-    shift_in[1] = value_q[1];
-    if (norm_valid) begin
-      shift_valid = 1'b1;
-      shift_post = '0;
-      shift_post.shift = norm_shift;
-      shift_post.width = WIDTH_MATRIX;
-      shift_post.floor = 1'b1;
-      shift_post.dest = DEST_NORM;
-      shift_in[0] = norm_value;
-      shift_in[1] = '0;
-    end
-  end
-
   // shift right by k - 1, or left by 1 - k, ahead of the rounding step
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       shift_valid_q <= 1'b0;
     end else begin
-      shift_valid_q <= shift_valid;
+      shift_valid_q <= combine2_valid_q && (combine2_post_q.dest != DEST_PIVOT);
     end
   end
 
+  // A left shift overflows when a bit that it moves into the sign differs from the sign, so
+  // the flag is taken from a mask of the top bits instead of shifting the value back.
+  function automatic logic left_overflow(wide_t value, logic [SHIFT_WIDTH-1:0] amount);
+    logic [WIDE_WIDTH-2:0] differs;
+    logic [WIDE_WIDTH-2:0] moved;
+    differs = value[WIDE_WIDTH-2:0] ^ {(WIDE_WIDTH - 1) {value[WIDE_WIDTH-1]}};
+    moved   = ~({(WIDE_WIDTH - 1) {1'b1}} >> amount);
+    if (amount >= SHIFT_WIDTH'(WIDE_WIDTH)) begin
+      return value != '0;
+    end
+    return |(differs & moved);
+  endfunction
+
   always_ff @(posedge clk) begin
-    shift_post_q <= shift_post;
+    shift_post_q <= combine2_post_q;
     for (int part = 0; part < 2; part++) begin
-      if ($signed(shift_post.shift) > 0) begin
-        shifted_q[part]  <= shift_in[part] >>> (shift_post.shift - 1);
+      if (!combine2_left_q) begin
+        shifted_q[part]  <= value_q[part] >>> combine2_amount_q;
         overflow_q[part] <= 1'b0;
       end else begin
-        shifted_q[part] <= shift_in[part] <<< (1 - shift_post.shift);
-        overflow_q[part] <= ((shift_in[part] <<< (1 - shift_post.shift)) >>> (1 - shift_post.shift))
-            != shift_in[part];
+        shifted_q[part]  <= value_q[part] <<< combine2_amount_q;
+        overflow_q[part] <= left_overflow(value_q[part], combine2_amount_q);
       end
     end
   end
 
   // round half up or floor, then saturate to the field
   for (genvar part = 0; part < 2; part++) begin : g_result
-    logic signed [ROUND_WIDTH-1:0] biased;
-    logic signed [WIDE_WIDTH-1:0] rounded;
+    logic [FIELD_WIDTH-1:0] rounded;
     logic signed [WIDE_WIDTH-1:0] limit;
-    logic fits;
+    logic bias;
+    logic range_fits;
 
-    assign biased  = ROUND_WIDTH'(shifted_q[part]) + ROUND_WIDTH'(!shift_post_q.floor);
-    assign rounded = WIDE_WIDTH'(biased >>> 1);
+    assign bias = !shift_post_q.floor;
+    assign rounded = shifted_q[part][FIELD_WIDTH:1] + FIELD_WIDTH'(bias && shifted_q[part][0]);
 
+    // The range is decided from the shifted value and the bias, not from the rounded sum,
+    // so the compare does not wait for the carry of the wide add. Out of range, the sign of
+    // the rounded value is that of the shifted value.
     always_comb begin
       case (shift_post_q.width)
-        WIDTH_VECTOR: limit = WIDE_WIDTH'(1) <<< (FIELD_WIDTH - 1);
-        WIDTH_COEF: limit = WIDE_WIDTH'(1) <<< (COEF_FIELD_WIDTH - 1);
-        default: limit = WIDE_WIDTH'(1) <<< (MANT_WIDTH - 1);
+        WIDTH_VECTOR: begin
+          limit = WIDE_WIDTH'(1) <<< (FIELD_WIDTH - 1);
+          range_fits = rounded_fits(shifted_q[part], bias, FIELD_WIDTH);
+        end
+        WIDTH_COEF: begin
+          limit = WIDE_WIDTH'(1) <<< (COEF_FIELD_WIDTH - 1);
+          range_fits = rounded_fits(shifted_q[part], bias, COEF_FIELD_WIDTH);
+        end
+        default: begin
+          limit = WIDE_WIDTH'(1) <<< (MANT_WIDTH - 1);
+          range_fits = rounded_fits(shifted_q[part], bias, MANT_WIDTH);
+        end
       endcase
-      fits = !overflow_q[part] && (rounded < limit) && (rounded >= -limit);
-      if (fits) begin
-        result_field[part] = FIELD_WIDTH'(rounded);
-      end else if (overflow_q[part] ? shifted_q[part][WIDE_WIDTH-1] : rounded[WIDE_WIDTH-1]) begin
-        result_field[part] = FIELD_WIDTH'(-limit);
+      fits[part] = !overflow_q[part] && range_fits;
+      if (fits[part]) begin
+        saturated[part] = rounded;
+      end else if (shifted_q[part][WIDE_WIDTH-1]) begin
+        saturated[part] = FIELD_WIDTH'(-limit);
       end else begin
-        result_field[part] = FIELD_WIDTH'(limit - 1);
+        saturated[part] = FIELD_WIDTH'(limit - 1);
       end
     end
-
-    assign result_lengths[part] = length_of(result_field[part]);
-    assign result_fits[part] = fits;
   end
 
-  assign result_unfit = (shift_post_q.width == WIDTH_COEF) && !(&result_fits);
+  // (value + bias) >>> 1 fits width bits when the bits from width up are a sign extension,
+  // or with a carry out of the low bits, when the bits above width are all ones
+  function automatic logic rounded_fits(wide_t value, logic bias, int width);
+    logic low_ones;
+    logic high_equal;
+    logic high_ones;
+    low_ones   = 1'b1;
+    high_equal = 1'b1;
+    high_ones  = 1'b1;
+    for (int bit_index = 0; bit_index < WIDE_WIDTH; bit_index++) begin
+      if (bit_index < width) begin
+        low_ones = low_ones && value[bit_index];
+      end else begin
+        high_equal = high_equal && (value[bit_index] == value[WIDE_WIDTH-1]);
+      end
+      if (bit_index > width) begin
+        high_ones = high_ones && value[bit_index];
+      end
+    end
+    return (bias && low_ones) ? high_ones : high_equal;
+  endfunction
 
-  assign result_valid = shift_valid_q;
-  assign result_post = shift_post_q;
+  // The saturated value is registered before its length and range flag are used, because
+  // the rounding add, the range compare and the length tracking do not fit one clock.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= shift_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    result_post_q  <= shift_post_q;
+    result_field_q <= saturated;
+    result_unfit_q <= (shift_post_q.width == WIDTH_COEF) && !(&fits);
+  end
+
+  assign result_lengths[0] = length_of(result_field_q[0]);
+  assign result_lengths[1] = length_of(result_field_q[1]);
+
+  assign result_unfit = result_unfit_q;
+  assign result_valid = result_valid_q;
+  assign result_post = result_post_q;
   assign result_length = (result_lengths[0] > result_lengths[1]) ? result_lengths[0] : result_lengths[1];
 
   always_comb begin
-    if (shift_post_q.width == WIDTH_COEF) begin
+    if (result_post_q.width == WIDTH_COEF) begin
       result_wdata = {
         COEF_FIELD_WIDTH'(0),
-        result_field[1][COEF_FIELD_WIDTH-1:0],
-        result_field[0][COEF_FIELD_WIDTH-1:0]
+        result_field_q[1][COEF_FIELD_WIDTH-1:0],
+        result_field_q[0][COEF_FIELD_WIDTH-1:0]
       };
     end else begin
-      result_wdata = {result_field[1], result_field[0]};
+      result_wdata = {result_field_q[1], result_field_q[0]};
     end
   end
 

@@ -65,9 +65,9 @@ module hmp_solve_fv #(
   );
 
   // The result path has no stall, so a group's result comes a fixed number of cycles after the
-  // slot of its last product, one cycle earlier for a pivot.
-  localparam int unsigned RESULT_LATENCY = RAM_READ_LATENCY + MAC_LATENCY + 5;
-  localparam int unsigned PIVOT_LATENCY = RESULT_LATENCY - 1;
+  // slot of its last product, two cycles earlier for a pivot.
+  localparam int unsigned RESULT_LATENCY = RAM_READ_LATENCY + MAC_LATENCY + 6;
+  localparam int unsigned PIVOT_LATENCY = RESULT_LATENCY - 2;
 
   logic [RESULT_LATENCY-1:0] group_q;
   logic [RESULT_LATENCY-1:0] pivot_q;

@@ -17,6 +17,9 @@ module hmp_solve_chk (
     input logic issue_valid,
     input logic issue_last,
     input logic combine_valid,
+    input logic norm_valid,
+    input logic tag_valid,
+    input logic tag_last,
     input logic range_fail
 );
 
@@ -100,6 +103,10 @@ module hmp_solve_chk (
       last_history[MAC_LATENCY-1]
   ));
 
+  // a pivot to normalize takes the combine stage only when no group result enters it
+  norm_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) norm_valid |-> !(tag_valid && tag_last));
+
 endmodule
 
 bind hmp_solve hmp_solve_chk u_solve_chk (
@@ -121,5 +128,8 @@ bind hmp_solve hmp_solve_chk u_solve_chk (
     .issue_valid(u_path.issue_q.valid),
     .issue_last(u_path.issue_q.last),
     .combine_valid(u_path.combine1_valid_q),
+    .norm_valid(u_path.norm_valid),
+    .tag_valid(u_path.mac_tag_q[hmp_pkg::MAC_LATENCY-1].valid),
+    .tag_last(u_path.mac_tag_q[hmp_pkg::MAC_LATENCY-1].last),
     .range_fail(range_fail_q)
 );
