@@ -612,6 +612,22 @@ output     ``c_ls`` with the exponents and prescales undone                    o
 update     ``c_new``, exact, from three products                               three per entry
 =========  ==================================================================  ==============
 
+Entry (*p*, *q*) with *p* <= *q* lies in word ``b_p + q - p``, where the
+word of the diagonal entry ``b_p`` steps by ``b_(p+1) = b_p + N - p``. The
+sequencer keeps ``b`` for its row, column and inner indices beside the
+indices and steps it with them, so no address is formed by a product.
+
+The unit is split into four modules. ``hmp_solve`` holds the sequencer, its
+loop indices and the phase handshake. ``hmp_solve_issue`` forms the product
+of each slot and drives the Gram RAM port. ``hmp_solve_exponent`` keeps the
+basis and cross exponents, the block lengths of the vectors and the pivot
+test. ``hmp_solve_path`` holds the operand, combine and result stages, and
+``hmp_recip`` the reciprocal. Registers that are loaded at a known event and
+then held run on gated clocks instead of enable multiplexers: LAMBDA,
+PIVOT_LOG2, MU and the prescales from the start of the phase, each basis
+exponent from its diagonal scan, the pivot before and after normalization,
+its plain diagonal and operand *a* of each product.
+
 The row exponent ``e_j`` is written to word 832 + *j* after the pivot test and
 read back into the exponent register ahead of each forward and solution pass,
 five clocks a pass, so the 32 row exponents need no flops of their own.
@@ -661,6 +677,24 @@ misses that by a fraction of an LSB. The default build solves in 23,354
 clocks against the budget of 40,000 (solve unit testbench).
 An abort clears every pipeline flag in the clock it is seen and answers in
 the next clock.
+
+The table gives the area of the unit from ``make unit-area UNIT=u_solve``
+(typical corner) at each step of the last audit.
+
+==========================================  =========  =======  =========  =======
+design                                      total      flops    muxes      logic
+                                            (mm²)      (mm²)    (mm²)      (mm²)
+==========================================  =========  =======  =========  =======
+before the audit                            0.273      0.096    0.023      0.154
+result register, shifter from registers     0.263      0.102    0.032      0.130
+stepped addresses, split into modules       0.261      0.104    0.030      0.126
+narrower array tags, gated holds            0.252      0.103    0.026      0.123
+==========================================  =========  =======  =========  =======
+
+At 0.252 mm² the unit is above its line of 0.18 mm², which is a ``make
+synth`` figure, and ``make synth`` has not been run on it. The operand,
+combine and result registers of ``hmp_solve_path`` and the reciprocal's own
+multiplier are the largest parts left.
 
 LUT build
 ---------

@@ -670,7 +670,7 @@ hmp_align      The phase rules: an abort is acknowledged within 64 cycles, a don
 hmp_gram       The phase rules, and the array and the Gram RAM serve exactly the   k-induction, 12     51 s
                running phase's client. A start is answered within the
                accumulation bound below (159,897 cycles here).
-hmp_solve      The phase rules. The induction helpers fix a group's result at      k-induction, 16     53 s
+hmp_solve      The phase rules. The induction helpers fix a group's result at      k-induction, 16     111 s
                ``RAM_READ_LATENCY + MAC_LATENCY + 6`` cycles after its last
                product (a pivot two cycles earlier) and equate the outstanding
                count with the groups in flight.

@@ -10,5 +10,7 @@ hmp_gram.sv
 hmp_solve_pkg.sv
 hmp_recip.sv
 hmp_solve_path.sv
+hmp_solve_issue.sv
+hmp_solve_exponent.sv
 hmp_solve.sv
 hmp_lutgen.sv

@@ -46,6 +46,8 @@ module hmp_solve_path
   logic [RAM_READ_LATENCY-1:0] a_slot_q;
   logic [RAM_READ_LATENCY-1:0] a_capture_q;
   product_t b_slot_q[RAM_READ_LATENCY];
+  logic a_clk;
+  logic reference_clk;
   logic [GRAM_DATA_WIDTH-1:0] a_raw_q;
 
   // operand stage
@@ -57,12 +59,12 @@ module hmp_solve_path
   mant_t b_re;
   mant_t b_im;
   mant_t loaded;
-  product_t issue_q;
+  issue_t issue_q;
   mant_t issue_a_re_q;
   mant_t issue_a_im_q;
   mant_t issue_b_re_q;
   mant_t issue_b_im_q;
-  product_t mac_tag_q[MAC_LATENCY];
+  tag_t mac_tag_q[MAC_LATENCY];
 
   // combine
   logic combine1_valid_q;
@@ -109,18 +111,25 @@ module hmp_solve_path
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      a_raw_q   <= '0;
-      reference <= '0;
-    end else begin
-      if (a_slot_q[RAM_READ_LATENCY-1]) begin
-        a_raw_q <= rdata;
-      end
-      if (a_capture_q[RAM_READ_LATENCY-1]) begin
-        reference <= rdata[FIELD_WIDTH+:MANT_WIDTH];
-      end
-    end
+  // operand a and the plain diagonal of the pivot, held on gated clocks
+  hmp_clock_gate u_a_gate (
+      .clk(clk),
+      .enable(a_slot_q[RAM_READ_LATENCY-1]),
+      .gated_clk(a_clk)
+  );
+
+  hmp_clock_gate u_reference_gate (
+      .clk(clk),
+      .enable(a_capture_q[RAM_READ_LATENCY-1]),
+      .gated_clk(reference_clk)
+  );
+
+  always_ff @(posedge a_clk) begin
+    a_raw_q <= rdata;
+  end
+
+  always_ff @(posedge reference_clk) begin
+    reference <= rdata[FIELD_WIDTH+:MANT_WIDTH];
   end
 
   // operand a
@@ -194,7 +203,11 @@ module hmp_solve_path
     if (!rst_n || flush) begin
       issue_q <= '0;
     end else begin
-      issue_q <= b_slot_q[RAM_READ_LATENCY-1];
+      issue_q.valid <= b_slot_q[RAM_READ_LATENCY-1].valid;
+      issue_q.first <= b_slot_q[RAM_READ_LATENCY-1].first;
+      issue_q.last <= b_slot_q[RAM_READ_LATENCY-1].last;
+      issue_q.op <= b_slot_q[RAM_READ_LATENCY-1].op;
+      issue_q.post <= b_slot_q[RAM_READ_LATENCY-1].post;
       issue_q.post.shift <= b_slot_q[RAM_READ_LATENCY-1].post.shift - SHIFT_WIDTH'(window);
     end
   end
@@ -233,7 +246,9 @@ module hmp_solve_path
         mac_tag_q[stage] <= '0;
       end
     end else begin
-      mac_tag_q[0] <= issue_q;
+      mac_tag_q[0].valid <= issue_q.valid;
+      mac_tag_q[0].last  <= issue_q.last;
+      mac_tag_q[0].post  <= issue_q.post;
       for (int stage = 1; stage < MAC_LATENCY; stage++) begin
         mac_tag_q[stage] <= mac_tag_q[stage-1];
       end
@@ -317,10 +332,7 @@ module hmp_solve_path
     logic [WIDE_WIDTH-2:0] moved;
     differs = value[WIDE_WIDTH-2:0] ^ {(WIDE_WIDTH - 1) {value[WIDE_WIDTH-1]}};
     moved   = ~({(WIDE_WIDTH - 1) {1'b1}} >> amount);
-    if (amount >= SHIFT_WIDTH'(WIDE_WIDTH)) begin
-      return value != '0;
-    end
-    return |(differs & moved);
+    return (amount >= SHIFT_WIDTH'(WIDE_WIDTH)) ? (value != '0) : |(differs & moved);
   endfunction
 
   always_ff @(posedge clk) begin

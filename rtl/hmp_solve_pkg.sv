@@ -11,6 +11,7 @@ package hmp_solve_pkg;
   localparam int unsigned LENGTH_WIDTH = 6;
   localparam int unsigned PIECE_WIDTH = 16;
   localparam int unsigned EXP_WIDTH = 5;
+  localparam int unsigned INDEX_WIDTH = 6;
 
   // work words of the Gram RAM
   localparam int unsigned CROSS_BASE = 528;
@@ -21,6 +22,36 @@ package hmp_solve_pkg;
   localparam int unsigned STAGE_LS_BASE = 768;
   localparam int unsigned STAGE_NEW_BASE = 800;
   localparam int unsigned ROW_EXP_BASE = 832;
+
+  typedef logic [INDEX_WIDTH-1:0] index_t;
+  typedef logic [hmp_pkg::GRAM_ADDR_WIDTH-1:0] addr_t;
+  typedef logic signed [SHIFT_WIDTH-1:0] shift_t;
+
+  typedef enum logic [4:0] {
+    IDLE,
+    SCAN_DIAG,
+    SCAN_CROSS,
+    SCALE,
+    SCALE_CROSS,
+    COLUMN,
+    PIVOT,
+    CHECK,
+    NORMALIZE,
+    NORMALIZE_WAIT,
+    RECIPROCAL,
+    DIAG_WRITE,
+    ROW,
+    EXPONENT,
+    FORWARD,
+    PSI,
+    BACK,
+    SOLUTION,
+    OUTPUT,
+    UPDATE,
+    DRAIN,
+    DONE,
+    REJECT
+  } state_e;
 
   typedef enum logic [1:0] {
     A_COMPLEX = 2'd0,
@@ -80,6 +111,21 @@ package hmp_solve_pkg;
     logic negate;
     post_t post;
   } product_t;
+
+  // what the array stages keep of a product
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    hmp_pkg::mac_op_e op;
+    post_t post;
+  } issue_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  last;
+    post_t post;
+  } tag_t;
 
   // bits needed by a two's complement value
   function automatic logic [LENGTH_WIDTH-1:0] length_of(logic signed [FIELD_WIDTH-1:0] value);
