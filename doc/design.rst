@@ -409,29 +409,52 @@ Alignment
 ---------
 
 ``hmp_align`` works on the two single-port capture RAMs in place and does its
-arithmetic on the shared array of ``hmp_gram``. Its own logic is the control,
-the correlation peak tracker, a small adder for the fit, the gain sums and the
-Horner steps, a restoring divider (``hmp_align_divider``, one quotient bit per
-clock) and the constant Farrow table (``hmp_align_farrow_pkg``). The array
-operands and the RAM ports are registered, so an issue or a read leaves the
-unit one clock after it is decided. The alignment runs as a fixed schedule of
-passes:
+arithmetic on the shared array of ``hmp_gram``. The top module holds the pass
+control, the RAM requests, the array issues and the write-back of filtered and
+scaled pairs. Three submodules hold the rest:
+
+====================  ========================================================
+module                contents
+====================  ========================================================
+``hmp_align_search``  envelope window, reference envelopes, correlation peak
+                      tracker and the integer delay
+``hmp_align_fit``     adder shared by the fit, the Horner steps and the gain
+                      sums, the restoring divider (``hmp_align_divider``, one
+                      quotient bit per clock), the fraction, range and gain
+                      results
+``hmp_align_farrow``  Farrow taps, the five-sample filter window, the filter
+                      geometry and the lane operands of the filter pass
+====================  ========================================================
+
+The constant Farrow table is ``hmp_align_farrow_pkg``. The array operands and
+the RAM ports are registered, so an issue or a read leaves the unit one clock
+after it is decided. The ``b`` and ``c`` operand registers are 16 and 14 bits
+wide, which holds every value the unit issues, and are sign-extended onto the
+18-bit array port. The alignment runs as a fixed schedule of passes:
 
 =======  ==================================================  ===============
 pass     work                                                cycles (4,096)
 =======  ==================================================  ===============
 search   17 passes of 8 lags, one word of each RAM a clock   17 x 2,006
-fit      parabolic vertex, one 17-step division              about 25
-taps     three Horner steps of all 8 taps                    39
+fit      parabolic vertex, one 17-step division              about 26
+taps     three Horner steps of all 8 taps                    42
 filter   Farrow filter, observation read and written         about 4,120
 sums     gain sums, both RAMs read                           about 2,060
 gain     two 17-step divisions                               about 45
 apply    gain, observation read and written                  about 4,110
-total                                                        44,482
+total                                                        44,463
 =======  ==================================================  ===============
 
-The total is the same for every capture of a length. It is 10,690 cycles for
-1,024 samples.
+The total is the same for every capture of a length. ``make unit-align``
+measures 44,463 cycles at 4,096 samples and 10,671 cycles for 1,024 samples.
+
+The shared adder takes its operation from a register that is decoded from the
+pass step one clock ahead, so the step counter drives only that register and
+not the 48-bit operand multiplexers. Every result of the adder therefore
+appears two clocks after its step, and the fit, the Horner rounds and the gain
+loads are placed one step later than the operands alone would need. The
+search window, the peak tracker, the taps and the filter window hold on
+clocks gated by their own update condition instead of enable multiplexers.
 
 Search. Each pass streams the reference pairs 32 to N/2-33 and, four words
 ahead, the observation words that the eight lags need. A pair of observation
@@ -462,6 +485,11 @@ with ``v conj(f)`` in lanes 0 and 1 and ``f conj(f)`` in lanes 2 and 3. The
 lane pairs are added in the unit's own adder before the divisions. The apply
 pass reads one word every other clock, multiplies both samples by the gain in
 lanes 0 and 1 and writes the rounded pair back in the clock between reads.
+
+The filter and apply passes share two rounding units, one per lane of the
+pair. Each takes the accumulator already shifted to one bit above its rounding
+point, adds the rounding bit on 18 bits and saturates from a check that the
+bits above are a sign extension, so no 48-bit adder or comparator is needed.
 
 Abort. An abort clears the RAM and array requests and every pending write on
 the clock it is seen and answers in the next clock, so no RAM or array access

@@ -577,7 +577,7 @@ rtl/hmp_dpd_act.sv ``if (branch < MEM_DEPTH) begin`` branch                     
 rtl/hmp_guard.sv ``if (&count[HIST_COUNT_WIDTH-1:1]) begin`` branch                 then-branch ends in a return
 rtl/hmp_cfr_cpg.sv function round_amplitude branch                                  then-branch ends in a return
 rtl/hmp_gram_basis.sv function basis_saturate branch                                then-branch ends in a return
-rtl/hmp_align.sv function round_sample branch                                       then-branch ends in a return
+rtl/hmp_align.sv function round_scaled branch                                       then-branch ends in a return
 rtl/hmp_chan_fir.sv ``for (int p = 1; p < PARTIALS; p++)`` line                     one partial sum in every build
 rtl/hmp_carrier_sum_tree.sv ``if (g * RADIX + k < COUNT) begin`` branch             every group full in every build
 rtl/hmp_interp.sv ``if (ODD != 0) begin`` branch                                    odd phase length in every build
@@ -590,7 +590,7 @@ rtl/hmp_adapt_seq.sv ``assign phase_total =`` branch                            
 rtl/hmp_adapt_seq.sv ``assign iter_total =`` branch                                 saturation after 2^32 - 1 cycles
 rtl/hmp_adapt_seq.sv ``default: state_next = SEQ_IDLE;`` line                       state register holds named states only
 rtl/hmp_regs.sv ``default: commit_state_q <= COMMIT_IDLE;`` line                    state register holds named states only
-rtl/hmp_align.sv:360 line                                                           state register holds named states only
+rtl/hmp_align.sv:317 line                                                           state register holds named states only
 rtl/hmp_recip.sv ``estimate_q <= (|scaled_estimate[PRODUCT-1:MANT])`` branch        Newton step stays below 1
 rtl/hmp_recip.sv ``right_q <= OPERAND'((|scaled_estimate[PRODUCT-1:MANT])`` branch  Newton step stays below 1
 rtl/hmp_cfr_stage.sv module                                                         no statements
@@ -727,7 +727,7 @@ hmp_lutgen    ``7 MEM_DEPTH LUT_ENTRIES + 23``                     247         9
 The alignment bound counts 17 search passes, each with its pipeline drain of
 ``RAM_READ_LATENCY + MAC_LATENCY + 3`` cycles, three divisions of 17 cycles, the three Farrow
 tap rounds, the filter, gain-sum and apply passes and their drains. The unit testbench measures
-44,459 cycles at the default capture length (``make unit-align``). A reject for a delay at the
+44,463 cycles at the default capture length (``make unit-align``). A reject for a delay at the
 end of the lag range comes earlier.
 
 The accumulation bound takes the longest window that any ``n_first`` and ``n_last`` give,

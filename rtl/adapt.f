@@ -2,6 +2,9 @@ hmp_adapt_seq.sv
 hmp_obs.sv
 hmp_align_farrow_pkg.sv
 hmp_align_divider.sv
+hmp_align_search.sv
+hmp_align_fit.sv
+hmp_align_farrow.sv
 hmp_align.sv
 hmp_adapt_mac.sv
 hmp_gram_basis.sv

@@ -28,9 +28,8 @@ module hmp_align
   localparam int unsigned TAP_CENTRE = 3;
   localparam int unsigned ALIGN_GAIN_FRAC = 12;
   localparam int unsigned SAMPLE_MAX = (1 << (SAMPLE_WIDTH - 1)) - 1;
-  localparam int unsigned GAIN_SHIFT = 3;
-  localparam int unsigned QUOTIENT_WIDTH = 17;
   localparam int unsigned FILTER_SHIFT = FARROW_COEF_FRAC - 1;
+  localparam int unsigned ROUND_WIDTH = SAMPLE_WIDTH + 2;
 
   // search geometry, eight lags a pass with the observation words a window ahead
   localparam int unsigned LAGS_PER_PASS = 2 * MAC_LANES;
@@ -42,20 +41,18 @@ module hmp_align
   localparam int unsigned SEARCH_READS = SEARCH_PAIRS + MAC_LANES;
   localparam int unsigned SEARCH_REF_FIRST = ALIGN_MAX_LAG / 2 - MAC_LANES;
   localparam int unsigned FILTER_READS = WORDS + TAP_PAIRS;
-  localparam int unsigned FILTER_WINDOW = TAP_PAIRS + 1;
   localparam int unsigned HORNER_UPDATE = MAC_LATENCY + 1;
+  localparam int unsigned TAP_ROUND = HORNER_UPDATE + FARROW_TAPS + 1;
   localparam int unsigned PIPE_DEPTH = RAM_READ_LATENCY + 1;
 
   typedef logic signed [LAG_WIDTH-1:0] lag_t;
 
   localparam lag_t MAX_LAG = lag_t'(ALIGN_MAX_LAG);
-  localparam lag_t CENTRE_LAG = lag_t'(TAP_CENTRE);
-  localparam lag_t TAIL_LAG = lag_t'(FARROW_TAPS - TAP_CENTRE);
 
   // micro-steps of the fit and the gain
-  localparam int unsigned FIT_WAIT = 4;
-  localparam int unsigned FIT_RANGE = 5;
-  localparam int unsigned GAIN_RE_WAIT = 3;
+  localparam int unsigned FIT_WAIT = 5;
+  localparam int unsigned FIT_RANGE = 6;
+  localparam int unsigned GAIN_RE_WAIT = 4;
   localparam int unsigned GAIN_IM_LOAD = 5;
   localparam int unsigned GAIN_IM_WAIT = 6;
   localparam int unsigned GAIN_END = 7;
@@ -63,6 +60,7 @@ module hmp_align
   typedef logic signed [POSITION_WIDTH-1:0] position_t;
   typedef logic signed [ACC_WIDTH-1:0] wide_t;
   typedef logic signed [TAP_WIDTH-1:0] tap_t;
+  typedef logic signed [ROUND_WIDTH-1:0] round_t;
 
   typedef enum logic [3:0] {
     STATE_IDLE,
@@ -76,54 +74,37 @@ module hmp_align
     STATE_APPLY
   } state_e;
 
-  typedef enum logic [2:0] {
-    ALU_FIT_NUM,
-    ALU_FIT_SUM,
-    ALU_FIT_DEN,
-    ALU_HORNER,
-    ALU_GAIN_DEN,
-    ALU_GAIN_RE,
-    ALU_GAIN_IM
-  } alu_e;
-
   state_e state;
   logic [STEP_WIDTH-1:0] step;
   logic [$clog2(PASSES)-1:0] pass;
   logic [1:0] order;
   logic acked;
 
-  // envelope measure without a square root, max + 3/8 min
-  function automatic logic [SAMPLE_WIDTH-1:0] measure(
-      input logic signed [SAMPLE_WIDTH-1:0] i_value, input logic signed [SAMPLE_WIDTH-1:0] q_value);
-    logic [SAMPLE_WIDTH-1:0] i_abs;
-    logic [SAMPLE_WIDTH-1:0] q_abs;
-    logic [SAMPLE_WIDTH-1:0] larger;
-    logic [SAMPLE_WIDTH-1:0] smaller;
-    i_abs   = i_value[SAMPLE_WIDTH-1] ? -i_value : i_value;
-    q_abs   = q_value[SAMPLE_WIDTH-1] ? -q_value : q_value;
-    larger  = (i_abs > q_abs) ? i_abs : q_abs;
-    smaller = (i_abs > q_abs) ? q_abs : i_abs;
-    return larger + (smaller >> 2) + (smaller >> 3);
-  endfunction
 
-  function automatic logic signed [SAMPLE_WIDTH-1:0] widen(
-      input logic signed [OBS_WIDTH-1:0] field);
-    return SAMPLE_WIDTH'(field);
-  endfunction
+  localparam logic signed [ROUND_WIDTH:0] ROUND_MAX = (ROUND_WIDTH + 1)'(SAMPLE_MAX);
 
   function automatic logic signed [MAC_WIDTH-1:0] operand(
       input logic signed [SAMPLE_WIDTH-1:0] value);
     return MAC_WIDTH'(value);
   endfunction
 
-  // round half up and saturate symmetrically, on the accumulator width
-  function automatic sample_t round_sample(input wide_t value, input int unsigned shift);
-    wide_t rounded;
-    rounded = (value + (wide_t'(1) <<< (shift - 1))) >>> shift;
-    if (rounded > wide_t'(SAMPLE_MAX)) begin
+  // Round half up and saturate symmetrically. The argument is the accumulator shifted right by
+  // one bit less than the rounding point, so only its low bits are added and the rest only
+  // decide the saturation.
+  function automatic sample_t round_scaled(input wide_t scaled);
+    logic fits;
+    logic signed [ROUND_WIDTH:0] widened;
+    logic signed [ROUND_WIDTH:0] rounded;
+    fits = (&scaled[ACC_WIDTH-1:ROUND_WIDTH-1]) || !(|scaled[ACC_WIDTH-1:ROUND_WIDTH-1]);
+    widened = (ROUND_WIDTH + 1)'(round_t'(scaled[ROUND_WIDTH-1:0]));
+    rounded = (widened + 1) >>> 1;
+    if (!fits) begin
+      return scaled[ACC_WIDTH-1] ? -sample_t'(SAMPLE_MAX) : sample_t'(SAMPLE_MAX);
+    end
+    if (rounded > ROUND_MAX) begin
       return sample_t'(SAMPLE_MAX);
     end
-    if (rounded < -wide_t'(SAMPLE_MAX)) begin
+    if (rounded < -ROUND_MAX) begin
       return -sample_t'(SAMPLE_MAX);
     end
     return sample_t'(rounded);
@@ -158,59 +139,44 @@ module hmp_align
   assign result_valid = result_pipe[MAC_LATENCY];
   assign result_lane  = lane_pipe[MAC_LATENCY];
 
-  // peak of the correlation
-  logic signed [LAG_WIDTH-1:0] scan_lag;
-  logic [CORR_WIDTH-1:0] scan_value;
+  // search results
+  logic [ENV_WIDTH-1:0] envelopes[WINDOW_ENVS];
+  logic [ENV_WIDTH-1:0] ref_envelopes[2];
+  logic signed [LAG_WIDTH-1:0] delay;
   logic [CORR_WIDTH-1:0] best_value;
   logic [CORR_WIDTH-1:0] left_value;
   logic [CORR_WIDTH-1:0] right_value;
-  logic [CORR_WIDTH-1:0] previous_value;
-  logic want_right;
+  logic ref_ready;
+  logic first_issue;
 
-  // fit, gain and horner arithmetic
-  alu_e alu_op;
-  wide_t alu_x;
-  wide_t alu_y;
-  logic alu_carry;
-  wide_t alu_sum;
-  wide_t sum;
-  logic [ACC_WIDTH-1:0] magnitude;
-  logic negative;
-  logic denominator_zero;
-  logic [2:0] horner_tap;
-  tap_t horner_coef;
-
-  // divider
-  logic dividend_load;
-  logic divisor_load;
-  logic [ACC_WIDTH-1:0] divisor_value;
-  logic divide_start;
+  // fit, horner and gain results
   logic divide_done;
-  logic [QUOTIENT_WIDTH-1:0] quotient;
-  logic [SAMPLE_WIDTH:0] rounded_quotient;
-
-  // fractional delay and filter geometry
+  logic tap_write;
+  logic [2:0] tap_index;
+  tap_t tap_value;
   logic [MU_WIDTH-1:0] mu;
   logic signed [LAG_WIDTH-1:0] base;
+
+  // filter geometry and window
   logic descending;
-  position_t first_sample;
   logic phase_skip;
   position_t first_word;
   tap_t taps[FARROW_TAPS];
-
-  // filter window and outputs
-  logic signed [OBS_WIDTH-1:0] window_i[FILTER_WINDOW];
-  logic signed [OBS_WIDTH-1:0] window_q[FILTER_WINDOW];
-  logic signed [OBS_WIDTH-1:0] hold_i;
-  logic signed [OBS_WIDTH-1:0] hold_q;
-  logic hold_valid;
   logic shifted;
+  logic hold_valid;
   logic [3:0] window_count;
   logic [1:0] window_phase;
+  logic signed [MAC_LANES-1:0][MAC_WIDTH-1:0] filter_a_re;
+  logic signed [MAC_LANES-1:0][MAC_WIDTH-1:0] filter_a_im;
+  logic signed [MAC_LANES-1:0][MAC_WIDTH-1:0] filter_b_re;
+  logic signed [MAC_LANES-1:0][MAC_WIDTH-1:0] filter_b_im;
+  logic signed [MAC_LANES-1:0][MAC_WIDTH-1:0] filter_c_re;
+  logic signed [MAC_LANES-1:0][MAC_WIDTH-1:0] filter_c_im;
+
+  // filter and apply outputs
   position_t read_word;
   position_t out_sample;
-  iq_t filter_sample;
-  iq_t apply_sample[2];
+  iq_t round_sample[2];
   iq_t first_half;
   logic out_valid;
   logic out_first;
@@ -223,16 +189,6 @@ module hmp_align
   logic pending;
   logic [WORD_BITS-1:0] pending_word;
   logic [WORD_BITS-1:0] apply_word;
-
-  // search window
-  logic [ENV_WIDTH-1:0] envelopes[WINDOW_ENVS];
-  logic [ENV_WIDTH-1:0] ref_envelopes[2];
-  logic ref_ready;
-  logic first_issue;
-
-  logic [1:0] tap_pair[MAC_LANES];
-  logic [2:0] tap_this[MAC_LANES];
-  logic [2:0] tap_next[MAC_LANES];
 
   logic quiet;
   logic abort_now;
@@ -289,7 +245,7 @@ module hmp_align
               if (pass != $bits(pass)'(PASSES - 1)) begin
                 state <= STATE_SEARCH;
                 pass  <= pass + 1'b1;
-              end else if (cfg.align_delay == -MAX_LAG || cfg.align_delay == MAX_LAG) begin
+              end else if (delay == -MAX_LAG || delay == MAX_LAG) begin
                 state <= STATE_IDLE;
                 phase.reject <= 1'b1;
                 phase.reason <= REJECT_ALIGN_RANGE;
@@ -313,7 +269,7 @@ module hmp_align
           end
           STATE_TAPS: begin
             step <= step + 1'b1;
-            if (step == STEP_WIDTH'(HORNER_UPDATE + FARROW_TAPS - 1)) begin
+            if (step == STEP_WIDTH'(TAP_ROUND - 1)) begin
               step  <= '0;
               order <= order - 1'b1;
               if (order == 2'd0) begin
@@ -440,44 +396,36 @@ module hmp_align
   assign ref_ram.write = 1'b0;
   assign ref_ram.wdata = '0;
 
-  // search window; the observation has 14-bit samples, so its measure keeps two more low bits
-  logic [SAMPLE_WIDTH-1:0] obs_measure[2];
-  logic [SAMPLE_WIDTH-1:0] ref_measure[2];
-  logic signed [OBS_WIDTH-1:0] obs_i[2];
-  logic signed [OBS_WIDTH-1:0] obs_q[2];
 
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      obs_i[k] = obs_data[IQ_WIDTH*k+:OBS_WIDTH];
-      obs_q[k] = obs_data[IQ_WIDTH*k+SAMPLE_WIDTH+:OBS_WIDTH];
-      obs_measure[k] = measure(widen(obs_i[k]), widen(obs_q[k]));
-      ref_measure[k] = measure(
-        ref_ram.rdata[IQ_WIDTH*k+:SAMPLE_WIDTH],
-        ref_ram.rdata[IQ_WIDTH*k+SAMPLE_WIDTH+:SAMPLE_WIDTH]
-      );
-    end
-  end
+  // correlation search
+  hmp_align_search #(
+      .LAG_WIDTH  (LAG_WIDTH),
+      .PASS_WIDTH ($bits(pass)),
+      .ENV_WIDTH  (ENV_WIDTH),
+      .CORR_WIDTH (CORR_WIDTH),
+      .WINDOW_ENVS(WINDOW_ENVS)
+  ) u_search (
+      .clk(clk),
+      .rst_n(rst_n),
+      .searching(state == STATE_SEARCH),
+      .scanning(state == STATE_SCAN),
+      .pass(pass),
+      .slot(step[2:0]),
+      .obs_arrive(obs_arrive),
+      .ref_arrive(ref_arrive),
+      .obs_data(obs_data),
+      .ref_data(ref_ram.rdata),
+      .acc_re(mac.acc_re),
+      .acc_im(mac.acc_im),
+      .envelopes(envelopes),
+      .ref_envelopes(ref_envelopes),
+      .delay(delay),
+      .best_value(best_value),
+      .left_value(left_value),
+      .right_value(right_value)
+  );
 
-  always_ff @(posedge clk) begin
-    if (state == STATE_SEARCH && obs_arrive) begin
-      for (int k = 0; k < WINDOW_ENVS - 2; k++) begin
-        envelopes[k] <= envelopes[k+2];
-      end
-      for (int k = 0; k < 2; k++) begin
-        envelopes[WINDOW_ENVS-2+k] <= obs_measure[k][ENV_WIDTH+1:2];
-      end
-    end
-    if (ref_arrive) begin
-      for (int k = 0; k < 2; k++) begin
-        ref_envelopes[k] <= ref_measure[k][ENV_WIDTH+3:4];
-      end
-    end
-  end
-
-  logic unused_measure;
-  assign unused_measure = ^{obs_measure[0][SAMPLE_WIDTH-1:ENV_WIDTH+2], obs_measure[0][1:0],
-                            obs_measure[1][SAMPLE_WIDTH-1:ENV_WIDTH+2], obs_measure[1][1:0],
-                            ref_measure[0][3:0], ref_measure[1][3:0]};
+  assign cfg.align_delay = delay;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort_now) begin
@@ -487,56 +435,82 @@ module hmp_align
     end
   end
 
-  // filter window, one element per cycle from alternate reads
-  always_ff @(posedge clk) begin
-    if (!rst_n || abort_now) begin
-      hold_valid <= 1'b0;
-      shifted <= 1'b0;
-      window_count <= '0;
-      window_phase <= '0;
-    end else begin
-      shifted <= 1'b0;
-      if (state == STATE_TAPS) begin
-        hold_valid   <= 1'b0;
-        window_count <= '0;
-        window_phase <= 2'd3;
-      end else if (state == STATE_FILTER && (obs_arrive || hold_valid)) begin
-        hold_valid <= obs_arrive;
-        shifted <= 1'b1;
-        window_phase <= window_phase + 1'b1;
-        if (window_count != 4'd8) begin
-          window_count <= window_count + 1'b1;
-        end
-      end
-    end
-  end
+  // parabolic fit, horner steps and gain
+  hmp_align_fit #(
+      .CAPTURE_LEN(CAPTURE_LEN),
+      .STEP_WIDTH(STEP_WIDTH),
+      .LAG_WIDTH(LAG_WIDTH),
+      .CORR_WIDTH(CORR_WIDTH),
+      .MU_WIDTH(MU_WIDTH),
+      .INDEX_WIDTH(INDEX_WIDTH),
+      .POSITION_WIDTH(POSITION_WIDTH),
+      .TAP_CENTRE(TAP_CENTRE),
+      .HORNER_UPDATE(HORNER_UPDATE),
+      .FIT_WAIT(FIT_WAIT),
+      .FIT_RANGE(FIT_RANGE),
+      .GAIN_RE_WAIT(GAIN_RE_WAIT),
+      .GAIN_IM_LOAD(GAIN_IM_LOAD)
+  ) u_fit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fitting(state == STATE_FIT),
+      .tapping(state == STATE_TAPS),
+      .gaining(state == STATE_GAIN),
+      .step(step),
+      .order(order),
+      .delay(delay),
+      .best_value(best_value),
+      .left_value(left_value),
+      .right_value(right_value),
+      .acc_re(mac.acc_re),
+      .acc_im(mac.acc_im),
+      .divide_done(divide_done),
+      .tap_write(tap_write),
+      .tap_index(tap_index),
+      .tap_value(tap_value),
+      .frac(cfg.align_frac),
+      .gain(cfg.align_gain),
+      .n_first(cfg.n_first),
+      .n_last(cfg.n_last),
+      .mu(mu),
+      .base(base)
+  );
 
-  always_ff @(posedge clk) begin
-    if (state == STATE_FILTER && (obs_arrive || hold_valid)) begin
-      for (int k = 0; k < FILTER_WINDOW - 1; k++) begin
-        window_i[k] <= window_i[k+1];
-        window_q[k] <= window_q[k+1];
-      end
-      if (obs_arrive) begin
-        window_i[FILTER_WINDOW-1] <= descending ? obs_i[1] : obs_i[0];
-        window_q[FILTER_WINDOW-1] <= descending ? obs_q[1] : obs_q[0];
-        hold_i <= descending ? obs_i[0] : obs_i[1];
-        hold_q <= descending ? obs_q[0] : obs_q[1];
-      end else begin
-        window_i[FILTER_WINDOW-1] <= hold_i;
-        window_q[FILTER_WINDOW-1] <= hold_q;
-      end
-    end
-  end
-
-  // lane l works on tap pair (phase - l) of its own output
-  always_comb begin
-    for (int lane = 0; lane < MAC_LANES; lane++) begin
-      tap_pair[lane] = window_phase - 2'(lane);
-      tap_this[lane] = 3'(tap_pair[lane]);
-      tap_next[lane] = tap_this[lane] + 3'd1;
-    end
-  end
+  // farrow taps and filter window
+  hmp_align_farrow #(
+      .CAPTURE_LEN(CAPTURE_LEN),
+      .LAG_WIDTH(LAG_WIDTH),
+      .POSITION_WIDTH(POSITION_WIDTH),
+      .TAP_CENTRE(TAP_CENTRE)
+  ) u_farrow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(abort_now),
+      .fitting(state == STATE_FIT),
+      .tapping(state == STATE_TAPS),
+      .filtering(state == STATE_FILTER),
+      .last_order(order == 2'd0),
+      .base(base),
+      .tap_write(tap_write),
+      .tap_index(tap_index),
+      .tap_value(tap_value),
+      .obs_arrive(obs_arrive),
+      .obs_data(obs_data),
+      .descending(descending),
+      .phase_skip(phase_skip),
+      .first_word(first_word),
+      .taps(taps),
+      .shifted(shifted),
+      .hold_valid(hold_valid),
+      .window_count(window_count),
+      .window_phase(window_phase),
+      .a_re(filter_a_re),
+      .a_im(filter_a_im),
+      .b_re(filter_b_re),
+      .b_im(filter_b_im),
+      .c_re(filter_c_re),
+      .c_im(filter_c_im)
+  );
 
   // array operations
   always_ff @(posedge clk) begin
@@ -605,6 +579,7 @@ module hmp_align
     end
   end
 
+
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < MAC_LANES; lane++) begin
       unique case (state)
@@ -625,12 +600,12 @@ module hmp_align
           mac.c_im[lane] <= '0;
         end
         STATE_FILTER: begin
-          mac.a_re[lane] <= MAC_WIDTH'(taps[{tap_pair[lane], 1'b0}]);
-          mac.a_im[lane] <= MAC_WIDTH'(taps[{tap_pair[lane], 1'b1}]);
-          mac.b_re[lane] <= MAC_WIDTH'(window_i[tap_this[lane]]);
-          mac.b_im[lane] <= MAC_WIDTH'(window_i[tap_next[lane]]);
-          mac.c_re[lane] <= MAC_WIDTH'(window_q[tap_this[lane]]);
-          mac.c_im[lane] <= MAC_WIDTH'(window_q[tap_next[lane]]);
+          mac.a_re[lane] <= filter_a_re[lane];
+          mac.a_im[lane] <= filter_a_im[lane];
+          mac.b_re[lane] <= filter_b_re[lane];
+          mac.b_im[lane] <= filter_b_im[lane];
+          mac.c_re[lane] <= filter_c_re[lane];
+          mac.c_im[lane] <= filter_c_im[lane];
         end
         STATE_SUMS: begin
           mac.a_re[lane] <= operand(
@@ -659,205 +634,6 @@ module hmp_align
     end
   end
 
-  // correlation scan, lags in increasing order, the first maximum wins
-  assign scan_lag = LAG_WIDTH'(LAGS_PER_PASS * pass) - LAG_WIDTH'(ALIGN_MAX_LAG) + LAG_WIDTH'(step);
-  assign scan_value = step[0] ? mac.acc_im[step[2:1]][CORR_WIDTH-1:0] :
-      mac.acc_re[step[2:1]][CORR_WIDTH-1:0];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cfg.align_delay <= '0;
-      want_right <= 1'b0;
-    end else if (state == STATE_SCAN && scan_lag <= MAX_LAG) begin
-      if (scan_lag == -MAX_LAG || scan_value > best_value) begin
-        cfg.align_delay <= scan_lag;
-        want_right <= 1'b1;
-      end else begin
-        want_right <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == STATE_SCAN && scan_lag <= MAX_LAG) begin
-      previous_value <= scan_value;
-      if (scan_lag == -MAX_LAG || scan_value > best_value) begin
-        best_value <= scan_value;
-        left_value <= previous_value;
-      end else if (want_right) begin
-        right_value <= scan_value;
-      end
-    end
-  end
-
-  // shared adder of the fit, the gain and the horner steps
-  always_comb begin
-    alu_op = ALU_FIT_NUM;
-    horner_tap = 3'(step - STEP_WIDTH'(HORNER_UPDATE));
-    unique case (state)
-      STATE_FIT:
-      alu_op = step == '0 ? ALU_FIT_NUM : (step == STEP_WIDTH'(1) ? ALU_FIT_SUM : ALU_FIT_DEN);
-      STATE_TAPS: alu_op = ALU_HORNER;
-      STATE_GAIN:
-      alu_op = step == '0 ? ALU_GAIN_DEN : (step == STEP_WIDTH'(1) ? ALU_GAIN_RE : ALU_GAIN_IM);
-      default: alu_op = ALU_FIT_NUM;
-    endcase
-    horner_coef = FARROW_COEF[horner_tap][order];
-    alu_carry   = 1'b0;
-    unique case (alu_op)
-      ALU_FIT_NUM: begin
-        alu_x = wide_t'(right_value);
-        alu_y = ~wide_t'(left_value);
-        alu_carry = 1'b1;
-      end
-      ALU_FIT_SUM: begin
-        alu_x = wide_t'(left_value);
-        alu_y = wide_t'(right_value);
-      end
-      ALU_FIT_DEN: begin
-        alu_x = wide_t'({best_value, 1'b0});
-        alu_y = ~sum;
-        alu_carry = 1'b1;
-      end
-      ALU_HORNER: begin
-        alu_x = horner_tap[2] ? mac.acc_im[horner_tap[1:0]] : mac.acc_re[horner_tap[1:0]];
-        alu_y = (wide_t'(horner_coef) <<< MU_WIDTH) | (wide_t'(1) <<< (MU_WIDTH - 1));
-      end
-      ALU_GAIN_DEN: begin
-        alu_x = mac.acc_re[2];
-        alu_y = mac.acc_re[3];
-      end
-      ALU_GAIN_RE: begin
-        alu_x = mac.acc_re[0];
-        alu_y = mac.acc_re[1];
-      end
-      default: begin
-        alu_x = mac.acc_im[0];
-        alu_y = mac.acc_im[1];
-      end
-    endcase
-    alu_sum = alu_x + alu_y + wide_t'(alu_carry);
-  end
-
-  assign magnitude = sum[ACC_WIDTH-1] ? ACC_WIDTH'(-sum) : ACC_WIDTH'(sum);
-
-  always_ff @(posedge clk) begin
-    sum <= alu_sum;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      negative <= 1'b0;
-      denominator_zero <= 1'b0;
-    end else begin
-      if (dividend_load) begin
-        negative <= sum[ACC_WIDTH-1];
-      end
-      if (state == STATE_GAIN && step == STEP_WIDTH'(1)) begin
-        denominator_zero <= sum == '0;
-      end
-    end
-  end
-
-  // divider loads by step
-  always_comb begin
-    dividend_load = 1'b0;
-    divisor_load  = 1'b0;
-    divide_start  = 1'b0;
-    divisor_value = ACC_WIDTH'(sum <<< 1);
-    if (state == STATE_FIT) begin
-      dividend_load = step == STEP_WIDTH'(1);
-      divisor_load  = step == STEP_WIDTH'(FIT_WAIT - 1);
-      divide_start  = step == STEP_WIDTH'(FIT_WAIT - 1);
-    end else if (state == STATE_GAIN) begin
-      divisor_value = ACC_WIDTH'(sum <<< GAIN_SHIFT);
-      divisor_load  = step == STEP_WIDTH'(1);
-      dividend_load = step == STEP_WIDTH'(GAIN_RE_WAIT - 1) || step == STEP_WIDTH'(GAIN_IM_LOAD);
-      divide_start  = dividend_load;
-    end
-  end
-
-  hmp_align_divider #(
-      .WIDTH(ACC_WIDTH),
-      .QUOTIENT_WIDTH(QUOTIENT_WIDTH)
-  ) u_divider (
-      .clk(clk),
-      .rst_n(rst_n),
-      .dividend_load(dividend_load),
-      .dividend(magnitude),
-      .divisor_load(divisor_load),
-      .divisor(divisor_value),
-      .start(divide_start),
-      .done(divide_done),
-      .quotient(quotient)
-  );
-
-  assign rounded_quotient = (SAMPLE_WIDTH + 1)'(quotient[SAMPLE_WIDTH-1:0]) + 1'b1;
-
-  logic unused_round_bit;
-  assign unused_round_bit = rounded_quotient[0];
-
-  // results
-  logic [SAMPLE_WIDTH-1:0] fraction;
-  logic [SAMPLE_WIDTH-1:0] gain_magnitude;
-  logic [SAMPLE_WIDTH-1:0] gain;
-  logic fraction_negative;
-
-  assign fraction = SAMPLE_WIDTH'(rounded_quotient[SAMPLE_WIDTH:1]);
-  assign fraction_negative = negative && fraction != '0;
-  assign gain_magnitude = (quotient[QUOTIENT_WIDTH-1] || fraction[SAMPLE_WIDTH-1]) ?
-      SAMPLE_WIDTH'(SAMPLE_MAX) : fraction;
-  assign gain = denominator_zero ? '0 : (negative ? -gain_magnitude : gain_magnitude);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cfg.align_frac <= '0;
-      cfg.align_gain <= '0;
-      cfg.n_first <= '0;
-      cfg.n_last <= '0;
-      mu <= '0;
-      base <= '0;
-    end else begin
-      if (state == STATE_FIT && divide_done) begin
-        cfg.align_frac <= fraction_negative ? -fraction : fraction;
-        mu <= fraction_negative ? MU_WIDTH'(-fraction) : MU_WIDTH'(fraction);
-        base <= cfg.align_delay - LAG_WIDTH'(fraction_negative);
-      end
-      if (state == STATE_FIT && step == STEP_WIDTH'(FIT_RANGE)) begin
-        cfg.n_first <= base < CENTRE_LAG ? INDEX_WIDTH'(CENTRE_LAG - base) : '0;
-        cfg.n_last <= base > -TAIL_LAG ?
-            INDEX_WIDTH'(position_t'(CAPTURE_LEN - FARROW_TAPS + TAP_CENTRE) - position_t'(base)) :
-            INDEX_WIDTH'(CAPTURE_LEN - 1);
-      end
-      if (state == STATE_GAIN && divide_done) begin
-        if (step == STEP_WIDTH'(GAIN_RE_WAIT)) begin
-          cfg.align_gain[0+:SAMPLE_WIDTH] <= gain;
-        end else begin
-          cfg.align_gain[SAMPLE_WIDTH+:SAMPLE_WIDTH] <= gain;
-        end
-      end
-    end
-  end
-
-  // horner steps, one tap a cycle; the last step stores the taps reversed for a descending pass
-  always_ff @(posedge clk) begin
-    if (state == STATE_FIT) begin
-      for (int k = 0; k < FARROW_TAPS; k++) begin
-        taps[k] <= FARROW_COEF[k][FARROW_ORDER-1];
-      end
-    end else if (state == STATE_TAPS && step >= STEP_WIDTH'(HORNER_UPDATE)) begin
-      taps[(order == 2'd0 && descending) ? 3'(FARROW_TAPS - 1) - horner_tap : horner_tap] <=
-          alu_sum[MU_WIDTH+:TAP_WIDTH];
-    end
-  end
-
-  // filter geometry, ascending for a non-negative base so reads stay ahead of writes
-  assign descending = base[LAG_WIDTH-1];
-  assign first_sample = descending ?
-      position_t'(CAPTURE_LEN - 1 + FARROW_TAPS - TAP_CENTRE - 1) + position_t'(base) :
-      position_t'(base) - position_t'(TAP_CENTRE);
-  assign phase_skip = descending ? ~first_sample[0] : first_sample[0];
-  assign first_word = first_sample >>> 1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -869,17 +645,25 @@ module hmp_align
     end
   end
 
+
   // filter and apply outputs in pairs, written at once or, after a read request, in the next cycle
-  assign filter_sample.i = round_sample(mac.acc_re[result_lane], FILTER_SHIFT);
-  assign filter_sample.q = round_sample(mac.acc_im[result_lane], FILTER_SHIFT);
-  assign apply_sample[0].i = round_sample(mac.acc_re[0], ALIGN_GAIN_FRAC);
-  assign apply_sample[0].q = round_sample(mac.acc_im[0], ALIGN_GAIN_FRAC);
-  assign apply_sample[1].i = round_sample(mac.acc_re[1], ALIGN_GAIN_FRAC);
-  assign apply_sample[1].q = round_sample(mac.acc_im[1], ALIGN_GAIN_FRAC);
+  // the filter shares the first rounding pair with the gain
+  always_comb begin
+    if (state == STATE_APPLY) begin
+      round_sample[0].i = round_scaled(wide_t'(mac.acc_re[0]) >>> (ALIGN_GAIN_FRAC - 1));
+      round_sample[0].q = round_scaled(wide_t'(mac.acc_im[0]) >>> (ALIGN_GAIN_FRAC - 1));
+    end else begin
+      round_sample[0].i = round_scaled(wide_t'(mac.acc_re[result_lane]) >>> (FILTER_SHIFT - 1));
+      round_sample[0].q = round_scaled(wide_t'(mac.acc_im[result_lane]) >>> (FILTER_SHIFT - 1));
+    end
+    round_sample[1].i = round_scaled(wide_t'(mac.acc_re[1]) >>> (ALIGN_GAIN_FRAC - 1));
+    round_sample[1].q = round_scaled(wide_t'(mac.acc_im[1]) >>> (ALIGN_GAIN_FRAC - 1));
+  end
+
   assign out_valid = out_sample >= 0 && out_sample < position_t'(CAPTURE_LEN);
   assign out_first = out_sample[0] == descending;
   assign out_kept = out_sample >= position_t'(cfg.n_first) && out_sample <= position_t'(cfg.n_last);
-  assign out_value = out_kept ? filter_sample : '0;
+  assign out_value = out_kept ? round_sample[0] : '0;
 
   assign pair_ready = result_valid &&
       ((state == STATE_FILTER && out_valid && !out_first) || state == STATE_APPLY);
@@ -897,7 +681,7 @@ module hmp_align
 
   always_comb begin
     if (state == STATE_APPLY) begin
-      pair_data = {apply_sample[1], apply_sample[0]};
+      pair_data = {round_sample[1], round_sample[0]};
       pair_word = apply_word;
     end else begin
       pair_data = descending ? {first_half, out_value} : {out_value, first_half};

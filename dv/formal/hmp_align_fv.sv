@@ -53,9 +53,9 @@ module hmp_align_fv #(
   localparam int unsigned PASSES = (2 * ALIGN_MAX_LAG + 1 + LAGS_PER_PASS - 1) / LAGS_PER_PASS;
   localparam int unsigned SEARCH_READS = WORDS - ALIGN_MAX_LAG + MAC_LANES;
   localparam int unsigned FILTER_READS = WORDS + FARROW_TAPS / 2;
-  localparam int unsigned TAP_ROUND = MAC_LATENCY + 1 + FARROW_TAPS;
-  localparam int unsigned FIT_WAIT = 4;
-  localparam int unsigned GAIN_RE_WAIT = 3;
+  localparam int unsigned TAP_ROUND = MAC_LATENCY + 2 + FARROW_TAPS;
+  localparam int unsigned FIT_WAIT = 5;
+  localparam int unsigned GAIN_RE_WAIT = 4;
   localparam int unsigned GAIN_IM_WAIT = 6;
   localparam int unsigned GAIN_END = 7;
   localparam int unsigned QUIET_WAIT = RAM_READ_LATENCY + MAC_LATENCY + 3;
@@ -159,8 +159,8 @@ module hmp_align_fv #(
 
   divider_counts_stall :
   assert property (@(posedge clk) !u_phase_chk.check || !divide_wait ||
-      (u_align.u_divider.busy ? (32'(u_align.u_divider.count) + 32'(stall_q) == DIVIDE_WAIT) :
-       (u_align.u_divider.done && (32'(stall_q) == DIVIDE_WAIT))));
+      (u_align.u_fit.u_divider.busy ? (32'(u_align.u_fit.u_divider.count) + 32'(stall_q) == DIVIDE_WAIT) :
+       (u_align.u_fit.u_divider.done && (32'(stall_q) == DIVIDE_WAIT))));
 
   hold_in_filter :
   assert property (@(posedge clk) !u_phase_chk.check || !u_align.hold_valid || (state == 4'd5));

@@ -46,7 +46,7 @@ module hmp_align_chk #(
   localparam int unsigned PASSES = (2 * ALIGN_MAX_LAG + 1 + LAGS_PER_PASS - 1) / LAGS_PER_PASS;
   localparam int unsigned SEARCH_READS = WORDS - ALIGN_MAX_LAG + MAC_LANES;
   localparam int unsigned FILTER_READS = WORDS + hmp_align_farrow_pkg::FARROW_TAPS / 2;
-  localparam int unsigned TAP_ROUND = MAC_LATENCY + 1 + hmp_align_farrow_pkg::FARROW_TAPS;
+  localparam int unsigned TAP_ROUND = MAC_LATENCY + 2 + hmp_align_farrow_pkg::FARROW_TAPS;
   localparam int unsigned QUIET_WAIT = RAM_READ_LATENCY + MAC_LATENCY + 3;
   localparam int unsigned DIVIDE_WAIT = 17;
   localparam int unsigned PASS_CYCLES = SEARCH_READS + QUIET_WAIT + 1 + LAGS_PER_PASS;
@@ -171,7 +171,7 @@ bind hmp_align hmp_align_chk #(
     .obs_arrive(obs_arrive),
     .hold_valid(hold_valid),
     .filter(state == STATE_FILTER),
-    .divide_start(divide_start),
+    .divide_start(u_fit.divide_start),
     .divide_done(divide_done),
-    .divider_busy(u_divider.busy)
+    .divider_busy(u_fit.u_divider.busy)
 );

@@ -1,5 +1,5 @@
 UNIT_ALIGN_DIR := dv/unit/align
-UNIT_ALIGN_RTL = -F rtl/common.f rtl/hmp_align_farrow_pkg.sv rtl/hmp_align_divider.sv rtl/hmp_align.sv \
+UNIT_ALIGN_RTL = -F rtl/common.f rtl/hmp_align_farrow_pkg.sv rtl/hmp_align_divider.sv rtl/hmp_align_search.sv rtl/hmp_align_fit.sv rtl/hmp_align_farrow.sv rtl/hmp_align.sv \
   rtl/hmp_adapt_mac.sv dv/sva/hmp_align_chk.sv
 
 # builds named align_<capture length>_<array>: the testbench model of the array or the shared array itself
