@@ -369,16 +369,23 @@ of a cycle is written into its RAM in the same cycle, and the observation pair
 enters a three-stage pipeline. The first stage registers the raw pair, the
 second subtracts the rounded DC estimate and saturates, and the third writes
 the RAM and forms ``I^2 + Q^2`` of both lanes from folded squares of the
-13-bit magnitudes. The fourth stage adds both powers into a 40-bit sum and
-keeps the peak. The statistics run on gated clocks, so they hold from the
-end of a capture to the start of the next without an enable multiplexer per
-flop. The sum is shifted by the
-capture length when read, so CAPTURE_POWER needs no register of its own. The
+13-bit magnitudes. The fourth stage adds both powers into a sum of
+``27 + log2(CAPTURE_LEN)`` bits (39 at the default length) and keeps the peak.
+The saturation count has ``log2(CAPTURE_LEN) + 1`` bits, enough for a capture
+in which every sample saturates. The statistics run on gated clocks, so they
+hold from the end of a capture to the start of the next without an enable
+multiplexer per flop. The sum is shifted by the capture length when read, so
+CAPTURE_POWER needs no register of its own. The
 capture ends four cycles after its last observation pair, when the sum is
 complete, and the verdict is registered with the end event.
 
 The DC estimate is updated from the registered raw pair, once per pair with
 the pair sum, so the loop holds one subtract, one shift and one add per clock.
+It runs on a clock gated by the update condition, which is open also in reset
+and while OBS_CTRL.DC_ENABLE is low. Without the last term a disable in a gap
+of ``obs_valid`` would leave the old estimate in place until the next pair,
+and the next capture would start from it. The ``dc restart`` case of the
+``hmp_obs`` unit testbench covers this.
 A discarded capture, an abort and a guard trip flush the take flags of the
 pipeline in the cycle they are seen, so no sample of a dead capture reaches
 the statistics of the next one.

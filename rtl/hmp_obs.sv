@@ -32,8 +32,9 @@ module hmp_obs #(
   localparam int unsigned DC_WIDTH = OBS_WIDTH + DC_FRAC;
   localparam int unsigned MAGNITUDE_WIDTH = OBS_WIDTH - 1;
   localparam int unsigned SQUARE_WIDTH = 2 * MAGNITUDE_WIDTH;
-  localparam int unsigned ACC_POWER_WIDTH = OBS_POWER_WIDTH + CAPTURE_LOG2;
-  localparam int unsigned SAT_COUNT_WIDTH = 16;
+  localparam int unsigned ACC_POWER_WIDTH = SQUARE_WIDTH + 1 + CAPTURE_LOG2;
+  localparam int unsigned SAT_COUNT_WIDTH = CAPTURE_LOG2 + 1;
+  localparam int unsigned SAT_FIELD_WIDTH = 16;
   localparam int unsigned DRAIN_CYCLES = 3;
   localparam int unsigned WINDOW_WHICH_BIT = 12;
   localparam logic signed [OBS_WIDTH-1:0] OBS_MAX = OBS_WIDTH'((1 << (OBS_WIDTH - 1)) - 1);
@@ -118,6 +119,7 @@ module hmp_obs #(
   reject_e verdict;
   logic power_clk;
   logic sat_clk;
+  logic dc_clk;
 
   // capture rams
   logic ref_enable;
@@ -252,6 +254,14 @@ module hmp_obs #(
   end
 
   // dc estimate, updated once per pair outside a capture
+  // The gate must stay open while the estimate is cleared, or a disable without a pair would
+  // leave the old estimate in place.
+  hmp_clock_gate u_dc_gate (
+      .clk(clk),
+      .enable(!rst_n || !cfg.dc_enable || (raw_valid_q && !raw_frozen_q)),
+      .gated_clk(dc_clk)
+  );
+
   for (genvar part = 0; part < 2; part++) begin : g_dc
     logic signed [DC_WIDTH:0] dc_wide;
     logic signed [DC_WIDTH:0] pair_mean;
@@ -262,10 +272,10 @@ module hmp_obs #(
     assign step = (pair_mean - dc_wide) >>> cfg.dc_shift;
     assign dc_round[part] = (OBS_WIDTH + 1)'((dc_wide + DC_HALF) >>> DC_FRAC);
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge dc_clk) begin
       if (!rst_n || !cfg.dc_enable) begin
         dc_q[part] <= '0;
-      end else if (raw_valid_q && !raw_frozen_q) begin
+      end else begin
         dc_q[part] <= DC_WIDTH'(dc_wide + step);
       end
     end
@@ -357,7 +367,7 @@ module hmp_obs #(
   end
 
   always_comb begin
-    if (sat_count_q > cfg.sat_limit) begin
+    if (SAT_FIELD_WIDTH'(sat_count_q) > cfg.sat_limit) begin
       verdict = REJECT_SATURATED;
     end else if (capture_power < cfg.silent_limit) begin
       verdict = REJECT_SILENT;
@@ -369,7 +379,7 @@ module hmp_obs #(
   assign cfg.capture_start = capture_first;
   assign cfg.capture_power = capture_power;
   assign cfg.capture_peak  = peak_q;
-  assign cfg.capture_sat   = sat_count_q;
+  assign cfg.capture_sat   = SAT_FIELD_WIDTH'(sat_count_q);
 
   // stored observation, sign-extended to 16 bits
   always_comb begin

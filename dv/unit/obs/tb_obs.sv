@@ -760,6 +760,33 @@ module tb_obs #(
     obs_amplitude = 3000;
   endtask
 
+  // A disable of the dc estimate while no pair arrives must still clear it, so the next capture
+  // starts from zero and not from the old offset.
+  task automatic test_dc_restart();
+    $display("test dc restart");
+    clear_events();
+    default_units();
+    obs_amplitude = 100;
+    obs_offset = 2000;
+    repeat (300) @(negedge clk);
+    obs_on = 1'b0;
+    repeat (3) @(negedge clk);
+    cfg.dc_enable = 1'b0;
+    repeat (4) @(negedge clk);
+    cfg.dc_enable = 1'b1;
+    repeat (4) @(negedge clk);
+    obs_offset = 0;
+    obs_on = 1'b1;
+    pulse_adapt(1);
+    wait_idle(RUN_LIMIT);
+    expect_outcome("dc restart", 0, 1, REJECT_SILENT);
+    check_statistics();
+    if (cfg.capture_peak > 28'(4 * 100 * 100)) begin
+      fail($sformatf("capture peak %0d after the dc restart", cfg.capture_peak));
+    end
+    obs_amplitude = 3000;
+  endtask
+
   task automatic test_unit_rejects();
     reject_e reasons[3] = '{REJECT_ALIGN_RANGE, REJECT_PIVOT, REJECT_GAIN_BOUND};
     int rejecting[3] = '{ALIGN, SOLVE, BUILD};
@@ -1095,6 +1122,7 @@ module tb_obs #(
     test_build();
     test_settle();
     test_sequencer_corners();
+    test_dc_restart();
 
     if (errors == 0) begin
       $display("tb_obs CAPTURE_LEN=%0d: PASS", CAPTURE_LEN);
