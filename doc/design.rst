@@ -1090,6 +1090,10 @@ Gram unit: powers delayed per slot, one window sample per   yes          hmp_gra
 slot pair, one write address a clock from a table of row                0.714
 starts
 register file: registered request, gated registers         yes          0.070 to 0.072
+alignment: shared 18-bit rounding of the filter and apply  partly       hmp_align 0.163 to
+passes, gated holding registers                                         0.160
+hmp_obs: gated DC estimate, capture counters sized to the  partly       0.1065 to 0.1045
+capture
 =========================================================  ===========  ====================
 
 The reset and the APB inputs no longer reach the units. ``rst_n`` passes the

@@ -17,6 +17,11 @@ module hmp_obs_chk (
     input logic capture_end,
     input logic capture_arm,
 
+    // dc estimate
+    input logic dc_enable,
+    input logic dc_hold,
+    input logic [2*(hmp_pkg::OBS_WIDTH+16)-1:0] dc_value,
+
     // window
     input logic win_req,
     input logic win_write,
@@ -54,6 +59,10 @@ module hmp_obs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(capture_discard && capture_end));
   assert property (@(posedge clk) disable iff (!rst_n) (capture_discard || capture_end) |-> phase == PHASE_CAPTURE);
 
+  // dc estimate, cleared by a low enable even without a pair, held between updates
+  assert property (@(posedge clk) disable iff (!rst_n) !dc_enable |=> dc_value == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) dc_hold |=> $stable(dc_value));
+
   // window answers
   assert property (@(posedge clk) disable iff (!rst_n) win_ack |-> win_req);
   assert property (@(posedge clk) disable iff (!rst_n) win_ack |=> !win_ack);
@@ -78,6 +87,9 @@ bind hmp_obs hmp_obs_chk u_obs_chk (
     .capture_discard(capture_discard_q),
     .capture_end(capture_end_q),
     .capture_arm(capture_arm),
+    .dc_enable(cfg.dc_enable),
+    .dc_hold(cfg.dc_enable && !(raw_valid_q && !raw_frozen_q)),
+    .dc_value(dc_q),
     .win_req(cap_win.req),
     .win_write(cap_win.write),
     .win_ack(cap_win.ack),
