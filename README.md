@@ -121,7 +121,7 @@ the requirements' figures.
 | ACLR improvement over no predistortion after six adaptation iterations, default PA at 6 dB back-off, one 18 MHz 64-QAM carrier, CFR at 8.0 dB | at least 15 dB | 23.89 dB (-34.50 to -58.39 dBc) | `make test` (test `adapt_one_carrier`) |
 | ACLR against the double-precision model of the same structure, same run | within 2 dB | 0.44 dB (model -57.95 dBc) | `make test` (test `adapt_one_carrier`) |
 | coefficient error against `numpy.linalg.lstsq` of the same regularized problem, every iteration | at most -40 dB | -46.5 to -56.8 dB | `make test` (test `adapt_one_carrier`) |
-| cycles per adaptation iteration, default build, 4,096-sample capture | at most 768,000 | 648,712 (capture 2,080, alignment 44,460, accumulation 577,026, solve 23,068, build and swap 1,053, wait 1,025) | `make test` (tests `adapt_one_carrier`, `adapt_phase_cycles`) |
+| cycles per adaptation iteration, default build, 4,096-sample capture | at most 768,000 | 648,716 (capture 2,080, alignment 44,464, accumulation 577,026, solve 23,068, build and swap 1,053, wait 1,025) | `make test` (tests `adapt_one_carrier`, `adapt_phase_cycles`) |
 | CFR, 0.01 % PAPR at the stage-2 output, one 18 MHz carrier, programmed 8.0 dB | 8.0 dB within 0.3 dB | 8.00 dB | `make test` (test `one_carrier_cfr_target`) |
 | CFR, rms EVM at the stage-2 output, same run | at most 4 % | 1.89 % | `make test` (test `one_carrier_cfr_target`) |
 | CFR, 0.01 % PAPR and EVM, two 9 MHz carriers at ±6 MHz | as above | 8.02 dB, 1.93 % | `make test` (test `two_carrier_cfr_target`) |
