@@ -186,23 +186,22 @@ with 4.07 ns of slack.
 CFR stages
 ----------
 
-Each stage is ``hmp_cfr_stage``, holding ``hmp_cfr_peak`` and
-``hmp_cfr_cpg``. The peak unit squares both lanes, qualifies local maxima
-across the lane and clock boundaries and passes at most one peak per clock to
-the scale unit (``hmp_cfr_scale``). The input of a stage is a registered unit
-output, so the powers are formed in the first clock. The scale unit seeds the
-inverse square root from a 24-entry table of 9-bit values, refines it with
-one Newton step and forms the clip value and the pulse amplitude, one peak
-per clock. The seed square of the Newton step is a constant table derived
-from the seed table at elaboration, and the 9-bit seed keeps the second
-Newton product at 9 by 18 bits. The seed leaves an error of about 3 %, which
-the Newton step brings to 1.3e-3, far below what the 10-bit pulse amplitude
-resolves. The allocator gives the peak to the lowest-numbered free generator,
-or replaces the sample by its clip value when none is free. A peak reaches
-the allocation register 10 clocks after it enters the stage. The scale unit
-takes 6 of them, because its Newton step and its clip value each hold one
-product and a short add in one clock, and the normalization shares a clock
-with the seed lookup.
+Each stage is ``hmp_cfr_stage``, holding ``hmp_cfr_peak`` and ``hmp_cfr_cpg``.
+The peak unit squares both lanes, qualifies local maxima across the lane and
+clock boundaries and passes at most one peak per clock to the scale unit
+(``hmp_cfr_scale``). The input of a stage is a registered unit output, so the
+powers are formed in the first clock. The scale unit seeds the inverse square
+root from a 24-entry table of 9-bit values, refines it with one Newton step
+and forms the clip value and the pulse amplitude, one peak per clock. The seed
+square of the Newton step is a constant table derived from the seed table at
+elaboration, and the 9-bit seed keeps the second Newton product at 9 by 18
+bits. The seed leaves an error of about 3 %, which the Newton step brings to
+1.3e-3, far below what the 10-bit pulse amplitude resolves. The allocator
+gives the peak to the lowest-numbered free generator, or replaces the sample
+by its clip value when none is free. A peak reaches the allocation register 10
+clocks after it enters the stage. The scale unit takes 6 of them, because its
+Newton step and its clip value each hold one product and a short add in one
+clock, and the normalization shares a clock with the seed lookup.
 
 ``hmp_cfr_cpg`` holds the main delay (67 words of a 256-word two-port RAM
 built from two 256x32 macros), the generators and the pulse sum. Each
@@ -211,21 +210,25 @@ shadow banks of its copy of the pulse table, reads one word (two taps) per
 clock for 128 clocks and retires in the next. A one-tap holding register
 absorbs a lane-1 start. APB writes are broadcast to the shadow bank of every
 copy and taken by each copy in a clock in which it does not read. A read is
-answered by the lowest-numbered copy that is not reading. The amplitude of a
-new pulse is rounded to 10 bits once in ``hmp_cfr_cpg`` and taken by its
-generator in the clock after the start, when the last product of the
-previous pulse has been formed. A generator forms its three products per lane
-(11-bit tap or tap sum by 10-bit amplitude or amplitude sum) in the clock
-after the table word is registered, with the pre-adders in front of the
-multipliers. Every product is exact, so the main term (with the rounding
-constant folded in) and all products of a component are summed in one
-carry-save tree with a single carry-propagate adder and registered once. The
-sum carries the 4 fractional bits of the products, which the final rounding
-needs to be exact, and is rounded and saturated into the output register.
-The sum takes the same two clocks for every NUM_CPG. Only the lane that is
-not the peak candidate travels beside the scale unit, and the main-path pair
-is rebuilt at the allocation register. A stage has ``10 + 6 NUM_CPG`` multipliers, 34
-in the default build.
+answered by the lowest-numbered copy that is not reading. The register file
+drives the window address, data and direction from its first access cycle, the
+cycle before it raises the request, and holds them until the acknowledge.
+``hmp_cfr_cpg`` takes them into registers in every cycle without a request, so
+the macro pins are driven from registers on the CFR side and the access takes
+no extra cycle. The amplitude of a new pulse is rounded to 10 bits once in
+``hmp_cfr_cpg`` and taken by its generator in the clock after the start, when
+the last product of the previous pulse has been formed. A generator forms its
+three products per lane (11-bit tap or tap sum by 10-bit amplitude or
+amplitude sum) in the clock after the table word is registered, with the
+pre-adders in front of the multipliers. Every product is exact, so the main
+term (with the rounding constant folded in) and all products of a component
+are summed in one carry-save tree with a single carry-propagate adder and
+registered once. The sum carries the 4 fractional bits of the products, which
+the final rounding needs to be exact, and is rounded and saturated into the
+output register. The sum takes the same two clocks for every NUM_CPG. Only the
+lane that is not the peak candidate travels beside the scale unit, and the
+main-path pair is rebuilt at the allocation register. A stage has ``10 + 6
+NUM_CPG`` multipliers, 34 in the default build.
 
 Predistorter
 ------------

@@ -65,9 +65,9 @@ module hmp_cfr_cpg
   logic read_high;
 
   assign accept = pulse_win.req & ~request_busy & ~pulse_win.ack;
-  assign access_write = accept ? pulse_win.write : request_write;
-  assign access_tap = accept ? pulse_win.addr[TAP_WIDTH-1:0] : request_tap;
-  assign access_wdata = accept ? pulse_win.wdata : request_wdata;
+  assign access_write = request_write;
+  assign access_tap = request_tap;
+  assign access_wdata = request_wdata;
 
   always_comb begin
     pending_now = pending;
@@ -97,9 +97,11 @@ module hmp_cfr_cpg
       read_issued <= 1'b0;
       pulse_win.ack <= 1'b0;
     end else begin
-      if (accept) begin
-        request_busy  <= 1'b1;
+      if (!request_busy) begin
         request_write <= pulse_win.write;
+      end
+      if (accept) begin
+        request_busy <= 1'b1;
       end else if (pulse_win.ack) begin
         request_busy <= 1'b0;
       end
@@ -110,8 +112,10 @@ module hmp_cfr_cpg
     end
   end
 
+  // The register file holds the window address, data and direction from the cycle before req rises, so
+  // they are taken in every cycle without a request and never reach a macro pin from the register file.
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (!request_busy) begin
       request_tap   <= pulse_win.addr[TAP_WIDTH-1:0];
       request_wdata <= pulse_win.wdata;
     end

@@ -46,6 +46,10 @@ module hmp_cfr_cpg_chk #(
   a_req_held :
   assert property (req && !ack |=> req && $stable(write) && $stable(addr) && $stable(wdata));
 
+  // address, data and direction are taken from the cycle before req rises
+  a_request_ahead :
+  assert property ($rose(req) |-> $stable(write) && $stable(addr) && $stable(wdata));
+
   a_ack_with_req :
   assert property (ack |-> req);
 

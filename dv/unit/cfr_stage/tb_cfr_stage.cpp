@@ -134,6 +134,7 @@ class Bench {
     in_reset = true;
     reset_cycles = 0;
     window_busy = false;
+    window_setup = false;
     window_queue.clear();
     for (int k = 0; k < cycles; ++k) {
       step();
@@ -156,6 +157,7 @@ class Bench {
     marks_in_flight = 0;
     window_queue.clear();
     window_busy = false;
+    window_setup = false;
     window_gap = 0;
     last_ack_cycle = -1000;
     shadow_known.fill(false);
@@ -321,7 +323,7 @@ class Bench {
     }
   }
 
-  bool window_idle() const { return !window_busy && window_queue.empty(); }
+  bool window_idle() const { return !window_busy && !window_setup && window_queue.empty(); }
 
   void wait_window() {
     while (!window_idle()) {
@@ -330,20 +332,23 @@ class Bench {
   }
 
   void drive_window() {
-    if (!window_busy && window_gap == 0 && !window_queue.empty() && !in_reset) {
-      if (pending_mark >= 0 && static_cast<int64_t>(fed_pairs) + kMarkMargin >= pending_mark) {
+    // the setup cycle takes the last cycle of the gap, so a request rises when it did without one
+    if (!window_busy && !window_setup && window_gap <= 1 && !window_queue.empty() && !in_reset) {
+      if (pending_mark >= 0 && static_cast<int64_t>(fed_pairs) + kMarkMargin + 1 >= pending_mark) {
         // held back so that the marker is not raced, as the register file does
       } else {
         current_op = window_queue.front();
         window_queue.pop_front();
-        window_busy = true;
+        window_setup = true;
         window_cycles = 0;
       }
     }
+    // address, data and direction lead the request by one cycle, as the register file drives them
+    const bool window_driven = window_busy || window_setup;
     top->win_req = window_busy;
-    top->win_write = window_busy && current_op.write;
-    top->win_addr = window_busy ? current_op.addr : 0;
-    top->win_wdata = window_busy ? current_op.data : 0;
+    top->win_write = window_driven && current_op.write;
+    top->win_addr = window_driven ? current_op.addr : 0;
+    top->win_wdata = window_driven ? current_op.data : 0;
   }
 
   void sample_window(bool ack, bool err, uint32_t rdata) {
@@ -353,6 +358,10 @@ class Bench {
     if (!window_busy) {
       if (ack) {
         fail("window ack without a request at epoch cycle " + std::to_string(epoch_cycle));
+      }
+      if (window_setup) {
+        window_setup = false;
+        window_busy = true;
       }
       return;
     }
@@ -413,7 +422,7 @@ class Bench {
   }
 
   void take_mark() {
-    if (window_busy || static_cast<int64_t>(epoch_cycle) - last_ack_cycle < kMarkMargin) {
+    if (window_busy || window_setup || static_cast<int64_t>(epoch_cycle) - last_ack_cycle < kMarkMargin) {
       throw Abort("marker raced a window access");
     }
     const uint64_t pair = fed_pairs;
@@ -608,6 +617,7 @@ class Bench {
   std::deque<WindowOp> window_queue;
   WindowOp current_op;
   bool window_busy = false;
+  bool window_setup = false;
   int window_gap = 0;
   int window_cycles = 0;
   int max_ack_cycles = 0;
