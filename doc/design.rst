@@ -190,7 +190,10 @@ Each stage is ``hmp_cfr_stage``, holding ``hmp_cfr_peak`` and ``hmp_cfr_cpg``.
 The peak unit squares both lanes, qualifies local maxima across the lane and
 clock boundaries and passes at most one peak per clock to the scale unit
 (``hmp_cfr_scale``). The input of a stage is a registered unit output, so the
-powers are formed in the first clock. The scale unit seeds the inverse square
+powers are formed in the first clock. They are squared from the raw input and
+not zeroed when the input is not valid, because every use of a power is
+qualified by its own valid, and this keeps the upstream valid with its fan-out
+to every data bit off the squarers. The scale unit seeds the inverse square
 root from a 24-entry table of 9-bit values, refines it with one Newton step
 and forms the clip value and the pulse amplitude, one peak per clock. The seed
 square of the Newton step is a constant table derived from the seed table at

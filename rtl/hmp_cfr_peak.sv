@@ -34,15 +34,21 @@ module hmp_cfr_peak
     end
   end
 
-  // input powers, the input is a registered unit output
+  // Input powers. The squares are taken of the raw input and not zeroed behind the valid, to keep the
+  // upstream valid off the squarer path. Every use of a power is qualified by its own valid.
   logic valid_1;
   logic mark_1;
-  pair_t data_in;
   pair_t data_1;
   logic [THRESH_WIDTH-1:0] thresh_1;
+  power_t [LANES-1:0] power_in;
   power_t [LANES-1:0] power_1;
 
-  assign data_in = in.valid ? in.data : '0;
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      power_in[lane] = fold_square(sample_magnitude(in.data[lane].i)) +
+          fold_square(sample_magnitude(in.data[lane].q));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -57,11 +63,8 @@ module hmp_cfr_peak
   end
 
   always_ff @(posedge clk) begin
-    data_1 <= data_in;
-    for (int lane = 0; lane < LANES; lane++) begin
-      power_1[lane] <= fold_square(sample_magnitude(data_in[lane].i)) +
-          fold_square(sample_magnitude(data_in[lane].q));
-    end
+    data_1  <= in.valid ? in.data : '0;
+    power_1 <= power_in;
   end
 
   // qualification, with the next pair one stage behind
