@@ -213,25 +213,38 @@ shadow banks of its copy of the pulse table, reads one word (two taps) per
 clock for 128 clocks and retires in the next. A one-tap holding register
 absorbs a lane-1 start. APB writes are broadcast to the shadow bank of every
 copy and taken by each copy in a clock in which it does not read. A read is
-answered by the lowest-numbered copy that is not reading. The register file
-drives the window address, data and direction from its first access cycle, the
-cycle before it raises the request, and holds them until the acknowledge.
-``hmp_cfr_cpg`` takes them into registers in every cycle without a request, so
-the macro pins are driven from registers on the CFR side and the access takes
-no extra cycle. The amplitude of a new pulse is rounded to 10 bits once in
-``hmp_cfr_cpg`` and taken by its generator in the clock after the start, when
-the last product of the previous pulse has been formed. A generator forms its
-three products per lane (11-bit tap or tap sum by 10-bit amplitude or
-amplitude sum) in the clock after the table word is registered, with the
-pre-adders in front of the multipliers. Every product is exact, so the main
-term (with the rounding constant folded in) and all products of a component
-are summed in one carry-save tree with a single carry-propagate adder and
-registered once. The sum carries the 4 fractional bits of the products, which
-the final rounding needs to be exact, and is rounded and saturated into the
-output register. The sum takes the same two clocks for every NUM_CPG. Only the
-lane that is not the peak candidate travels beside the scale unit, and the
+answered by the lowest-numbered copy that is not reading. Only the tap bits of
+a table word (44 of 64) are registered in the generator, and a window read
+takes the macro output of its copy into one 32-bit register in
+``hmp_cfr_cpg``. The register file drives the window address, data and
+direction from its first access cycle, the cycle before it raises the request,
+and holds them until the acknowledge. ``hmp_cfr_cpg`` takes them into
+registers in every cycle without a request, so the macro pins are driven from
+registers on the CFR side and the access takes no extra cycle.
+
+The amplitude ``c' = a + jb`` of a new pulse is rounded to 10 bits once in
+``hmp_cfr_cpg``, which also forms ``a + b`` and ``b - a``, and is taken by its
+generator in the clock after the start, when the last product of the previous
+pulse has been formed. For the tap ``h' = x + jy`` a generator forms three
+products per lane from one tap pre-adder, ``a (x + y)``, ``y (a + b)`` and ``x
+(b - a)``, in the clock after the table word is registered. It subtracts them
+into the two components of ``-c' h'``, ``b y - a x`` and ``-(a y + b x)``, and
+registers those. Every product and term is exact, so the main term (with the
+rounding constant folded in) and the NUM_CPG terms of a component are summed
+in one carry-save tree with a single carry-propagate adder and registered
+once. The sum carries the 4 fractional bits of the products, which the final
+rounding needs to be exact, and is rounded and saturated into the output
+register. The sum takes the same two clocks for every NUM_CPG. Only the lane
+that is not the peak candidate travels beside the scale unit, and the
 main-path pair is rebuilt at the allocation register. A stage has ``10 + 6
 NUM_CPG`` multipliers, 34 in the default build.
+
+The main path carries no valid or mark delay line. The stream valid stays high
+from its first cycle until reset, and a commit marker enters only after the
+previous one has left the predistorter, so ``hmp_cfr_cpg`` counts the cycles
+since the first valid and since the marker in two 7-bit counters instead.
+Assertions in the stage checkers hold both conditions and compare the output
+valid and mark with full delay lines.
 
 Predistorter
 ------------

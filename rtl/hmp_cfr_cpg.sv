@@ -27,12 +27,13 @@ module hmp_cfr_cpg
   localparam int unsigned DELAY_ADDR_WIDTH = $clog2(DELAY_WORDS);
   localparam int unsigned READ_LAG = MAIN_DELAY - 2;
 
-  // one carry-save sum of the main term and every product, registered once, then rounded and saturated
-  localparam int unsigned SUM_WIDTH = TERM_WIDTH + $clog2(2 * NUM_CPG + 1) + 1;
+  // one carry-save sum of the main term and every generator term, registered once, then rounded and saturated
+  localparam int unsigned SUM_WIDTH = TERM_WIDTH + $clog2(NUM_CPG + 1) + 1;
   localparam int unsigned CHANNELS = 2 * LANES;
   localparam int unsigned OUT_SHIFT = PULSE_TAP_WIDTH + PULSE_AMPLITUDE_WIDTH - SAMPLE_WIDTH - 1;
   localparam logic [SUM_WIDTH-1:0] ROUND_HALF = SUM_WIDTH'(1 << (OUT_SHIFT - 1));
   localparam int unsigned OUT_DELAY = MAIN_DELAY + 2;
+  localparam int unsigned AGE_WIDTH = $clog2(OUT_DELAY);
 
   // table banks and write tracking
   logic active_bank;
@@ -189,25 +190,24 @@ module hmp_cfr_cpg
   endfunction
 
   logic signed [PULSE_AMPLITUDE_WIDTH-1:0] amplitude_i;
-  logic signed [PULSE_AMPLITUDE_WIDTH-1:0] amplitude_q;
   logic signed [PULSE_AMPLITUDE_WIDTH-1:0] rounded_i;
   logic signed [PULSE_AMPLITUDE_WIDTH-1:0] rounded_q;
   logic signed [GAIN_SUM_WIDTH-1:0] amplitude_sum;
+  logic signed [GAIN_SUM_WIDTH-1:0] amplitude_difference;
 
   assign rounded_i = round_amplitude(pulse.amplitude.i);
   assign rounded_q = round_amplitude(pulse.amplitude.q);
 
   always_ff @(posedge clk) begin
-    amplitude_i   <= rounded_i;
-    amplitude_q   <= rounded_q;
+    amplitude_i <= rounded_i;
     amplitude_sum <= GAIN_SUM_WIDTH'(rounded_i) + GAIN_SUM_WIDTH'(rounded_q);
+    amplitude_difference <= GAIN_SUM_WIDTH'(rounded_q) - GAIN_SUM_WIDTH'(rounded_i);
   end
 
   // generators
-  logic [WORD_WIDTH-1:0] table_word[NUM_CPG];
-  logic signed [TERM_WIDTH-1:0] product_common[NUM_CPG][LANES];
-  logic signed [TERM_WIDTH-1:0] product_i[NUM_CPG][LANES];
-  logic signed [TERM_WIDTH-1:0] product_q[NUM_CPG][LANES];
+  logic [WORD_WIDTH-1:0] table_rdata[NUM_CPG];
+  logic signed [TERM_WIDTH-1:0] term_i[NUM_CPG][LANES];
+  logic signed [TERM_WIDTH-1:0] term_q[NUM_CPG][LANES];
 
   for (genvar index = 0; index < NUM_CPG; index++) begin : g_gen
     hmp_cfr_gen u_gen (
@@ -217,35 +217,40 @@ module hmp_cfr_cpg
         .start_odd(pulse.odd),
         .start_bank(start_bank),
         .amplitude_i(amplitude_i),
-        .amplitude_q(amplitude_q),
         .amplitude_sum(amplitude_sum),
+        .amplitude_difference(amplitude_difference),
         .reading(reading[index]),
         .access(write_grant[index] | read_grant[index]),
         .access_write(access_write),
         .access_addr(access_addr),
         .access_wdata({access_wdata, access_wdata}),
         .access_mask(access_mask),
-        .table_word(table_word[index]),
-        .product_common(product_common[index]),
-        .product_i(product_i[index]),
-        .product_q(product_q[index])
+        .table_rdata(table_rdata[index]),
+        .term_i(term_i[index]),
+        .term_q(term_q[index])
     );
   end
 
   // window read data from the copy that took the read
   logic [WORD_WIDTH-1:0] read_word;
+  logic [  IQ_WIDTH-1:0] read_tap;
 
   always_comb begin
     read_word = '0;
     for (int index = 0; index < NUM_CPG; index++) begin
       if (read_source[index]) begin
-        read_word = table_word[index];
+        read_word = table_rdata[index];
       end
     end
   end
 
-  assign pulse_win.rdata = (pulse_win.ack && !request_write) ?
-      (read_high ? read_word[WORD_WIDTH-1:IQ_WIDTH] : read_word[IQ_WIDTH-1:0]) : '0;
+  always_ff @(posedge clk) begin
+    if (read_issued) begin
+      read_tap <= read_high ? read_word[WORD_WIDTH-1:IQ_WIDTH] : read_word[IQ_WIDTH-1:0];
+    end
+  end
+
+  assign pulse_win.rdata = (pulse_win.ack && !request_write) ? read_tap : '0;
 
   // main delay in two-port ram, one lane per macro
   logic [DELAY_ADDR_WIDTH-1:0] write_pointer;
@@ -282,19 +287,40 @@ module hmp_cfr_cpg
     end
   end
 
-  // valid and mark alongside the data
-  logic [OUT_DELAY-1:0] valid_pipe;
-  logic [OUT_DELAY-1:0] mark_pipe;
+  // Valid and mark are counted rather than delayed. The stream valid stays high from its first cycle
+  // until reset, and a commit marker cannot enter before the previous one has left the predistorter, so
+  // an age since the first valid and an age of the one marker in flight carry both.
+  logic [AGE_WIDTH-1:0] valid_age;
+  logic [AGE_WIDTH-1:0] mark_age;
+  logic mark_pending;
+  logic main_valid;
+  logic sum_valid;
+  logic sum_mark;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_pipe <= '0;
-      mark_pipe  <= '0;
+      valid_age <= '0;
+      mark_age <= '0;
+      mark_pending <= 1'b0;
     end else begin
-      valid_pipe <= {valid_pipe[OUT_DELAY-2:0], pulse.valid};
-      mark_pipe  <= {mark_pipe[OUT_DELAY-2:0], marked};
+      if (pulse.valid && (valid_age != AGE_WIDTH'(OUT_DELAY - 1))) begin
+        valid_age <= valid_age + 1'b1;
+      end
+      if (marked) begin
+        mark_age <= '0;
+        mark_pending <= 1'b1;
+      end else if (mark_pending) begin
+        mark_age <= mark_age + 1'b1;
+        if (sum_mark) begin
+          mark_pending <= 1'b0;
+        end
+      end
     end
   end
+
+  assign main_valid = valid_age >= AGE_WIDTH'(MAIN_DELAY);
+  assign sum_valid  = valid_age == AGE_WIDTH'(OUT_DELAY - 1);
+  assign sum_mark   = mark_pending && (mark_age == AGE_WIDTH'(OUT_DELAY - 2));
 
   // The products are exact, so their sum in SUM_WIDTH bits is exact too and forms one carry-save
   // tree with a single carry-propagate adder.
@@ -307,15 +333,13 @@ module hmp_cfr_cpg
     logic signed [SAMPLE_WIDTH-1:0] main_sample;
     logic signed [SUM_WIDTH-1:0] total;
 
-    assign main_sample = valid_pipe[MAIN_DELAY-1] ?
+    assign main_sample = main_valid ?
         (IS_Q ? delay_word[LANE][IQ_WIDTH-1:SAMPLE_WIDTH] : delay_word[LANE][SAMPLE_WIDTH-1:0]) : '0;
 
-    // -(c h) of each generator from its three products
     always_comb begin
       total = (SUM_WIDTH'(main_sample) <<< OUT_SHIFT) | ROUND_HALF;
       for (int index = 0; index < NUM_CPG; index++) begin
-        total = total + SUM_WIDTH'(IS_Q ? product_q[index][LANE] : product_i[index][LANE])
-            - SUM_WIDTH'(product_common[index][LANE]);
+        total = total + SUM_WIDTH'(IS_Q ? term_q[index][LANE] : term_i[index][LANE]);
       end
     end
 
@@ -330,15 +354,11 @@ module hmp_cfr_cpg
       out.mark  <= 1'b0;
       out.data  <= '0;
     end else begin
-      out.valid <= valid_pipe[OUT_DELAY-2];
-      out.mark  <= mark_pipe[OUT_DELAY-2];
+      out.valid <= sum_valid;
+      out.mark  <= sum_mark;
       for (int lane = 0; lane < LANES; lane++) begin
-        out.data[lane].i <= valid_pipe[OUT_DELAY-2] ? saturate(
-            64'(sum_q[2*lane] >>> OUT_SHIFT)
-        ) : '0;
-        out.data[lane].q <= valid_pipe[OUT_DELAY-2] ? saturate(
-            64'(sum_q[2*lane+1] >>> OUT_SHIFT)
-        ) : '0;
+        out.data[lane].i <= sum_valid ? saturate(64'(sum_q[2*lane] >>> OUT_SHIFT)) : '0;
+        out.data[lane].q <= sum_valid ? saturate(64'(sum_q[2*lane+1] >>> OUT_SHIFT)) : '0;
       end
     end
   end

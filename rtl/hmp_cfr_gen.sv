@@ -17,8 +17,8 @@ module hmp_cfr_gen
 
     // rounded amplitude of the pulse, one clock after its start
     input logic signed [PULSE_AMPLITUDE_WIDTH-1:0] amplitude_i,
-    input logic signed [PULSE_AMPLITUDE_WIDTH-1:0] amplitude_q,
     input logic signed [GAIN_SUM_WIDTH-1:0] amplitude_sum,
+    input logic signed [GAIN_SUM_WIDTH-1:0] amplitude_difference,
 
     // table access in a clock without a pulse read
     output logic reading,
@@ -27,12 +27,11 @@ module hmp_cfr_gen
     input logic [TABLE_ADDR_WIDTH-1:0] access_addr,
     input logic [WORD_WIDTH-1:0] access_wdata,
     input logic [WORD_WIDTH-1:0] access_mask,
-    output logic [WORD_WIDTH-1:0] table_word,
+    output logic [WORD_WIDTH-1:0] table_rdata,
 
-    // three products per lane
-    output logic signed [PRODUCT_WIDTH-1:0] product_common[LANES],
-    output logic signed [PRODUCT_WIDTH-1:0] product_i[LANES],
-    output logic signed [PRODUCT_WIDTH-1:0] product_q[LANES]
+    // -(c h) per lane
+    output logic signed [PRODUCT_WIDTH-1:0] term_i[LANES],
+    output logic signed [PRODUCT_WIDTH-1:0] term_q[LANES]
 );
 
   localparam int unsigned INDEX_WIDTH = $clog2(PULSE_WORDS);
@@ -89,7 +88,6 @@ module hmp_cfr_gen
   logic ram_enable;
   logic ram_write;
   logic [TABLE_ADDR_WIDTH-1:0] ram_addr;
-  logic [WORD_WIDTH-1:0] ram_rdata;
 
   assign ram_enable = reading | access;
   assign ram_write  = access & access_write & ~reading;
@@ -114,7 +112,7 @@ module hmp_cfr_gen
       .addr(ram_addr),
       .wdata(access_wdata),
       .wmask(access_mask),
-      .rdata(ram_rdata)
+      .rdata(table_rdata)
   );
 
   // read flags, aligned with the registered table word
@@ -137,10 +135,6 @@ module hmp_cfr_gen
     end
   end
 
-  always_ff @(posedge clk) begin
-    table_word <= ram_rdata;
-  end
-
   // tap selection: word w holds tap 2w - 1 low and tap 2w high, of which the top bits take part
   typedef struct packed {
     logic signed [TAP_WIDTH-1:0] q;
@@ -154,13 +148,22 @@ module hmp_cfr_gen
     return result;
   endfunction
 
+  // only the tap bits of the word are registered, the window read takes the macro output
+  tap_t table_low;
+  tap_t table_high;
+
+  always_ff @(posedge clk) begin
+    table_low  <= top_bits(table_rdata[IQ_WIDTH-1:0]);
+    table_high <= top_bits(table_rdata[WORD_WIDTH-1:IQ_WIDTH]);
+  end
+
   tap_t word_low;
   tap_t word_high;
   tap_t hold;
   tap_t [LANES-1:0] tap;
 
-  assign word_low  = (word_pipe[1] && !first_pipe[1]) ? top_bits(table_word[IQ_WIDTH-1:0]) : '0;
-  assign word_high = word_pipe[1] ? top_bits(table_word[WORD_WIDTH-1:IQ_WIDTH]) : '0;
+  assign word_low  = (word_pipe[1] && !first_pipe[1]) ? table_low : '0;
+  assign word_high = word_pipe[1] ? table_high : '0;
 
   always_comb begin
     if (!step_pipe[1]) begin
@@ -181,8 +184,8 @@ module hmp_cfr_gen
   // amplitude of the pulse, taken once the last product of the previous pulse has been formed. It
   // holds for the whole pulse, so it runs on a gated clock.
   logic signed [PULSE_AMPLITUDE_WIDTH-1:0] gain_i;
-  logic signed [PULSE_AMPLITUDE_WIDTH-1:0] gain_q;
   logic signed [GAIN_SUM_WIDTH-1:0] gain_sum;
+  logic signed [GAIN_SUM_WIDTH-1:0] gain_difference;
   logic gain_clk;
 
   hmp_clock_gate u_gain_gate (
@@ -192,28 +195,32 @@ module hmp_cfr_gen
   );
 
   always_ff @(posedge gain_clk) begin
-    gain_i   <= amplitude_i;
-    gain_q   <= amplitude_q;
+    gain_i <= amplitude_i;
     gain_sum <= amplitude_sum;
+    gain_difference <= amplitude_difference;
   end
 
-  // pre-adders and three products per lane. Every product is kept modulo 2^PRODUCT_WIDTH, which is exact
-  // for the differences because each component of c h fits that width.
+  // Three products per lane from one tap pre-adder, with c = a + jb and h = x + jy:
+  // common a (x + y), y (a + b) and x (b - a), so that y (a + b) - common = b y - a x and
+  // -(common + x (b - a)) = -(a y + b x). Each product and term fits PRODUCT_WIDTH.
   logic signed [TAP_SUM_WIDTH-1:0] tap_sum[LANES];
-  logic signed [TAP_SUM_WIDTH-1:0] tap_difference[LANES];
+  logic signed [PRODUCT_WIDTH-1:0] product_common[LANES];
+  logic signed [PRODUCT_WIDTH-1:0] product_i[LANES];
+  logic signed [PRODUCT_WIDTH-1:0] product_q[LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       tap_sum[lane] = TAP_SUM_WIDTH'(tap[lane].i) + TAP_SUM_WIDTH'(tap[lane].q);
-      tap_difference[lane] = TAP_SUM_WIDTH'(tap[lane].i) - TAP_SUM_WIDTH'(tap[lane].q);
+      product_common[lane] = PRODUCT_WIDTH'(gain_i * tap_sum[lane]);
+      product_i[lane] = PRODUCT_WIDTH'(tap[lane].q * gain_sum);
+      product_q[lane] = PRODUCT_WIDTH'(tap[lane].i * gain_difference);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      product_common[lane] <= PRODUCT_WIDTH'(tap[lane].i * gain_sum);
-      product_i[lane] <= PRODUCT_WIDTH'(gain_q * tap_sum[lane]);
-      product_q[lane] <= PRODUCT_WIDTH'(gain_i * tap_difference[lane]);
+      term_i[lane] <= product_i[lane] - product_common[lane];
+      term_q[lane] <= -product_common[lane] - product_q[lane];
     end
   end
 

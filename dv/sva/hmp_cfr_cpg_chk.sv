@@ -14,6 +14,9 @@ module hmp_cfr_cpg_chk #(
     input logic [NUM_CPG-1:0] write_grant,
     input logic access_write,
     input logic [NUM_CPG-1:0] read_grant,
+    input logic in_valid,
+    input logic in_marked,
+    input logic mark_pending,
     input logic out_valid,
     input logic out_mark
 );
@@ -72,7 +75,19 @@ module hmp_cfr_cpg_chk #(
   a_no_access_when_idle :
   assert property (!req |-> (write_grant == '0) && (read_grant == '0));
 
-  // stream
+  // stream: the valid and mark ages rely on both of these
+  logic valid_seen;
+
+  always_ff @(posedge clk) begin
+    valid_seen <= rst_n && (valid_seen || in_valid);
+  end
+
+  a_valid_stays :
+  assert property (valid_seen |-> in_valid);
+
+  a_one_mark_in_flight :
+  assert property (in_marked |-> !mark_pending);
+
   a_mark_valid :
   assert property (out_mark |-> out_valid);
 
@@ -93,6 +108,9 @@ bind hmp_cfr_cpg hmp_cfr_cpg_chk #(
     .write_grant(write_grant),
     .access_write(access_write),
     .read_grant(read_grant),
+    .in_valid(pulse.valid),
+    .in_marked(marked),
+    .mark_pending(mark_pending),
     .out_valid(out.valid),
     .out_mark(out.mark)
 );
