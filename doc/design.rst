@@ -196,15 +196,21 @@ qualified by its own valid, and this keeps the upstream valid with its fan-out
 to every data bit off the squarers. The scale unit seeds the inverse square
 root from a 24-entry table of 9-bit values, refines it with one Newton step
 and forms the clip value and the pulse amplitude, one peak per clock. The seed
-square of the Newton step is a constant table derived from the seed table at
-elaboration, and the 9-bit seed keeps the second Newton product at 9 by 18
-bits. The seed leaves an error of about 3 %, which the Newton step brings to
-1.3e-3, far below what the 10-bit pulse amplitude resolves. The allocator
-gives the peak to the lowest-numbered free generator, or replaces the sample
-by its clip value when none is free. A peak reaches the allocation register 10
-clocks after it enters the stage. The scale unit takes 6 of them, because its
-Newton step and its clip value each hold one product and a short add in one
-clock, and the normalization shares a clock with the seed lookup.
+index is the top five bits of the 14-bit mantissa ``m``, so the first Newton
+product multiplies only the nine low bits of ``m`` by the seed square and adds
+the index times the seed square, both constant tables derived from the seed
+table at elaboration. Over all 12,288 mantissas ``u`` lies from ``2^17 -
+3920`` to ``2^17 + 3784``, so the second product takes the 9-bit seed by the
+13-bit difference ``u - 2^17`` and adds the seed shifted. The Newton products
+are 9 by 18 and 9 by 13 bits, and ``y1`` is the one that the specification
+defines for every mantissa. The seed leaves an error of about 3 %, which the
+Newton step brings to 1.3e-3, far below what the 10-bit pulse amplitude
+resolves. The allocator gives the peak to the lowest-numbered free generator,
+or replaces the sample by its clip value when none is free. A peak reaches the
+allocation register 10 clocks after it enters the stage. The scale unit takes
+6 of them, because its Newton step and its clip value each hold one product
+and a short add in one clock, and the normalization shares a clock with the
+seed lookup.
 
 ``hmp_cfr_cpg`` holds the main delay (67 words of a 256-word two-port RAM
 built from two 256x32 macros), the generators and the pulse sum. Each

@@ -572,6 +572,7 @@ rtl/hmp_chan_fir.sv function term_bound                                         
 rtl/hmp_chan_fir.sv function group_width                                            elaboration only
 rtl/hmp_chan_fir.sv function sum_width                                              elaboration only
 rtl/hmp_cfr_scale.sv function seed_squares                                          elaboration only
+rtl/hmp_cfr_scale.sv function seed_bases                                            elaboration only
 rtl/hmp_gram_sched.sv function row_words                                            elaboration only
 rtl/hmp_dpd_act.sv ``if (branch < MEM_DEPTH) begin`` branch                         then-branch ends in a return
 rtl/hmp_guard.sv ``if (&count[HIST_COUNT_WIDTH-1:1]) begin`` branch                 then-branch ends in a return

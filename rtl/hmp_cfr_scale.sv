@@ -30,14 +30,19 @@ module hmp_cfr_scale
   localparam int unsigned MANTISSA_WIDTH = 14;
   localparam int unsigned TERM_SHIFT = 14;
   localparam int unsigned TERM_WIDTH = 17;
-  localparam int unsigned FACTOR_WIDTH = 18;
+  localparam int unsigned LOW_WIDTH = MANTISSA_WIDTH - INDEX_WIDTH;
+  localparam int unsigned BASE_WIDTH = SQUARE_WIDTH + INDEX_WIDTH;
+  localparam int unsigned ERROR_WIDTH = MANTISSA_WIDTH + SQUARE_WIDTH;
+  localparam int unsigned DEVIATION_WIDTH = 13;
+  localparam int unsigned CORRECTION_WIDTH = SEED_WIDTH + DEVIATION_WIDTH + 1;
   localparam int unsigned ROOT_SHIFT = 9;
+  localparam int unsigned SEED_SHIFT = 17 - ROOT_SHIFT;
   localparam int unsigned ROOT_WIDTH = 17;
   localparam int unsigned SCALED_WIDTH = THRESH_WIDTH + ROOT_WIDTH;
   localparam int unsigned SCALE_WIDTH = 16;
   localparam int unsigned PRODUCT_WIDTH = SAMPLE_WIDTH + SCALE_WIDTH + 1;
   localparam int unsigned CLIP_SHIFT = 16;
-  localparam logic [FACTOR_WIDTH-1:0] THREE = FACTOR_WIDTH'(3 * 65536);
+  localparam logic signed [TERM_WIDTH:0] ONE = (TERM_WIDTH + 1)'(65536);
   localparam logic [SCALE_WIDTH-1:0] SCALE_MAX = '1;
 
   // control and pass-through lines
@@ -75,7 +80,7 @@ module hmp_cfr_scale
     end
   end
 
-  // stage 1: normalize to [2^30, 2^32), then the seed and its square
+  // stage 1: normalize to [2^30, 2^32), then the seed index
   logic [SHIFT_WIDTH-1:0] shift_next;
   logic [POWER_BITS-1:0] norm_full;
   logic [MANTISSA_WIDTH-1:0] norm;
@@ -92,10 +97,11 @@ module hmp_cfr_scale
   assign norm_full = in_power << {shift_next, 1'b0};
   assign norm = MANTISSA_WIDTH'(norm_full >> (POWER_BITS - MANTISSA_WIDTH));
 
-  // seed squares, folded from the seed table at elaboration
+  // seed squares and their multiples of the index, folded from the seed table at elaboration
   localparam int unsigned SEEDS = hmp_coef_pkg::RSQRT_ENTRIES;
 
   typedef logic [SQUARE_WIDTH-1:0] square_table_t[SEEDS];
+  typedef logic [BASE_WIDTH-1:0] base_table_t[SEEDS];
 
   function automatic square_table_t seed_squares();
     for (int index = 0; index < SEEDS; index++) begin
@@ -104,43 +110,50 @@ module hmp_cfr_scale
     end
   endfunction
 
+  function automatic base_table_t seed_bases();
+    for (int index = 0; index < SEEDS; index++) begin
+      seed_bases[index] = BASE_WIDTH'(index) * BASE_WIDTH'(hmp_coef_pkg::RSQRT_SEED[index]) *
+          BASE_WIDTH'(hmp_coef_pkg::RSQRT_SEED[index]);
+    end
+  endfunction
+
   localparam square_table_t SEED_SQUARE = seed_squares();
+  localparam base_table_t SEED_BASE = seed_bases();
 
   logic [INDEX_WIDTH-1:0] seed_index;
-  logic [SEED_WIDTH-1:0] seed;
-  logic [SQUARE_WIDTH-1:0] seed_square;
-  logic [MANTISSA_WIDTH-1:0] mantissa;
-
-  assign seed_index = norm[MANTISSA_WIDTH-1-:INDEX_WIDTH];
+  logic [  LOW_WIDTH-1:0] mantissa_low;
 
   always_ff @(posedge clk) begin
     shift_pipe[0] <= shift_next;
-    seed <= hmp_coef_pkg::RSQRT_SEED[seed_index];
-    seed_square <= SEED_SQUARE[seed_index];
-    mantissa <= norm;
+    seed_index <= norm[MANTISSA_WIDTH-1-:INDEX_WIDTH];
+    mantissa_low <= norm[LOW_WIDTH-1:0];
   end
 
   // stages 2 and 3: one newton step
-  logic [FACTOR_WIDTH-1:0] factor;
-  logic [SEED_WIDTH-1:0] seed_3;
-  logic [MANTISSA_WIDTH+SQUARE_WIDTH-1:0] error_product;
+  // The seed index is the top of m, so m y0^2 = (i y0^2) 2^9 + l y0^2 and only the low bits l are
+  // multiplied. Over all 12,288 mantissas t lies from 61,752 to 69,456, so u = 2^17 + d with d from
+  // -3,920 to 3,784, and y0 u = y0 2^17 + y0 d takes a 13-bit d.
+  logic [ERROR_WIDTH-1:0] error_product;
   logic [TERM_WIDTH-1:0] error_term;
+  logic signed [DEVIATION_WIDTH-1:0] deviation;
+  logic [SEED_WIDTH-1:0] seed_3;
 
-  assign error_product = mantissa * seed_square;
+  assign error_product = (ERROR_WIDTH'(SEED_BASE[seed_index]) << LOW_WIDTH) +
+      ERROR_WIDTH'(mantissa_low * SEED_SQUARE[seed_index]);
   assign error_term = TERM_WIDTH'(error_product >> TERM_SHIFT);
 
   always_ff @(posedge clk) begin
-    factor <= THREE - FACTOR_WIDTH'(error_term);
-    seed_3 <= seed;
+    deviation <= DEVIATION_WIDTH'(ONE - $signed({1'b0, error_term}));
+    seed_3 <= hmp_coef_pkg::RSQRT_SEED[seed_index];
   end
 
   logic [ROOT_WIDTH-1:0] root;
-  logic [SEED_WIDTH+FACTOR_WIDTH-1:0] root_product;
+  logic signed [CORRECTION_WIDTH-1:0] correction;
 
-  assign root_product = seed_3 * factor;
+  assign correction = $signed({1'b0, seed_3}) * deviation;
 
   always_ff @(posedge clk) begin
-    root <= ROOT_WIDTH'(root_product >> ROOT_SHIFT);
+    root <= (ROOT_WIDTH'(seed_3) << SEED_SHIFT) + ROOT_WIDTH'(correction >>> ROOT_SHIFT);
   end
 
   // stages 4 and 5: scale q with its clamp
