@@ -770,10 +770,13 @@ before, and the addend of a step is selected by the parity of its round,
 because a step finishes after the next round has started. Entries are written
 one a clock in the last round of each branch, and two squarers check the gain
 of each point after the last branch, on the sum scaled by four to the 14
-fractional bits of GAIN_BOUND. In a run the grid point fed to the array is
-clamped to the first grid point at or above the peak magnitude ``R`` that
-``hmp_gram`` found for its prescales and holds in ``cfg.peak`` until the next
-accumulation, which costs a short add, one comparator and no cycle. The coefficient registers load once or twice per
+fractional bits of GAIN_BOUND. In a run the point fed to the array is
+clamped to the hold point ``H = R + ((R K) >> 3)``, where ``R`` is the peak
+magnitude that ``hmp_gram`` found for its prescales and holds in ``cfg.peak``
+until the next accumulation, and ``K`` is the package constant
+LUT_HOLD_MARGIN_EIGHTHS, so the margin is a constant shift and add. ``H`` is
+registered because ``cfg.peak`` comes from another unit, and the clamp then
+costs one comparator and no cycle. The coefficient registers load once or twice per
 round and each point's gain sum once per branch, so they run on gated clocks
 rather than through enable multiplexers. With the three-stage array the loop
 holds its value for two clocks after the Horner sum to keep the loop at eight.

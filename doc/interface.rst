@@ -1024,17 +1024,20 @@ arithmetic shifts:
 * the entry is ``e_b[i] = round(a, 12)``, per component, with the rounding of
   the transmit path.
 
-In an adaptation run the point is ``x = min(i S, H)``, where ``S`` is the grid
-step of the predistorter section, ``R`` the peak magnitude of the aligned
-capture that the accumulation of the same iteration measured for its
-prescales, and ``H = ceil(R / S) S`` the first grid point at or above ``R``. A
-build started by DPD_CTRL.BUILD evaluates at ``x = i S``. The fitted
-polynomial is only known up to ``R``, and at a low drive level it grows
-quickly above it, so every grid point above ``H`` takes the value at ``H`` and
-the LUT holds that value beyond. Every segment up to the one that contains
-``R`` still interpolates between values of the polynomial at its own grid
-points, so the capture's whole range is served as without the limit, and the
-polynomial is taken at most one grid step beyond the capture.
+In an adaptation run the point is ``x = min(i S, H)``. ``S`` is the grid step
+of the predistorter section, ``R`` is the peak magnitude of the aligned capture
+that the accumulation of the same iteration measured for its prescales, and
+the hold point is ``H = R + floor(R K / 8)``, an integer that is not rounded to
+the grid. The margin ``K`` is given in eighths of ``R`` and is 2 in every
+build (LUT_HOLD_MARGIN_EIGHTHS in the RTL package and the model), so
+``H = R + floor(R / 4)``. A build started by DPD_CTRL.BUILD evaluates at
+``x = i S``. The fitted polynomial is only known up to about ``R``, and at a
+low drive level it grows quickly above it, so every grid point above ``H``
+takes the value at ``H`` and the LUT holds that value beyond. Every segment
+below the one that contains ``H`` interpolates between values of the
+polynomial at its own grid points, and that segment interpolates toward the
+value at ``H``. The margin is needed because transmit peaks after a capture
+exceed the peak of the capture.
 
 The entries are signed 14-bit values with 12 fractional bits (the LUT format
 of the predistorter). If any component of any entry lies outside -8192 to
@@ -1042,7 +1045,7 @@ of the predistorter). If any component of any entry lies outside -8192 to
 ``16 (s_I^2 + s_Q^2) > GAIN_BOUND^2`` at any grid point, with
 ``s = sum_b e_b[i]`` at 12 fractional bits and GAIN_BOUND at 14, it rejects
 with GAIN_BOUND. Both checks apply to the entries as built, so in a run they
-see the held values above ``R``. A build that passes has written
+see the held values above ``H``. A build that passes has written
 ``L_b[i] = e_b[i]`` into the shadow bank of every branch and clears the stale
 mark. A build that rejects has also written every entry, the low 14 bits of
 each component, and marks the shadow bank stale, as does an abort at any time

@@ -34,6 +34,8 @@ module hmp_lutgen #(
       GAIN_SUM_WIDTH + BOUND_ALIGN : GAIN_BOUND_WIDTH + 1;
   localparam int unsigned SQUARE_WIDTH = 2 * SQUARE_IN_WIDTH;
   localparam int unsigned PIECE_WIDTH = 16;
+  localparam int unsigned HOLD_WIDTH = SAMPLE_WIDTH + 2;
+  localparam int unsigned MARGIN_WIDTH = SAMPLE_WIDTH + 4;
   // the Horner loop is POINTS clocks: issue, array, product, sum and the loop delay
   localparam int unsigned PRODUCT_STAGE = MAC_LATENCY + 1;
   localparam int unsigned SUM_STAGE = MAC_LATENCY + 2;
@@ -122,8 +124,8 @@ module hmp_lutgen #(
   value_t select_im;
   logic [SAMPLE_WIDTH-1:0] grid;
   logic [SAMPLE_WIDTH-1:0] point_x;
-  logic [SAMPLE_WIDTH-GRID_SHIFT:0] peak_step;
-  logic [SAMPLE_WIDTH:0] peak_grid;
+  logic [HOLD_WIDTH-1:0] margin;
+  logic [HOLD_WIDTH-1:0] hold_q;
   value_t issue_re_q;
   value_t issue_im_q;
   logic [SAMPLE_WIDTH-1:0] issue_grid_q;
@@ -289,13 +291,17 @@ module hmp_lutgen #(
     end
   end
 
-  // A run evaluates up to the first grid point at or above the capture's peak and holds that
-  // value above it, so the segment that holds the peak still interpolates the polynomial.
-  assign peak_step = (SAMPLE_WIDTH - GRID_SHIFT + 1)'((SAMPLE_WIDTH + 1)'(cfg.peak) +
-      (SAMPLE_WIDTH + 1)'((1 << GRID_SHIFT) - 1) >> GRID_SHIFT);
-  assign peak_grid = (SAMPLE_WIDTH + 1)'(peak_step) << GRID_SHIFT;
+  // The hold point is registered because the peak comes from the Gram unit. The peak is stable
+  // from the accumulation on, so the register has settled well before the first point issues.
+  assign margin = HOLD_WIDTH'((MARGIN_WIDTH'(cfg.peak) * MARGIN_WIDTH'(LUT_HOLD_MARGIN_EIGHTHS)) >> 3);
+
+  always_ff @(posedge clk) begin
+    hold_q <= HOLD_WIDTH'(cfg.peak) + margin;
+  end
+
+  // a run holds every point above the hold point at its value there
   assign grid = SAMPLE_WIDTH'({batch_q, point_q}) << GRID_SHIFT;
-  assign point_x = (cfg.adapt_busy && ((SAMPLE_WIDTH + 1)'(grid) > peak_grid)) ? SAMPLE_WIDTH'(peak_grid) : grid;
+  assign point_x = (cfg.adapt_busy && (HOLD_WIDTH'(grid) > hold_q)) ? SAMPLE_WIDTH'(hold_q) : grid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -15,6 +15,8 @@ package hmp_pkg;
   localparam int unsigned LUT_WIDTH = 14;
   localparam int unsigned LUT_FRAC = 12;
   localparam int unsigned LUT_MIN_FRACTION_BITS = 4;
+  // margin of the adaptation build's hold point above the capture peak, in eighths of the peak
+  localparam int unsigned LUT_HOLD_MARGIN_EIGHTHS = 2;
   localparam int unsigned TRIG_FRAC = 15;
   localparam int unsigned COEF_WIDTH = 18;
   localparam int unsigned COEF_FRAC = 17;

@@ -23,7 +23,8 @@ module hmp_lutgen_chk #(
     input logic swap_req,
     input logic swap_ack,
     input logic adapt_busy,
-    input logic [hmp_pkg::SAMPLE_WIDTH:0] peak_grid,
+    input logic [hmp_pkg::SAMPLE_WIDTH-1:0] peak,
+    input logic [hmp_pkg::SAMPLE_WIDTH-1:0] grid,
     input logic [hmp_pkg::SAMPLE_WIDTH-1:0] point_x
 );
 
@@ -42,6 +43,8 @@ module hmp_lutgen_chk #(
   logic [$clog2(ABORT_LIMIT+1)-1:0] abort_wait;
   logic [15:0] answer_wait;
   logic current_write;
+  logic [hmp_pkg::SAMPLE_WIDTH+1:0] hold;
+  logic [hmp_pkg::SAMPLE_WIDTH+1:0] expected_x;
 
   assign current_write = ram_enable && ram_write && (32'(ram_addr) >= CUR_FIRST) &&
       (32'(ram_addr) < CUR_FIRST + COEFS);
@@ -80,6 +83,14 @@ module hmp_lutgen_chk #(
       abort_wait <= (abort && !abort_ack) ? abort_wait + 1'b1 : '0;
     end
   end
+
+  // hold point H = R + floor(R m), the margin m in eighths
+  always_ff @(posedge clk) begin
+    hold <= (SAMPLE_WIDTH + 2)'(peak) +
+        (SAMPLE_WIDTH + 2)'(((SAMPLE_WIDTH + 4)'(peak) * LUT_HOLD_MARGIN_EIGHTHS) >> 3);
+  end
+
+  assign expected_x = ((SAMPLE_WIDTH + 2)'(grid) > hold) ? hold : (SAMPLE_WIDTH + 2)'(grid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -160,9 +171,13 @@ module hmp_lutgen_chk #(
   write_while_building :
   assert property (@(posedge clk) disable iff (!rst_n) lut_write |-> building);
 
-  // a run never evaluates above the first grid point at or above the capture peak
-  point_within_peak :
-  assert property (@(posedge clk) disable iff (!rst_n) adapt_busy |-> (hmp_pkg::SAMPLE_WIDTH + 1)'(point_x) <= peak_grid);
+  // a run evaluates at min(i S, H), a firmware build on the grid
+  point_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adapt_busy |-> (SAMPLE_WIDTH + 2)'(point_x) == expected_x);
+
+  point_on_grid :
+  assert property (@(posedge clk) disable iff (!rst_n) !adapt_busy |-> point_x == grid);
 
 endmodule
 
@@ -191,6 +206,7 @@ bind hmp_lutgen hmp_lutgen_chk #(
     .swap_req(lut.swap_req),
     .swap_ack(lut.swap_ack),
     .adapt_busy(cfg.adapt_busy),
-    .peak_grid(peak_grid),
+    .peak(cfg.peak),
+    .grid(grid),
     .point_x(point_x)
 );

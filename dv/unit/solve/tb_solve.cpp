@@ -231,16 +231,18 @@ struct BuildResult {
   bool gain_fail = false;
 };
 
-// LUT build of the specification, written apart from the RTL; a negative peak is a firmware BUILD
-BuildResult reference_build(const std::vector<Cint>& coef, int gain_bound, int64_t peak = -1) {
+// LUT build of the specification, written apart from the RTL; a negative peak is a firmware BUILD,
+// and a run holds from H = R + floor(R m) with the margin m in eighths
+BuildResult reference_build(const std::vector<Cint>& coef, int gain_bound, int64_t peak = -1,
+                            int margin_eighths = 0) {
   BuildResult result;
   const int shift = 15 - static_cast<int>(std::log2(kEntries));
+  const int64_t hold = peak + ((peak * margin_eighths) >> 3);
   result.entries.assign(kBranches, std::vector<Cint>(kEntries));
   for (int b = 0; b < kBranches; ++b) {
     for (int i = 0; i < kEntries; ++i) {
       const int64_t grid = static_cast<int64_t>(i) << shift;
-      const int64_t above = ((peak + (int64_t{1} << shift) - 1) >> shift) << shift;
-      const int64_t x = peak >= 0 ? std::min(grid, above) : grid;
+      const int64_t x = peak >= 0 ? std::min(grid, hold) : grid;
       int64_t ar = coef[4 * b + 3].real();
       int64_t ai = coef[4 * b + 3].imag();
       for (int o = 2; o >= 0; --o) {
@@ -927,7 +929,7 @@ void test_build_gain_bound(Bench& bench) {
   bench.expect(run.done == exact_passes, "bound above the largest gain rejected");
 }
 
-// an adaptation build holds every grid point above the first one at or above the capture peak
+// an adaptation build holds every grid point above the hold point at its value there
 void test_build_peak(Bench& bench) {
   const int shift = 15 - static_cast<int>(std::log2(kEntries));
   auto coef = random_coefs(bench.rng, 0.02);
@@ -944,16 +946,17 @@ void test_build_peak(Bench& bench) {
   compare_entries(bench, full);
   int checked = 0;
   const int64_t top_grid = static_cast<int64_t>(kEntries - 1) << shift;
+  const int margin = bench.top->hold_margin_eighths;
   for (int64_t peak : {int64_t{0}, int64_t{1}, int64_t{9000}, int64_t{3} << shift, top_grid, int64_t{46340}}) {
     bench.top->cfg_adapt_busy = 1;
     bench.top->cfg_peak = static_cast<uint32_t>(peak);
-    const BuildResult expected = reference_build(coef, 0x3FFFF, peak);
+    const BuildResult expected = reference_build(coef, 0x3FFFF, peak, margin);
     run = run_build(bench, 0, 0);
     bench.expect(run.done == !expected.overflow, "build outcome at peak " + std::to_string(peak));
     compare_entries(bench, expected);
     ++checked;
   }
-  bench.expect(!reference_build(coef, 0x3FFFF, 9000).overflow, "stimulus must fit below the peak");
+  bench.expect(!reference_build(coef, 0x3FFFF, 9000, margin).overflow, "stimulus must fit below the hold point");
   bench.top->cfg_adapt_busy = 0;
   bench.top->cfg_peak = 0;
   bench.note = std::to_string(checked) + " peaks";

@@ -14,6 +14,7 @@ module tb_solve #(
     input logic [17:0] cfg_gain_bound,
     input logic cfg_adapt_busy,
     input logic [15:0] cfg_peak,
+    output logic [3:0] hold_margin_eighths,
 
     // solve phase
     input logic solve_start,
@@ -56,6 +57,8 @@ module tb_solve #(
 );
 
   import hmp_pkg::*;
+
+  assign hold_margin_eighths = 4'(LUT_HOLD_MARGIN_EIGHTHS);
 
   hmp_phase_if solve_phase (
       .clk  (clk),
