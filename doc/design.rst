@@ -435,7 +435,14 @@ next cycle. After the build's done the build phase still runs until
 an abort is only remembered. One phase counter and one iteration counter count
 every cycle of an iteration into exactly one of the six phase slots (BUILD and
 SWAP share one), so CYCLES_ITER is the sum of the six when the iteration had no
-restart.
+restart. The end of a phase and the acceptance are registered first, one-hot
+by slot, and the count register is written in the next cycle from the
+counter, which has counted on. The phase answers of the units then reach
+seven flops instead of the enables of the 224 count flops. The count
+registers run on gated clocks (open in reset), which replaces an enable
+multiplexer per flop. The guard's unity status, a compare on the guard gain,
+is registered in the sequencer before it reaches the settle counter and the
+state, so the wait sees it one cycle late.
 
 Alignment
 ---------
@@ -770,19 +777,19 @@ before, and the addend of a step is selected by the parity of its round,
 because a step finishes after the next round has started. Entries are written
 one a clock in the last round of each branch, and two squarers check the gain
 of each point after the last branch, on the sum scaled by four to the 14
-fractional bits of GAIN_BOUND. In a run the point fed to the array is
-clamped to the hold point ``H = R + ((R K) >> 3)``, where ``R`` is the peak
-magnitude that ``hmp_gram`` found for its prescales and holds in ``cfg.peak``
-until the next accumulation, and ``K`` is the package constant
-LUT_HOLD_MARGIN_EIGHTHS, so the margin is a constant shift and add. ``H`` is
-registered because ``cfg.peak`` comes from another unit, and the clamp then
-costs one comparator and no cycle. The coefficient registers load once or twice per
-round and each point's gain sum once per branch, so they run on gated clocks
-rather than through enable multiplexers. With the three-stage array the loop
-holds its value for two clocks after the Horner sum to keep the loop at eight.
-The build of the default build takes 896 clocks plus 30 of prefetch and drain.
-After the swap acknowledge the unit copies ``c_new`` into ``c_cur`` in four
-clocks per word.
+fractional bits of GAIN_BOUND. In a run the point fed to the array is clamped
+to the hold point ``H = R + ((R K) >> 3)``, where ``R`` is the peak magnitude
+that ``hmp_gram`` found for its prescales and holds in ``cfg.peak`` until the
+next accumulation, and ``K`` is the package constant LUT_HOLD_MARGIN_EIGHTHS,
+so the margin is a constant shift and add. ``H`` is registered because
+``cfg.peak`` comes from another unit, and the clamp then costs one comparator
+and no cycle. The coefficient registers load once or twice per round and each
+point's gain sum once per branch, so they run on gated clocks rather than
+through enable multiplexers. With the three-stage array the loop holds its
+value for two clocks after the Horner sum to keep the loop at eight. The build
+of the default build takes 896 clocks plus 30 of prefetch and drain. After the
+swap acknowledge the unit copies ``c_new`` into ``c_cur`` in four clocks per
+word.
 
 Register file
 -------------

@@ -724,6 +724,14 @@ PHASE  name      activity
 7      SWAP      waiting for the swap
 =====  ========  ==========================================================
 
+Every cycle of an iteration outside IDLE is counted in exactly one of
+CYCLES_WAIT to CYCLES_BUILD, BUILD and SWAP both in CYCLES_BUILD. A phase
+count is written one cycle after its phase ends, and CYCLES_ITER one cycle
+after the swap that accepts the iteration. When that phase or iteration ends
+the run, its count is written on the same clock edge as the IRQ_STATUS bit. A
+discarded capture ends its phase, so after a restart CYCLES_WAIT and
+CYCLES_CAPTURE hold the last wait and capture only.
+
 Coefficients
 ~~~~~~~~~~~~
 
@@ -750,13 +758,15 @@ them, and then enters WAIT or BUILD. ABORT in that time rejects it with
 ABORTED.
 
 In WAIT the sequencer waits until ``tdd_tx_on`` is high, GUARD_STATUS.UNITY is
-set and the guard is neither tripped nor muted. ADAPT_STATUS.PHASE changes to
-CAPTURE once these conditions have held for SETTLE + 1 cycles in a row, and the
-capture starts with the first valid pair on the predistorter's branch-sum
-output *v* from then on. That pair is on *v* in cycle *k0*, and CAPTURE_TS is
-set to the index of its lane-0 sample, which is the value of SAMPLE_COUNT in
-cycle *k0*. If the conditions fail before *k0*, the iteration returns to WAIT
-without a restart.
+set and the guard is neither tripped nor muted. UNITY is taken one cycle late,
+so the condition in cycle *k* uses the value that GUARD_STATUS.UNITY had in
+cycle *k - 1*, while ``tdd_tx_on``, the trip and the mute are taken in cycle
+*k*. ADAPT_STATUS.PHASE changes to CAPTURE once these conditions have held for
+SETTLE + 1 cycles in a row, and the capture starts with the first valid pair on
+the predistorter's branch-sum output *v* from then on. That pair is on *v* in
+cycle *k0*, and CAPTURE_TS is set to the index of its lane-0 sample, which is
+the value of SAMPLE_COUNT in cycle *k0*. If the conditions fail before *k0*,
+the iteration returns to WAIT without a restart.
 
 With ``D = OBS_DELAY / 2`` and ``W = CAPTURE_LEN / 2``, the reference capture
 stores the pairs of *v* of cycles *k0* to ``k0 + W - 1``, and the observation

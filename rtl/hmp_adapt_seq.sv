@@ -53,6 +53,7 @@ module hmp_adapt_seq (
   localparam int unsigned SLOT_SOLVE = 4;
   localparam int unsigned SLOT_BUILD = 5;
   localparam int unsigned SLOT_ITER = 6;
+  localparam int unsigned COUNT_SLOTS = 7;
   localparam int unsigned CYCLE_WIDTH = 32;
   localparam logic [CYCLE_WIDTH-1:0] CYCLE_MAX = '1;
 
@@ -98,6 +99,7 @@ module hmp_adapt_seq (
   logic restart_q;
   logic restart_next;
   logic accepted;
+  logic guard_unity_q;
 
   // unit answers
   logic [UNITS-1:0] unit_done;
@@ -115,9 +117,11 @@ module hmp_adapt_seq (
   logic [CYCLE_WIDTH-1:0] iter_cycles_q;
   logic [CYCLE_WIDTH-1:0] phase_total;
   logic [CYCLE_WIDTH-1:0] iter_total;
-  logic [6:0][CYCLE_WIDTH-1:0] cycles_q;
+  logic [COUNT_SLOTS-1:0][CYCLE_WIDTH-1:0] counts;
   logic phase_closes;
   logic [2:0] slot;
+  logic [COUNT_SLOTS-1:0] count_write_q;
+  logic phase_closed;
 
   assign unit_done = {build_phase.done, solve_phase.done, gram_phase.done, align_phase.done};
   assign unit_reject = {
@@ -135,8 +139,18 @@ module hmp_adapt_seq (
   assign current_abort_ack = unit_abort_ack[unit_q];
   assign current_reason = unit_reason[unit_q];
 
+  // The guard's unity status is registered before it meets the settle counter, because it
+  // is a compare on the guard gain at the far end of the chip. The wait sees it a cycle late.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      guard_unity_q <= 1'b0;
+    end else begin
+      guard_unity_q <= guard_unity;
+    end
+  end
+
   // conditions that the wait and the settle time need
-  assign ready = tdd_tx_on && guard_unity && !guard_tripped && !vec_init;
+  assign ready = tdd_tx_on && guard_unity_q && !guard_tripped && !vec_init;
 
   always_comb begin
     state_next = state_q;
@@ -392,30 +406,67 @@ module hmp_adapt_seq (
     endcase
   end
 
+  // A closing phase or an accepted iteration is recorded a clock later from the counter,
+  // which has counted on, so the phase answers of the units reach a few flops and not the
+  // write enables of the count registers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_write_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < SLOT_ITER; index++) begin
+        count_write_q[index] <= phase_closes && (slot == 3'(index));
+      end
+      count_write_q[SLOT_ITER] <= accepted;
+    end
+  end
+
+  assign phase_closed = |count_write_q[SLOT_ITER-1:0];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase_cycles_q <= '0;
-      iter_cycles_q <= '0;
-      cycles_q <= '0;
+      iter_cycles_q  <= '0;
     end else begin
-      if (phase_q == PHASE_IDLE || phase_closes) begin
+      if (phase_q == PHASE_IDLE) begin
         phase_cycles_q <= '0;
+      end else if (phase_closed) begin
+        phase_cycles_q <= CYCLE_WIDTH'(1);
       end else begin
         phase_cycles_q <= phase_total;
       end
-      if (phase_closes) begin
-        cycles_q[slot] <= phase_total;
-      end
 
-      if (phase_q == PHASE_IDLE || build_mode_q || accepted) begin
+      if (phase_q == PHASE_IDLE || build_mode_q) begin
         iter_cycles_q <= '0;
+      end else if (count_write_q[SLOT_ITER]) begin
+        iter_cycles_q <= CYCLE_WIDTH'(1);
       end else begin
         iter_cycles_q <= iter_total;
       end
-      if (accepted) begin
-        cycles_q[SLOT_ITER] <= iter_total;
+    end
+  end
+
+  // count registers on gated clocks, open in reset
+  for (genvar index = 0; index < COUNT_SLOTS; index++) begin : g_count
+    logic count_clk;
+    logic [CYCLE_WIDTH-1:0] count_q;
+
+    hmp_clock_gate u_count_gate (
+        .clk(clk),
+        .enable(!rst_n || count_write_q[index]),
+        .gated_clk(count_clk)
+    );
+
+    always_ff @(posedge count_clk) begin
+      if (!rst_n) begin
+        count_q <= '0;
+      end else if (index == SLOT_ITER) begin
+        count_q <= iter_cycles_q;
+      end else begin
+        count_q <= phase_cycles_q;
       end
     end
+
+    assign counts[index] = count_q;
   end
 
   // phase ports
@@ -444,7 +495,7 @@ module hmp_adapt_seq (
   assign adapt_reject = reject_q;
   assign reason = reason_q;
   assign restart = restart_q;
-  assign cycles = cycles_q;
+  assign cycles = counts;
 
   logic unused_swapped;
   assign unused_swapped = align_phase.swapped ^ gram_phase.swapped ^ solve_phase.swapped;

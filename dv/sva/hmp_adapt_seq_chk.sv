@@ -20,7 +20,9 @@ module hmp_adapt_seq_chk (
     input logic adapt_done,
     input logic adapt_reject,
     input hmp_pkg::reject_e last_reason,
-    input logic guard_tripped
+    input logic guard_tripped,
+    input logic guard_unity,
+    input logic [6:0][31:0] cycles
 );
 
   import hmp_pkg::*;
@@ -159,6 +161,69 @@ module hmp_adapt_seq_chk (
       (late_abort || abort_command) && phase == PHASE_SWAP && swapped
       |=> adapt_reject && last_reason == REJECT_ABORTED);
 
+  // a phase count is written in the cycle after its phase ends, the iteration count in the
+  // cycle after its swap
+  logic [2:0] count_slot;
+  logic [2:0] count_slot_q;
+  logic [2:0] count_slot_qq;
+  logic [2:0] ended_slot;
+  logic swapped_q;
+  logic swapped_qq;
+  logic [6:0][31:0] cycles_q;
+  logic [6:0] count_written;
+
+  always_comb begin
+    unique case (phase)
+      PHASE_WAIT: count_slot = 3'd0;
+      PHASE_CAPTURE: count_slot = 3'd1;
+      PHASE_ALIGN: count_slot = 3'd2;
+      PHASE_ACCUM: count_slot = 3'd3;
+      PHASE_SOLVE: count_slot = 3'd4;
+      PHASE_BUILD, PHASE_SWAP: count_slot = 3'd5;
+      default: count_slot = 3'd7;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_slot_q <= 3'd7;
+      count_slot_qq <= 3'd7;
+      swapped_q <= 1'b0;
+      swapped_qq <= 1'b0;
+    end else begin
+      count_slot_q <= count_slot;
+      count_slot_qq <= count_slot_q;
+      swapped_q <= swapped;
+      swapped_qq <= swapped_q;
+    end
+    cycles_q <= cycles;
+  end
+
+  assign ended_slot = (count_slot_q != count_slot_qq) ? count_slot_qq : 3'd7;
+
+  for (genvar slot = 0; slot < 7; slot++) begin : g_written
+    assign count_written[slot] = cycles[slot] != cycles_q[slot];
+  end
+
+  for (genvar slot = 0; slot < 6; slot++) begin : g_count
+    assert property (@(posedge clk) disable iff (!rst_n) count_written[slot] |-> ended_slot == 3'(slot));
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) count_written[6] |-> swapped_qq);
+
+  // the wait takes the guard's unity status a cycle late
+  phase_e previous_phase;
+  logic [1:0] unity_history;
+
+  always_ff @(posedge clk) begin
+    previous_phase <= phase;
+    unity_history  <= {unity_history[0], guard_unity};
+  end
+
+  capture_after_unity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (phase == PHASE_CAPTURE) && (previous_phase == PHASE_WAIT) |-> unity_history[1]);
+
 endmodule
 
 bind hmp_adapt_seq hmp_adapt_seq_chk u_adapt_seq_chk (
@@ -179,5 +244,7 @@ bind hmp_adapt_seq hmp_adapt_seq_chk u_adapt_seq_chk (
     .adapt_done(adapt_done),
     .adapt_reject(adapt_reject),
     .last_reason(reason),
-    .guard_tripped(guard_tripped)
+    .guard_tripped(guard_tripped),
+    .guard_unity(guard_unity),
+    .cycles(cycles)
 );

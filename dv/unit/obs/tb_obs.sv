@@ -650,6 +650,9 @@ module tb_obs #(
     wait_phase(PHASE_SWAP, RUN_LIMIT);
     wait_phase(PHASE_WAIT, RUN_LIMIT);
     if (cfg.iteration != 8'd1) fail("first iteration not counted");
+    // the counts are recorded one clock after the phase changes
+    @(posedge clk);
+    @(negedge clk);
     if (longint'(cfg.cycles[6]) != iteration_snapshot) begin
       fail($sformatf("CYCLES_ITER %0d, measured %0d", cfg.cycles[6], iteration_snapshot));
     end
