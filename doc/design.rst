@@ -766,30 +766,52 @@ multiplier are the largest parts left.
 LUT build
 ---------
 
-``hmp_lutgen`` runs Horner's rule for eight grid points at a time through a
-loop of eight clocks around lanes 0 and 1 of the array, one step a clock, so a
-step's result is the operand of the same point's next step. A round is one
-step for the eight points, and a batch of eight points takes three rounds per
-diagonal branch and four per cross-term branch, with the branch inside the
-batch so the static gain of each point is summed as its entries appear. The
-coefficients of the next round are read in the first two clocks of the round
-before, and the addend of a step is selected by the parity of its round,
-because a step finishes after the next round has started. Entries are written
-one a clock in the last round of each branch, and two squarers check the gain
-of each point after the last branch, on the sum scaled by four to the 14
-fractional bits of GAIN_BOUND. In a run the point fed to the array is clamped
-to the hold point ``H = R + ((R K) >> 3)``, where ``R`` is the peak magnitude
-that ``hmp_gram`` found for its prescales and holds in ``cfg.peak`` until the
-next accumulation, and ``K`` is the package constant LUT_HOLD_MARGIN_EIGHTHS,
-so the margin is a constant shift and add. ``H`` is registered because
-``cfg.peak`` comes from another unit, and the clamp then costs one comparator
-and no cycle. The coefficient registers load once or twice per round and each
-point's gain sum once per branch, so they run on gated clocks rather than
-through enable multiplexers. With the three-stage array the loop holds its
-value for two clocks after the Horner sum to keep the loop at eight. The build
-of the default build takes 896 clocks plus 30 of prefetch and drain. After the
-swap acknowledge the unit copies ``c_new`` into ``c_cur`` in four clocks per
-word.
+``hmp_lutgen`` runs Horner's rule through a loop of eight clocks around lanes 0
+and 1 of the array, one step a clock, so a step's result is the operand of the
+same slot's next step. The build runs point by point, and each slot of the loop
+holds one branch of one grid point, with eight branches a point for M = 3 and 4
+(two slots idle at M = 3) and two points of four branches for M = 2. A group of
+points takes five rounds of the loop. Every step starts from zero, so the first
+step of a branch gives ``c_{b,3}`` and every step reads exactly one
+coefficient. A cross-term branch takes its five steps in rounds 0 to 4 and a
+diagonal branch its four in rounds 1 to 4, so every entry of a point leaves the
+loop in round 4, one a clock and branch by branch.
+
+The coefficient of a step is read from the Gram RAM as the step issues and
+reaches the sum stage through one register, so no coefficient is held in the
+unit. The same register holds the ``c_new`` word that the copy writes into
+``c_cur``. The gain sum of a point is a running total over its consecutive
+entries, restarted at branch 0, and needs no enable. After the last branch
+the total ``s`` goes to lane 2 of the array, which forms ``s conj(s)`` three
+clocks later, and the unit compares ``16 |s|^2`` with the square of
+GAIN_BOUND. That square is formed once in the setup cycle on lanes 2 and 3
+from the 16-bit low piece and the 2-bit high piece of GAIN_BOUND (the low
+piece squared, the cross product and the high piece squared) and added once
+into a register.
+
+In a run the point fed to the array is clamped to the hold point
+``H = R + ((R K) >> 3)``, where ``R`` is the peak magnitude that ``hmp_gram``
+found for its prescales and holds in ``cfg.peak`` until the next accumulation,
+and ``K`` is the package constant LUT_HOLD_MARGIN_EIGHTHS, so the margin is a
+constant shift and add. ``H`` is registered because ``cfg.peak`` comes from
+another unit, and the clamp then costs one comparator and no cycle. With the
+three-stage array the loop holds its value for two clocks after the Horner sum
+to keep the loop at eight.
+
+A build takes ``5 S L`` clocks in the loop, where ``S`` is 8 for M = 3 and 4
+and 4 for M = 2, plus one setup clock, twelve drain clocks and the decision,
+1,280 plus 15 in the default build. This is longer than a schedule that
+shares each coefficient across eight points (896 plus 23) and well within the
+build budget, and it removes the per-point gain sums, the coefficient
+registers and the two squarers. After the swap acknowledge the unit copies
+``c_new`` into ``c_cur`` in four clocks per word.
+
+=========================================  ==========  ==========
+``make unit-area UNIT=u_lutgen``           before      after
+=========================================  ==========  ==========
+total (µm²)                                121,441     54,863
+flops                                      1,373       744
+=========================================  ==========  ==========
 
 Register file
 -------------

@@ -722,7 +722,8 @@ hmp_gram      ``2 (2^11 + 10) + 2 (2^11 + 1) P + 57`` with         159,897     5
               ``P = 7 M + 4 M (2 M - 1)`` passes and
               ``M = MEM_DEPTH``
 hmp_solve     not proved                                           none        none
-hmp_lutgen    ``7 MEM_DEPTH LUT_ENTRIES + 23``                     247         919
+hmp_lutgen    ``5 S LUT_ENTRIES + 15`` with                        335         1,295
+              ``S = 4`` for ``M = 2``, 8 otherwise
 ============  ===================================================  ==========  ===========
 
 The alignment bound counts 17 search passes, each with its pipeline drain of

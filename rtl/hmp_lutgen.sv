@@ -18,11 +18,17 @@ module hmp_lutgen #(
   localparam int unsigned COEFS = COEF_PER_BRANCH * BRANCHES;
   localparam int unsigned INDEX_WIDTH = $clog2(LUT_ENTRIES);
   localparam int unsigned GRID_SHIFT = SAMPLE_WIDTH - 1 - INDEX_WIDTH;
-  localparam int unsigned POINTS = 8;
-  localparam int unsigned POINT_WIDTH = $clog2(POINTS);
-  localparam int unsigned BATCHES = LUT_ENTRIES / POINTS;
-  localparam int unsigned BATCH_WIDTH = INDEX_WIDTH - POINT_WIDTH;
   localparam int unsigned BRANCH_WIDTH = $clog2(BRANCHES);
+  // the Horner loop is SLOTS clocks: issue, array, product, sum and the loop delay
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SLOT_WIDTH = $clog2(SLOTS);
+  localparam int unsigned BRANCH_SLOTS = (BRANCHES > 4) ? 8 : 4;
+  localparam int unsigned BRANCH_SLOT_WIDTH = $clog2(BRANCH_SLOTS);
+  localparam int unsigned GROUPS = LUT_ENTRIES * BRANCH_SLOTS / SLOTS;
+  localparam int unsigned GROUP_WIDTH = $clog2(GROUPS);
+  localparam int unsigned ROUNDS = 5;
+  localparam int unsigned LAST_ROUND = ROUNDS - 1;
+  localparam int unsigned ROUND_WIDTH = $clog2(ROUNDS);
   localparam int unsigned HORNER_FRAC = 15;
   localparam int unsigned ENTRY_SHIFT = VEC_FRAC - LUT_FRAC;
   localparam int unsigned VALUE_WIDTH = VEC_WIDTH + 2;
@@ -30,17 +36,16 @@ module hmp_lutgen #(
   localparam int unsigned ENTRY_WIDTH = VALUE_WIDTH - ENTRY_SHIFT;
   localparam int unsigned GAIN_SUM_WIDTH = LUT_WIDTH + BRANCH_WIDTH;
   localparam int unsigned BOUND_ALIGN = GAIN_FRAC - LUT_FRAC;
-  localparam int unsigned SQUARE_IN_WIDTH = (GAIN_SUM_WIDTH + BOUND_ALIGN > GAIN_BOUND_WIDTH) ?
-      GAIN_SUM_WIDTH + BOUND_ALIGN : GAIN_BOUND_WIDTH + 1;
-  localparam int unsigned SQUARE_WIDTH = 2 * SQUARE_IN_WIDTH;
+  localparam int unsigned GAIN_SQUARE_WIDTH = 2 * GAIN_SUM_WIDTH + 2 * BOUND_ALIGN;
+  localparam int unsigned BOUND_SQUARE_WIDTH = 2 * GAIN_BOUND_WIDTH;
+  localparam int unsigned BOUND_LOW_WIDTH = 16;
   localparam int unsigned PIECE_WIDTH = 16;
   localparam int unsigned HOLD_WIDTH = SAMPLE_WIDTH + 2;
   localparam int unsigned MARGIN_WIDTH = SAMPLE_WIDTH + 4;
-  // the Horner loop is POINTS clocks: issue, array, product, sum and the loop delay
   localparam int unsigned PRODUCT_STAGE = MAC_LATENCY + 1;
   localparam int unsigned SUM_STAGE = MAC_LATENCY + 2;
   localparam int unsigned TAG_STAGES = SUM_STAGE + 1;
-  localparam int unsigned LOOP_DELAY = POINTS - SUM_STAGE - 1;
+  localparam int unsigned LOOP_DELAY = SLOTS - SUM_STAGE - 1;
   localparam int unsigned COPY_STEPS = 4;
   localparam int unsigned DRAIN_CYCLES = 12;
   localparam int unsigned NEW_BASE = GRAM_VEC_BASE + VEC_NEW * 32;
@@ -49,7 +54,6 @@ module hmp_lutgen #(
   typedef enum logic [3:0] {
     IDLE,
     SETUP,
-    PREFETCH,
     RUN,
     DRAIN,
     DECIDE,
@@ -63,61 +67,49 @@ module hmp_lutgen #(
 
   typedef struct packed {
     logic valid;
-    logic parity;
+    logic read;
+    logic zero_addend;
     logic output_round;
     logic first_branch;
     logic last_branch;
     logic [BRANCH_WIDTH-1:0] branch;
+    logic [1:0] order;
     logic [INDEX_WIDTH-1:0] entry;
   } step_t;
+
+  typedef enum logic [1:0] {
+    CHECK_NONE,
+    CHECK_BOUND,
+    CHECK_GAIN
+  } check_e;
 
   if ((LUT_ENTRIES < 16) || (LUT_ENTRIES > 64) || ((1 << INDEX_WIDTH) != LUT_ENTRIES))
   begin : g_entries_check
     $error("hmp_lutgen: LUT_ENTRIES must be a power of two from 16 to 64");
   end
 
-  function automatic logic [1:0] last_round(logic [BRANCH_WIDTH-1:0] branch);
-    return (32'(branch) < MEM_DEPTH) ? 2'd2 : 2'd3;
-  endfunction
-
   state_e state_q;
   logic abort_taken;
   logic abort_acked_q;
   logic flush;
 
-  // round position
-  logic [BATCH_WIDTH-1:0] batch_q;
-  logic [BRANCH_WIDTH-1:0] branch_q;
-  logic [1:0] round_q;
-  logic [POINT_WIDTH-1:0] point_q;
-  logic [BATCH_WIDTH-1:0] next_batch;
-  logic [BRANCH_WIDTH-1:0] next_branch;
-  logic [1:0] next_round;
-  logic next_exists;
+  // position of the step being selected
+  logic [GROUP_WIDTH-1:0] group_q;
+  logic [ROUND_WIDTH-1:0] round_q;
+  logic [SLOT_WIDTH-1:0] slot_q;
+  logic [BRANCH_SLOT_WIDTH-1:0] slot_branch;
+  logic slot_used;
+  logic cross_branch;
+  logic step_valid;
+  logic first_step;
+  logic [INDEX_WIDTH-1:0] entry;
+  step_t step;
 
-  // coefficients of the current and next round, packed as in the Gram RAM
-  logic [2*VEC_WIDTH-1:0] operand_q;
-  logic [2*VEC_WIDTH-1:0] addend_q;
-  logic [2*VEC_WIDTH-1:0] addend_prev_q;
-  logic [2*VEC_WIDTH-1:0] next_operand_q;
-  logic [2*VEC_WIDTH-1:0] next_addend_q;
-  logic parity_q;
-  logic zero_addend;
-  logic round_load;
-  logic operand_clk;
-  logic addend_clk;
-  logic round_clk;
-
-  // prefetch reads
-  // the read request is registered, so the data follows the fetch by one more cycle
-  localparam int unsigned FETCH_STAGES = RAM_READ_LATENCY + 1;
-  logic [1:0] fetch_q[FETCH_STAGES];
-  logic [1:0] fetch_q_next;
-  logic [GRAM_ADDR_WIDTH-1:0] fetch_addr;
+  // coefficient reads
   logic ram_enable_q;
   logic ram_write_q;
   logic [GRAM_ADDR_WIDTH-1:0] ram_addr_q;
-  logic [GRAM_DATA_WIDTH-1:0] ram_wdata_q;
+  logic [GRAM_DATA_WIDTH-1:0] read_q;
 
   // horner loop
   value_t select_re;
@@ -141,20 +133,17 @@ module hmp_lutgen #(
   logic signed [ENTRY_WIDTH-1:0] entry_re;
   logic signed [ENTRY_WIDTH-1:0] entry_im;
   logic entry_overflow;
-  logic signed [GAIN_SUM_WIDTH-1:0] gain_re[POINTS];
-  logic signed [GAIN_SUM_WIDTH-1:0] gain_im[POINTS];
-  logic signed [GAIN_SUM_WIDTH-1:0] gain_next_re;
-  logic signed [GAIN_SUM_WIDTH-1:0] gain_next_im;
-  logic gain_write;
+  logic signed [GAIN_SUM_WIDTH-1:0] gain_re_q;
+  logic signed [GAIN_SUM_WIDTH-1:0] gain_im_q;
   logic signed [GAIN_SUM_WIDTH-1:0] total_re;
   logic signed [GAIN_SUM_WIDTH-1:0] total_im;
-  logic square_valid_q;
-  logic signed [SQUARE_IN_WIDTH-1:0] square_re_in_q;
-  logic signed [SQUARE_IN_WIDTH-1:0] square_im_in_q;
-  logic [SQUARE_WIDTH-1:0] square_re_q;
-  logic [SQUARE_WIDTH-1:0] square_im_q;
-  logic compare_valid_q;
-  logic [SQUARE_WIDTH:0] bound_square_q;
+  check_e square_kind_q;
+  logic signed [MAC_WIDTH-1:0] square_re_q;
+  logic signed [MAC_WIDTH-1:0] square_im_q;
+  check_e check_q[MAC_LATENCY];
+  logic [BOUND_SQUARE_WIDTH-1:0] bound_square;
+  logic [BOUND_SQUARE_WIDTH-1:0] bound_square_q;
+  logic [GAIN_SQUARE_WIDTH-1:0] gain_square;
   logic overflow_q;
   logic gain_fail_q;
   logic [$clog2(DRAIN_CYCLES+1)-1:0] drain_q;
@@ -180,119 +169,31 @@ module hmp_lutgen #(
       && (state_q != SWAPPED);
   assign flush = abort_taken;
 
-  // round after the current one
+  // Every slot of the loop holds one branch of one grid point. A cross-term branch takes
+  // its five steps in rounds 0 to 4, a diagonal branch its four in rounds 1 to 4, so every
+  // entry of a point leaves in round 4, one a clock, and the gain sum is a running total.
+  assign slot_branch = slot_q[BRANCH_SLOT_WIDTH-1:0];
+  assign slot_used = 32'(slot_branch) < BRANCHES;
+  assign cross_branch = 32'(slot_branch) >= MEM_DEPTH;
+  assign step_valid = (state_q == RUN) && slot_used && (cross_branch || (round_q != '0));
+  assign first_step = cross_branch ? (round_q == '0) : (round_q == ROUND_WIDTH'(1));
+  assign entry = INDEX_WIDTH'({group_q, slot_q} >> BRANCH_SLOT_WIDTH);
+
   always_comb begin
-    next_batch  = batch_q;
-    next_branch = branch_q;
-    next_round  = round_q + 2'd1;
-    next_exists = 1'b1;
-    if (round_q == last_round(branch_q)) begin
-      next_round = '0;
-      if (32'(branch_q) == BRANCHES - 1) begin
-        next_branch = '0;
-        next_batch  = batch_q + 1'b1;
-        next_exists = 32'(batch_q) != BATCHES - 1;
-      end else begin
-        next_branch = branch_q + 1'b1;
-      end
-    end
+    step = '0;
+    step.valid = step_valid;
+    step.read = step_valid && !(cross_branch && (round_q == ROUND_WIDTH'(LAST_ROUND)));
+    step.zero_addend = cross_branch && (round_q == ROUND_WIDTH'(LAST_ROUND));
+    step.output_round = round_q == ROUND_WIDTH'(LAST_ROUND);
+    step.first_branch = slot_branch == '0;
+    step.last_branch = 32'(slot_branch) == BRANCHES - 1;
+    step.branch = BRANCH_WIDTH'(slot_branch);
+    step.order = cross_branch ? 2'(3 - 32'(round_q)) : 2'(4 - 32'(round_q));
+    step.entry = entry;
   end
 
-  // Two reads at most per round of eight points, c3 and c2 ahead of round 0 and one
-  // addend otherwise, made in the first two points of the round before.
-  always_comb begin
-    logic [1:0] coef_index;
-    logic [BRANCH_WIDTH-1:0] fetch_branch;
-    logic [1:0] fetch_round;
-    logic [1:0] fetch_kind;
-    logic fetch;
-    fetch_branch = (state_q == PREFETCH) ? branch_q : next_branch;
-    fetch_round = (state_q == PREFETCH) ? round_q : next_round;
-    fetch = 1'b0;
-    fetch_kind = 2'd0;
-    coef_index = 2'd3;
-    if ((state_q == PREFETCH) || ((state_q == RUN) && next_exists)) begin
-      if (point_q == '0) begin
-        fetch = fetch_round != 2'd3;
-        fetch_kind = (fetch_round == '0) ? 2'd1 : 2'd2;
-        coef_index = (fetch_round == '0) ? 2'd3 : 2'd2 - fetch_round;
-      end else if ((point_q == POINT_WIDTH'(1)) && (fetch_round == '0)) begin
-        fetch = 1'b1;
-        fetch_kind = 2'd2;
-        coef_index = 2'd2;
-      end
-    end
-    fetch_q_next = fetch ? fetch_kind : 2'd0;
-    fetch_addr   = GRAM_ADDR_WIDTH'(NEW_BASE) + GRAM_ADDR_WIDTH'({fetch_branch, coef_index});
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      for (int stage = 0; stage < FETCH_STAGES; stage++) begin
-        fetch_q[stage] <= '0;
-      end
-    end else begin
-      fetch_q[0] <= ((state_q == PREFETCH) || (state_q == RUN)) ? fetch_q_next : 2'd0;
-      for (int stage = 1; stage < FETCH_STAGES; stage++) begin
-        fetch_q[stage] <= fetch_q[stage-1];
-      end
-    end
-  end
-
-  // The coefficient registers load once or twice per round of eight clocks, so they run on
-  // gated clocks instead of an enable multiplexer per flop. The last round of a cross-term
-  // branch adds zero.
-  assign zero_addend = ((state_q == PREFETCH) || (state_q == RUN)) && (point_q == '0) &&
-      ((state_q == PREFETCH ? round_q : next_round) == 2'd3);
-  assign round_load = (point_q == POINT_WIDTH'(POINTS - 1)) &&
-      ((state_q == PREFETCH) || ((state_q == RUN) && next_exists));
-
-  hmp_clock_gate u_operand_gate (
-      .clk(clk),
-      .enable(fetch_q[FETCH_STAGES-1] == 2'd1),
-      .gated_clk(operand_clk)
-  );
-
-  hmp_clock_gate u_addend_gate (
-      .clk(clk),
-      .enable((fetch_q[FETCH_STAGES-1] == 2'd2) || zero_addend),
-      .gated_clk(addend_clk)
-  );
-
-  hmp_clock_gate u_round_gate (
-      .clk(clk),
-      .enable(round_load),
-      .gated_clk(round_clk)
-  );
-
-  always_ff @(posedge operand_clk) begin
-    next_operand_q <= gram_ram.rdata[2*VEC_WIDTH-1:0];
-  end
-
-  always_ff @(posedge addend_clk) begin
-    next_addend_q <= zero_addend ? '0 : gram_ram.rdata[2*VEC_WIDTH-1:0];
-  end
-
-  // the previous addend matters only once a round is in flight, so PREFETCH may load it too
-  always_ff @(posedge round_clk) begin
-    operand_q <= next_operand_q;
-    addend_q <= next_addend_q;
-    addend_prev_q <= addend_q;
-  end
-
-  // operand select, c3 in round 0 and the loop value after it
-  always_comb begin
-    if (round_q == '0) begin
-      select_re = VALUE_WIDTH'(signed'(operand_q[VEC_WIDTH-1:0]));
-      select_im = VALUE_WIDTH'(signed'(operand_q[2*VEC_WIDTH-1:VEC_WIDTH]));
-    end else begin
-      select_re = loop_re_q[LOOP_DELAY-1];
-      select_im = loop_im_q[LOOP_DELAY-1];
-    end
-  end
-
-  // The hold point is registered because the peak comes from the Gram unit. The peak is stable
-  // from the accumulation on, so the register has settled well before the first point issues.
+  // the hold point is registered because the peak comes from the Gram unit, and the peak is
+  // stable from the accumulation on
   assign margin = HOLD_WIDTH'((MARGIN_WIDTH'(cfg.peak) * MARGIN_WIDTH'(LUT_HOLD_MARGIN_EIGHTHS)) >> 3);
 
   always_ff @(posedge clk) begin
@@ -300,8 +201,12 @@ module hmp_lutgen #(
   end
 
   // a run holds every point above the hold point at its value there
-  assign grid = SAMPLE_WIDTH'({batch_q, point_q}) << GRID_SHIFT;
+  assign grid = SAMPLE_WIDTH'(entry) << GRID_SHIFT;
   assign point_x = (cfg.adapt_busy && (HOLD_WIDTH'(grid) > hold_q)) ? SAMPLE_WIDTH'(hold_q) : grid;
+
+  // the first step of a branch multiplies zero, so its sum is the coefficient itself
+  assign select_re = first_step ? '0 : loop_re_q[LOOP_DELAY-1];
+  assign select_im = first_step ? '0 : loop_im_q[LOOP_DELAY-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -309,13 +214,7 @@ module hmp_lutgen #(
         tag_q[stage] <= '0;
       end
     end else begin
-      tag_q[0].valid <= state_q == RUN;
-      tag_q[0].parity <= parity_q;
-      tag_q[0].output_round <= round_q == last_round(branch_q);
-      tag_q[0].first_branch <= branch_q == '0;
-      tag_q[0].last_branch <= 32'(branch_q) == BRANCHES - 1;
-      tag_q[0].branch <= branch_q;
-      tag_q[0].entry <= {batch_q, point_q};
+      tag_q[0] <= step;
       for (int stage = 1; stage < TAG_STAGES; stage++) begin
         tag_q[stage] <= tag_q[stage-1];
       end
@@ -328,8 +227,14 @@ module hmp_lutgen #(
     issue_grid_q <= point_x;
   end
 
-  // a x from the high piece on lane 0 and the unsigned low piece on lane 1
-  assign mac.enable = tag_q[0].valid;
+  // The coefficient of a step is read as the step issues, so the macro answer reaches the
+  // sum stage through one register. That register also holds a c_new word for the copy.
+  always_ff @(posedge clk) begin
+    read_q <= gram_ram.rdata;
+  end
+
+  // a x in two pieces on lanes 0 and 1, gain squares on lanes 2 and 3
+  assign mac.enable = tag_q[0].valid || (square_kind_q != CHECK_NONE);
   assign mac.op = MAC_MUL;
   assign mac.clear = '1;
 
@@ -346,6 +251,17 @@ module hmp_lutgen #(
     mac.a_im[1] = MAC_WIDTH'({1'b0, issue_im_q[PIECE_WIDTH-1:0]});
     mac.b_re[0] = MAC_WIDTH'(issue_grid_q);
     mac.b_re[1] = MAC_WIDTH'(issue_grid_q);
+
+    // s conj(s) on lane 2, or the low piece of the bound squared
+    mac.a_re[2] = square_re_q;
+    mac.a_im[2] = square_im_q;
+    mac.b_re[2] = square_re_q;
+    mac.b_im[2] = -square_im_q;
+
+    // high piece times low piece and high piece squared, for the bound
+    mac.a_re[3] = MAC_WIDTH'(cfg.gain_bound[GAIN_BOUND_WIDTH-1:BOUND_LOW_WIDTH]);
+    mac.b_re[3] = MAC_WIDTH'(cfg.gain_bound[BOUND_LOW_WIDTH-1:0]);
+    mac.b_im[3] = MAC_WIDTH'(cfg.gain_bound[GAIN_BOUND_WIDTH-1:BOUND_LOW_WIDTH]);
   end
 
   always_ff @(posedge clk) begin
@@ -353,10 +269,10 @@ module hmp_lutgen #(
     product_im_q <= (PRODUCT_WIDTH'(mac.acc_im[0]) <<< PIECE_WIDTH) + PRODUCT_WIDTH'(mac.acc_im[1]);
   end
 
-  // next Horner value, c + ((a x) >> 15), with the addend of the step's own round
+  // next Horner value, c + ((a x) >> 15)
   always_ff @(posedge clk) begin
     logic [2*VEC_WIDTH-1:0] addend;
-    addend = (tag_q[PRODUCT_STAGE].parity == parity_q) ? addend_q : addend_prev_q;
+    addend = tag_q[PRODUCT_STAGE].zero_addend ? '0 : read_q[2*VEC_WIDTH-1:0];
     next_re_q <= VALUE_WIDTH'(product_re_q >>> HORNER_FRAC) +
         VALUE_WIDTH'(signed'(addend[VEC_WIDTH-1:0]));
     next_im_q <= VALUE_WIDTH'(product_im_q >>> HORNER_FRAC) +
@@ -375,60 +291,68 @@ module hmp_lutgen #(
   assign entry_overflow = (entry_re != ENTRY_WIDTH'(signed'(entry_re[LUT_WIDTH-1:0]))) ||
       (entry_im != ENTRY_WIDTH'(signed'(entry_im[LUT_WIDTH-1:0])));
 
-  // static gain per grid point, summed over the branches of a batch
-  assign total_re = gain_re[tag_q[SUM_STAGE].entry[POINT_WIDTH-1:0]] +
+  // The branches of a point leave on consecutive clocks, so the gain sum loads every clock
+  // and restarts at branch 0 without an enable.
+  assign total_re = (tag_q[SUM_STAGE].first_branch ? '0 : gain_re_q) +
       GAIN_SUM_WIDTH'(signed'(entry_re[LUT_WIDTH-1:0]));
-  assign total_im = gain_im[tag_q[SUM_STAGE].entry[POINT_WIDTH-1:0]] +
+  assign total_im = (tag_q[SUM_STAGE].first_branch ? '0 : gain_im_q) +
       GAIN_SUM_WIDTH'(signed'(entry_im[LUT_WIDTH-1:0]));
-  assign gain_write = tag_q[SUM_STAGE].valid && tag_q[SUM_STAGE].output_round;
-  assign gain_next_re = tag_q[SUM_STAGE].first_branch ?
-      GAIN_SUM_WIDTH'(signed'(entry_re[LUT_WIDTH-1:0])) : total_re;
-  assign gain_next_im = tag_q[SUM_STAGE].first_branch ?
-      GAIN_SUM_WIDTH'(signed'(entry_im[LUT_WIDTH-1:0])) : total_im;
 
-  // A point's sum changes once per branch of its batch, so each runs on its own gated clock
-  // instead of an enable multiplexer per flop.
-  for (genvar point = 0; point < POINTS; point++) begin : g_gain
-    logic gain_clk;
-    logic signed [GAIN_SUM_WIDTH-1:0] sum_re_q;
-    logic signed [GAIN_SUM_WIDTH-1:0] sum_im_q;
+  always_ff @(posedge clk) begin
+    gain_re_q <= total_re;
+    gain_im_q <= total_im;
+  end
 
-    hmp_clock_gate u_gain_gate (
-        .clk(clk),
-        .enable(gain_write && (tag_q[SUM_STAGE].entry[POINT_WIDTH-1:0] == POINT_WIDTH'(point))),
-        .gated_clk(gain_clk)
-    );
-
-    always_ff @(posedge gain_clk) begin
-      sum_re_q <= gain_next_re;
-      sum_im_q <= gain_next_im;
+  // gain check on the shared array
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      square_kind_q <= CHECK_NONE;
+      for (int stage = 0; stage < MAC_LATENCY; stage++) begin
+        check_q[stage] <= CHECK_NONE;
+      end
+    end else begin
+      if (state_q == SETUP) begin
+        square_kind_q <= CHECK_BOUND;
+      end else if (tag_q[SUM_STAGE].valid && tag_q[SUM_STAGE].output_round &&
+                   tag_q[SUM_STAGE].last_branch) begin
+        square_kind_q <= CHECK_GAIN;
+      end else begin
+        square_kind_q <= CHECK_NONE;
+      end
+      check_q[0] <= square_kind_q;
+      for (int stage = 1; stage < MAC_LATENCY; stage++) begin
+        check_q[stage] <= check_q[stage-1];
+      end
     end
-
-    assign gain_re[point] = sum_re_q;
-    assign gain_im[point] = sum_im_q;
   end
 
   always_ff @(posedge clk) begin
-    // the sum has 12 fractional bits and the bound 14, so the sum is scaled by 4 ahead of the square
-    square_re_in_q <= (state_q == SETUP) ? SQUARE_IN_WIDTH'(cfg.gain_bound) :
-        SQUARE_IN_WIDTH'(total_re) <<< BOUND_ALIGN;
-    square_im_in_q <= (state_q == SETUP) ? '0 : SQUARE_IN_WIDTH'(total_im) <<< BOUND_ALIGN;
-    square_re_q <= SQUARE_WIDTH'(square_re_in_q * square_re_in_q);
-    square_im_q <= SQUARE_WIDTH'(square_im_in_q * square_im_in_q);
-    if (state_q == PREFETCH && point_q == POINT_WIDTH'(1)) begin
-      bound_square_q <= (SQUARE_WIDTH + 1)'(square_re_q);
+    if (state_q == SETUP) begin
+      square_re_q <= MAC_WIDTH'(cfg.gain_bound[BOUND_LOW_WIDTH-1:0]);
+      square_im_q <= '0;
+    end else begin
+      square_re_q <= MAC_WIDTH'(total_re);
+      square_im_q <= MAC_WIDTH'(total_im);
+    end
+  end
+
+  // bound^2 from its pieces, and 16 |s|^2 against it
+  assign bound_square = BOUND_SQUARE_WIDTH'(mac.acc_re[2]) +
+      (BOUND_SQUARE_WIDTH'(mac.acc_re[3]) << (BOUND_LOW_WIDTH + 1)) +
+      (BOUND_SQUARE_WIDTH'(mac.acc_im[3]) << (2 * BOUND_LOW_WIDTH));
+  assign gain_square = GAIN_SQUARE_WIDTH'(mac.acc_re[2]) << (2 * BOUND_ALIGN);
+
+  always_ff @(posedge clk) begin
+    if (check_q[MAC_LATENCY-1] == CHECK_BOUND) begin
+      bound_square_q <= bound_square;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      square_valid_q <= 1'b0;
-      compare_valid_q <= 1'b0;
-      overflow_q <= 1'b0;
+      overflow_q  <= 1'b0;
       gain_fail_q <= 1'b0;
     end else begin
-      square_valid_q  <= tag_q[SUM_STAGE].valid && tag_q[SUM_STAGE].output_round && tag_q[SUM_STAGE].last_branch;
-      compare_valid_q <= square_valid_q;
       if (state_q == SETUP) begin
         overflow_q  <= 1'b0;
         gain_fail_q <= 1'b0;
@@ -436,8 +360,8 @@ module hmp_lutgen #(
       if (tag_q[SUM_STAGE].valid && tag_q[SUM_STAGE].output_round && entry_overflow) begin
         overflow_q <= 1'b1;
       end
-      if (compare_valid_q &&
-          ((SQUARE_WIDTH + 1)'(square_re_q) + (SQUARE_WIDTH + 1)'(square_im_q) > bound_square_q)) begin
+      if ((check_q[MAC_LATENCY-1] == CHECK_GAIN) &&
+          (gain_square > GAIN_SQUARE_WIDTH'(bound_square_q))) begin
         gain_fail_q <= 1'b1;
       end
     end
@@ -459,11 +383,9 @@ module hmp_lutgen #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= IDLE;
-      batch_q <= '0;
-      branch_q <= '0;
+      group_q <= '0;
       round_q <= '0;
-      point_q <= '0;
-      parity_q <= 1'b0;
+      slot_q <= '0;
       drain_q <= '0;
       copy_index_q <= '0;
       copy_step_q <= '0;
@@ -500,37 +422,29 @@ module hmp_lutgen #(
         abort_acked_q <= 1'b1;
         state_q <= IDLE;
       end else begin
-        if (fetch_q_next != 2'd0 && ((state_q == PREFETCH) || (state_q == RUN))) begin
+        if (tag_q[0].read) begin
           ram_enable_q <= 1'b1;
-          ram_addr_q   <= fetch_addr;
+          ram_addr_q   <= GRAM_ADDR_WIDTH'(NEW_BASE) + GRAM_ADDR_WIDTH'({tag_q[0].branch, tag_q[0].order});
         end
 
         case (state_q)
           IDLE: begin
             if (phase.start) begin
-              batch_q  <= '0;
-              branch_q <= '0;
-              round_q  <= '0;
-              point_q  <= '0;
-              state_q  <= SETUP;
+              group_q <= '0;
+              round_q <= '0;
+              slot_q  <= '0;
+              state_q <= SETUP;
             end
           end
-          SETUP: state_q <= PREFETCH;
-          PREFETCH: begin
-            point_q <= point_q + 1'b1;
-            if (point_q == POINT_WIDTH'(POINTS - 1)) begin
-              parity_q <= !parity_q;
-              state_q  <= RUN;
-            end
-          end
+          SETUP: state_q <= RUN;
           RUN: begin
-            point_q <= point_q + 1'b1;
-            if (point_q == POINT_WIDTH'(POINTS - 1)) begin
-              if (next_exists) begin
-                batch_q  <= next_batch;
-                branch_q <= next_branch;
-                round_q  <= next_round;
-                parity_q <= !parity_q;
+            slot_q <= slot_q + 1'b1;
+            if (slot_q == SLOT_WIDTH'(SLOTS - 1)) begin
+              if (round_q != ROUND_WIDTH'(LAST_ROUND)) begin
+                round_q <= round_q + 1'b1;
+              end else if (32'(group_q) != GROUPS - 1) begin
+                round_q <= '0;
+                group_q <= group_q + 1'b1;
               end else begin
                 drain_q <= '0;
                 state_q <= DRAIN;
@@ -571,7 +485,7 @@ module hmp_lutgen #(
             end
           end
           COPY: begin
-            // read c_new, wait out the read latency, write c_cur
+            // read c_new, wait out the read latency, write c_cur from the read register
             copy_step_q <= copy_step_q + 1'b1;
             if (copy_step_q == '0) begin
               ram_enable_q <= 1'b1;
@@ -581,7 +495,6 @@ module hmp_lutgen #(
               ram_enable_q <= 1'b1;
               ram_write_q  <= 1'b1;
               ram_addr_q   <= GRAM_ADDR_WIDTH'(CUR_BASE) + GRAM_ADDR_WIDTH'(copy_index_q);
-              ram_wdata_q  <= gram_ram.rdata;
               copy_index_q <= copy_index_q + 1'b1;
               if (32'(copy_index_q) == COEFS - 1) begin
                 state_q <= SWAPPED;
@@ -600,7 +513,7 @@ module hmp_lutgen #(
   assign gram_ram.enable = ram_enable_q;
   assign gram_ram.write = ram_write_q;
   assign gram_ram.addr = ram_addr_q;
-  assign gram_ram.wdata = ram_wdata_q;
+  assign gram_ram.wdata = read_q;
 
   assign phase.done = done_q;
   assign phase.reject = reject_q;

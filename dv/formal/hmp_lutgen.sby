@@ -8,10 +8,7 @@ smtbmc bitwuzla
 [script]
 read_slang -F rtl/common.f rtl/hmp_lutgen.sv hmp_phase_fv_chk.sv hmp_fv_reset.sv hmp_lutgen_fv.sv --top hmp_lutgen_fv
 prep -top hmp_lutgen_fv
-select -set gated w:*_clk %co1:+[CLK] t:$dff %i
-select -assert-any @gated
-cutpoint @gated
-cutpoint c:*u_lutgen.product_* c:*u_lutgen.next_re_q c:*u_lutgen.next_im_q c:*u_lutgen.loop_* c:*u_lutgen.issue_* c:*u_lutgen.square_* c:*u_lutgen.bound_square_q c:*u_lutgen.lut_wdata_q c:*u_lutgen.ram_wdata_q
+cutpoint c:*u_lutgen.product_* c:*u_lutgen.next_re_q c:*u_lutgen.next_im_q c:*u_lutgen.loop_* c:*u_lutgen.issue_* c:*u_lutgen.square_re_q c:*u_lutgen.square_im_q c:*u_lutgen.bound_square_q c:*u_lutgen.gain_* c:*u_lutgen.read_q c:*u_lutgen.hold_q c:*u_lutgen.lut_wdata_q
 
 [files]
 rtl rtl

@@ -56,12 +56,13 @@ module hmp_lutgen_fv #(
       .lut(lut)
   );
 
-  // The build runs a fixed schedule: setup, eight prefetch points, eight points for every
-  // round of every branch and batch, the drain and the decision.
-  localparam int unsigned BATCHES = LUT_ENTRIES / 8;
-  localparam int unsigned ROUNDS = 7 * MEM_DEPTH;
-  localparam int unsigned RUN_CYCLES = 8 * BATCHES * ROUNDS;
-  localparam int unsigned DRAIN_END = 10 + RUN_CYCLES + 12;
+  // The build runs a fixed schedule: setup, five rounds of eight clocks for every group of
+  // points, the drain and the decision.
+  localparam int unsigned BRANCH_SLOTS = (MEM_DEPTH > 2) ? 8 : 4;
+  localparam int unsigned GROUPS = LUT_ENTRIES * BRANCH_SLOTS / 8;
+  localparam int unsigned ROUNDS = 5;
+  localparam int unsigned RUN_CYCLES = 8 * ROUNDS * GROUPS;
+  localparam int unsigned DRAIN_END = 2 + RUN_CYCLES + 12;
   localparam int unsigned BUILD_CYCLES = DRAIN_END + 1;
 
   hmp_phase_fv_chk #(
@@ -114,75 +115,79 @@ module hmp_lutgen_fv #(
   pass_with_done :
   assert property (@(posedge clk) !u_phase_chk.check || (lut.build_pass == phase.done));
 
-  // induction helpers, the build's states: IDLE, SETUP, PREFETCH, RUN, DRAIN, DECIDE,
-  // WAIT_GRANT, SWAP, COPY and SWAPPED
+  // induction helpers, the build's states: IDLE, SETUP, RUN, DRAIN, DECIDE, WAIT_GRANT, SWAP,
+  // COPY and SWAPPED
   logic [3:0] state;
   logic running;
   logic pipeline_busy;
+  logic stray_read;
 
   assign state = u_lutgen.state_q;
-  assign running = state inside {4'd2, 4'd3, 4'd4};
+  assign running = state inside {4'd2, 4'd3};
   assign pipeline_busy = u_lutgen.tag_q[0].valid || u_lutgen.tag_q[1].valid ||
       u_lutgen.tag_q[2].valid || u_lutgen.tag_q[3].valid || u_lutgen.tag_q[4].valid ||
-      u_lutgen.tag_q[5].valid || u_lutgen.lut_write_q || (u_lutgen.fetch_q[0] != '0) ||
-      (u_lutgen.fetch_q[1] != '0) || (u_lutgen.fetch_q[2] != '0);
+      u_lutgen.tag_q[5].valid || u_lutgen.lut_write_q ||
+      (u_lutgen.square_kind_q != 2'd0) ||
+      (u_lutgen.check_q[0] != 2'd0) ||
+      (u_lutgen.check_q[1] != 2'd0) ||
+      (u_lutgen.check_q[2] != 2'd0);
+
+  assign stray_read = u_lutgen.tag_q[0].read && !u_lutgen.tag_q[0].valid;
 
   pipeline_in_run :
   assert property (@(posedge clk) !u_phase_chk.check || !pipeline_busy || running);
 
+  read_with_step :
+  assert property (@(posedge clk) !u_phase_chk.check || !stray_read);
+
   ram_in_run_or_copy :
   assert property (@(posedge clk) !u_phase_chk.check || !u_lutgen.ram_enable_q || running ||
-      (state inside {4'd8, 4'd9}));
+      (state inside {4'd7, 4'd8}));
 
   granted_in_swap :
   assert property (@(posedge clk) !u_phase_chk.check ||
-      (u_phase_chk.granted_q == ((state inside {4'd7, 4'd8, 4'd9}) || phase.swapped)));
+      (u_phase_chk.granted_q == ((state inside {4'd6, 4'd7, 4'd8}) || phase.swapped)));
 
   copy_in_range :
-  assert property (@(posedge clk) !u_phase_chk.check || (state != 4'd8) ||
+  assert property (@(posedge clk) !u_phase_chk.check || (state != 4'd7) ||
       (32'(u_lutgen.copy_index_q) < 4 * 2 * MEM_DEPTH));
 
   request_in_swap :
-  assert property (@(posedge clk) !u_phase_chk.check || (u_lutgen.swap_req_q == (state == 4'd7)));
+  assert property (@(posedge clk) !u_phase_chk.check || (u_lutgen.swap_req_q == (state == 4'd6)));
 
   done_before_grant :
   assert property (@(posedge clk) !u_phase_chk.check || !u_phase_chk.done_seen_q ||
-      (state == 4'd6) || (phase.abort_ack && (state == 4'd0)));
+      (state == 4'd5) || (phase.abort_ack && (state == 4'd0)));
 
   // the build's schedule against the cycles since its start
-  logic [15:0] round_index;
   logic [15:0] schedule;
-
-  assign round_index = 16'(u_lutgen.batch_q) * 16'(ROUNDS) + 16'(u_lutgen.round_q) +
-      ((32'(u_lutgen.branch_q) < MEM_DEPTH) ? 16'(3 * u_lutgen.branch_q) :
-                                                16'(4 * u_lutgen.branch_q - MEM_DEPTH));
 
   always_comb begin
     case (state)
       4'd1: schedule = 16'd1;
-      4'd2: schedule = 16'd2 + 16'(u_lutgen.point_q);
-      4'd3: schedule = 16'd10 + 16'd8 * round_index + 16'(u_lutgen.point_q);
-      4'd4: schedule = 16'(10 + RUN_CYCLES) + 16'(u_lutgen.drain_q);
+      4'd2:
+      schedule = 16'd2 + 16'd40 * 16'(u_lutgen.group_q) + 16'd8 * 16'(u_lutgen.round_q) +
+          16'(u_lutgen.slot_q);
+      4'd3: schedule = 16'(2 + RUN_CYCLES) + 16'(u_lutgen.drain_q);
       default: schedule = 16'(DRAIN_END);
     endcase
   end
 
   waiting_while_building :
-  assert property (@(posedge clk) !u_phase_chk.check || !(state inside {4'd1, 4'd2, 4'd3, 4'd4, 4'd5}) ||
+  assert property (@(posedge clk) !u_phase_chk.check || !(state inside {4'd1, 4'd2, 4'd3, 4'd4}) ||
       (u_phase_chk.waiting_q && (u_phase_chk.answer_wait_q == schedule)));
 
   building_while_waiting :
   assert property (@(posedge clk) !u_phase_chk.check || !u_phase_chk.waiting_q ||
-      (state inside {4'd1, 4'd2, 4'd3, 4'd4, 4'd5}) || phase.done || phase.reject ||
+      (state inside {4'd1, 4'd2, 4'd3, 4'd4}) || phase.done || phase.reject ||
       phase.abort_ack);
 
   round_in_range :
-  assert property (@(posedge clk) !u_phase_chk.check || !(state inside {4'd2, 4'd3}) ||
-      ((round_index < 16'(BATCHES * ROUNDS)) &&
-       (u_lutgen.round_q <= ((32'(u_lutgen.branch_q) < MEM_DEPTH) ? 2'd2 : 2'd3))));
+  assert property (@(posedge clk) !u_phase_chk.check || (state != 4'd2) ||
+      ((32'(u_lutgen.group_q) < GROUPS) && (32'(u_lutgen.round_q) < ROUNDS)));
 
   drain_in_range :
-  assert property (@(posedge clk) !u_phase_chk.check || (state != 4'd4) ||
+  assert property (@(posedge clk) !u_phase_chk.check || (state != 4'd3) ||
       (32'(u_lutgen.drain_q) < 12));
 
 endmodule

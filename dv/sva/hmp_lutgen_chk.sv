@@ -33,8 +33,9 @@ module hmp_lutgen_chk #(
   localparam int unsigned ABORT_LIMIT = 64;
   localparam int unsigned CUR_FIRST = GRAM_VEC_BASE + VEC_CUR * 32;
   localparam int unsigned COEFS = COEF_PER_BRANCH * 2 * MEM_DEPTH;
-  // setup, prefetch, eight points per round of every branch and batch, drain and decision
-  localparam int unsigned BUILD_CYCLES = 8 * (LUT_ENTRIES / 8) * 7 * MEM_DEPTH + 23;
+  // setup, five rounds of eight clocks for every group of points, drain and decision
+  localparam int unsigned BRANCH_SLOTS = (MEM_DEPTH > 2) ? 8 : 4;
+  localparam int unsigned BUILD_CYCLES = 5 * BRANCH_SLOTS * LUT_ENTRIES + 15;
 
   logic building;
   logic waiting;
