@@ -121,37 +121,48 @@ void lut_builds() {
     }
     expect(far == 0, std::to_string(far) + " entries more than one LSB from the polynomial");
 
-    // an adaptation build keeps the grid points up to the first one at or above R and holds that value above it
+    // an adaptation build keeps the grid points up to H = R + floor(R m) and holds the value at H above it
     const int64_t grid_step = int64_t{1} << (15 - static_cast<int>(std::log2(entries)));
-    for (const int64_t peak : {int64_t{0}, grid_step * 3 + 17, grid_step * (entries / 2), int64_t{46340}}) {
-      const hmp::LutBuildResult held = hmp::lut_build(params, c, 0x3FFFF, peak);
-      const int64_t above = (peak + grid_step - 1) / grid_step * grid_step;
-      int wrong = 0;
-      for (int branch = 0; branch < 2 * depth; ++branch) {
-        const hmp::Iq at_peak = [&] {
-          int64_t a_i = c[static_cast<size_t>(4 * branch + 3)].i;
-          int64_t a_q = c[static_cast<size_t>(4 * branch + 3)].q;
-          for (int order = 2; order >= 0; --order) {
-            a_i = c[static_cast<size_t>(4 * branch + order)].i + ((a_i * above) >> 15);
-            a_q = c[static_cast<size_t>(4 * branch + order)].q + ((a_q * above) >> 15);
+    const int64_t on_grid = (16 * grid_step + 4) / 5;
+    for (const int64_t peak : {int64_t{0}, grid_step * 3 + 17, on_grid, grid_step * (entries / 2), int64_t{46340}}) {
+      for (const int eighths : {1, 2, 3, 4, 6, 8}) {
+        const hmp::LutBuildResult held = hmp::lut_build(params, c, 0x3FFFF, peak, eighths);
+        const int64_t hold = peak + peak * eighths / 8;
+        int wrong = 0;
+        for (int branch = 0; branch < 2 * depth; ++branch) {
+          const hmp::Iq at_hold = [&] {
+            int64_t a_i = c[static_cast<size_t>(4 * branch + 3)].i;
+            int64_t a_q = c[static_cast<size_t>(4 * branch + 3)].q;
+            for (int order = 2; order >= 0; --order) {
+              a_i = c[static_cast<size_t>(4 * branch + order)].i + ((a_i * hold) >> 15);
+              a_q = c[static_cast<size_t>(4 * branch + order)].q + ((a_q * hold) >> 15);
+            }
+            if (branch >= depth) {
+              a_i = (a_i * hold) >> 15;
+              a_q = (a_q * hold) >> 15;
+            }
+            return hmp::Iq{static_cast<int32_t>(std::floor(a_i / 4096.0 + 0.5)),
+                           static_cast<int32_t>(std::floor(a_q / 4096.0 + 0.5))};
+          }();
+          for (int entry = 0; entry < entries; ++entry) {
+            const hmp::Iq& seen = held.bank[static_cast<size_t>(branch)][static_cast<size_t>(entry)];
+            const hmp::Iq& free = build.bank[static_cast<size_t>(branch)][static_cast<size_t>(entry)];
+            wrong += entry * grid_step <= hold ? seen != free : seen != at_hold;
           }
-          if (branch >= depth) {
-            a_i = (a_i * above) >> 15;
-            a_q = (a_q * above) >> 15;
-          }
-          return hmp::Iq{static_cast<int32_t>(std::floor(a_i / 4096.0 + 0.5)),
-                         static_cast<int32_t>(std::floor(a_q / 4096.0 + 0.5))};
-        }();
-        for (int entry = 0; entry < entries; ++entry) {
-          const hmp::Iq& seen = held.bank[static_cast<size_t>(branch)][static_cast<size_t>(entry)];
-          const hmp::Iq& free = build.bank[static_cast<size_t>(branch)][static_cast<size_t>(entry)];
-          wrong += entry * grid_step <= above ? seen != free : seen != at_peak;
         }
+        expect(wrong == 0, std::to_string(wrong) + " entries of a build held at R " + std::to_string(peak) + " with m " +
+                               std::to_string(eighths) + "/8 differ from the free build up to H " +
+                               std::to_string(hold) + " or from the value at H");
       }
-      expect(wrong == 0, std::to_string(wrong) + " entries of a build held at R " + std::to_string(peak) +
-                             " differ from the free build up to the grid point above R or from the value there");
     }
   }
+
+  // hold points of the default margin of 2/8, the last one on a grid point of the 32-entry build
+  expect(hmp::lut_hold_point(8000) == 10000 && hmp::lut_hold_point(46340) == 57925 && hmp::lut_hold_point(7) == 8 &&
+             hmp::lut_hold_point(3277) == 4096 && hmp::lut_hold_point(0) == 0,
+         "the hold point is not R + ((2 R) >> 3)");
+  expect(hmp::lut_hold_point(1000, 3) == 1375 && hmp::lut_hold_point(1001, 8) == 2002 && hmp::lut_hold_point(9, 6) == 15,
+         "the hold point does not follow the margin in eighths");
 
   // the double-precision predistorter held at R: branch polynomials at min(r, R), basis samples unchanged
   {
@@ -190,9 +201,11 @@ void lut_builds() {
     rising[0].i = 1 << 24;
     rising[1].i = 3 << 24;
     expect(hmp::lut_build(params, rising, 0x3FFFF).overflow, "a gain of 3.9 at the top of the grid does not overflow");
-    const hmp::LutBuildResult held = hmp::lut_build(params, rising, 0x3FFFF, 8000);
-    expect(!held.overflow && held.bank[0][31].i == held.bank[0][8].i && held.bank[0][7].i < held.bank[0][8].i,
-           "a build held at R 8000 overflows or does not hold the entries above R");
+    const hmp::LutBuildResult held = hmp::lut_build(params, rising, 0x3FFFF, 8000, 2);
+    const int64_t at_hold = (((int64_t{3} << 24) * 10000 >> 15) + (int64_t{1} << 24) + 2048) >> 12;
+    expect(!held.overflow && held.bank[0][31].i == at_hold && held.bank[0][10].i == at_hold &&
+               held.bank[0][9].i < at_hold,
+           "a build held at R 8000 overflows or does not hold the value at H 10000 above the grid point 9216");
     const hmp::LutBuildResult wrapped = hmp::lut_build(params, rising, 0x3FFFF);
     const int64_t top = (((int64_t{3} << 24) * 31744 >> 15) + (int64_t{1} << 24) + 2048) >> 12;
     expect(wrapped.bank[0][31].i == hmp::lut_component(static_cast<uint32_t>(top)),
@@ -363,7 +376,8 @@ void alignment() {
 
 }  // namespace
 
-// the double-precision model keeps c_cur when a solution leaves the coefficient format
+// the double-precision model keeps c_cur and its hold point when a solution leaves the coefficient format, and
+// otherwise holds at (1 + m) R of its own capture
 void reference_range() {
   hmp::Params params;
   params.mem_depth = 2;
@@ -386,6 +400,11 @@ void reference_range() {
       expect(result.coef_range[iteration] == low, "iteration " + std::to_string(iteration) + " at " +
                                                       std::to_string(rms) + " LSB rms " +
                                                       (low ? "not rejected" : "rejected") + " for COEF_RANGE");
+      const double peak = result.capture_peak[iteration];
+      const double hold = result.hold[iteration];
+      expect(low ? std::isinf(hold) : peak > 2.0 * rms && hold == 1.25 * peak,
+             "iteration " + std::to_string(iteration) + " at " + std::to_string(rms) + " LSB rms holds at " +
+                 std::to_string(hold) + " for a capture peak of " + std::to_string(peak));
     }
     expect(kept == low, std::string("c_cur ") + (low ? "changed after a COEF_RANGE reject" : "never updated"));
   }

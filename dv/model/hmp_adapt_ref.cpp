@@ -35,24 +35,24 @@ constexpr double kCoefHigh = static_cast<double>(INT32_MAX);
 
 bool fits32(int64_t value) { return value >= INT32_MIN && value <= INT32_MAX; }
 
-// first grid point at or above a magnitude
-int64_t grid_above(int64_t magnitude, int shift) {
-  return ((magnitude + (int64_t{1} << shift) - 1) >> shift) << shift;
-}
-
 }  // namespace
 
+int64_t lut_hold_point(int64_t peak, int hold_eighths) {
+  return peak + ((peak * hold_eighths) >> 3);
+}
+
 LutBuildResult lut_build(const Params& params, const std::vector<FixedCoef>& coefficients, uint32_t gain_bound,
-                         int64_t peak) {
+                         int64_t peak, int hold_eighths) {
   const int depth = params.mem_depth;
   int shift = 15;
   while ((1 << (15 - shift)) < params.lut_entries) --shift;
   if (coefficients.size() < static_cast<size_t>(8 * depth)) throw std::invalid_argument("lut_build: too few coefficients");
+  const int64_t hold = peak >= 0 ? lut_hold_point(peak, hold_eighths) : -1;
   LutBuildResult build;
   build.bank.assign(static_cast<size_t>(2 * depth), std::vector<Iq>(static_cast<size_t>(params.lut_entries)));
   for (int entry = 0; entry < params.lut_entries; ++entry) {
     const int64_t grid = static_cast<int64_t>(entry) << shift;
-    const int64_t x = peak >= 0 ? std::min(grid, grid_above(peak, shift)) : grid;
+    const int64_t x = hold >= 0 ? std::min(grid, hold) : grid;
     int64_t sum_i = 0;
     int64_t sum_q = 0;
     for (int branch = 0; branch < 2 * depth; ++branch) {
@@ -160,13 +160,13 @@ AdaptRefResult adapt_reference(const AdaptRefConfig& config, const PaModel& pa, 
   std::normal_distribution<double> noise(0.0, 1.0);
   AdaptRefResult result;
   DpdCoefficients current = initial;
-  double peak = INFINITY;
+  double hold = INFINITY;
 
   for (uint64_t start : capture_starts) {
     if (start + length > x.size()) throw std::invalid_argument("adapt_reference: capture beyond the stream");
     const size_t first = start >= kLead ? static_cast<size_t>(start) - kLead : 0;
     const size_t end = static_cast<size_t>(start) + length;
-    const std::vector<std::complex<double>> v = dpd_actuate(params, current, to_complex(x, first, end), peak);
+    const std::vector<std::complex<double>> v = dpd_actuate(params, current, to_complex(x, first, end), hold);
     std::vector<std::complex<double>> y = pa.run(dpd_dac(v, config.gain_out), config.backoff_db, first);
     for (auto& sample : y) {
       if (config.noise_rms > 0.0) {
@@ -205,15 +205,13 @@ AdaptRefResult adapt_reference(const AdaptRefConfig& config, const PaModel& pa, 
     if (!outside) current = updated;
     result.coef_range.push_back(outside);
 
-    // the built LUT holds each polynomial from the first grid point at or above the capture's peak
-    if (!outside) {
-      peak = 0.0;
-      for (size_t n = first_row; n < y.size(); ++n) peak = std::max(peak, std::abs(y[n]));
-      const double step = 32768.0 / params.lut_entries;
-      peak = std::ceil(peak / step) * step;
-    }
+    // hold point from this capture's own peak
+    double peak = 0.0;
+    for (size_t n = first_row; n < y.size(); ++n) peak = std::max(peak, std::abs(y[n]));
+    if (!outside && config.hold_eighths >= 0) hold = (1.0 + config.hold_eighths / 8.0) * peak;
     result.coefficients.push_back(current);
-    result.peak.push_back(peak);
+    result.capture_peak.push_back(peak);
+    result.hold.push_back(hold);
     result.fit_error_db.push_back(residual);
   }
   return result;

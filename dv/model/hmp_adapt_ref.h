@@ -15,8 +15,12 @@ namespace hmp {
 // predistorter, basis, rows, loading and damped update, learning indirectly
 // from its own captures of the PA model. Its captures are ideal: the PA output
 // plus white noise, aligned without error and gain-normalized onto v.
+// margin m of the LUT hold point H = R + floor(R m) above the capture peak R, in eighths
+constexpr int kLutHoldMarginEighths = 2;
+
 struct AdaptRefConfig {
   Params params;
+  int hold_eighths = kLutHoldMarginEighths;  // holds at (1 + m) R exactly, never when negative
   int lambda = 14;
   double mu = 1.0;
   int32_t gain_out = kUnityGain;
@@ -27,7 +31,8 @@ struct AdaptRefConfig {
 
 struct AdaptRefResult {
   std::vector<DpdCoefficients> coefficients;  // c_cur after each iteration
-  std::vector<double> peak;                   // capture peak R that holds the LUT of each iteration
+  std::vector<double> capture_peak;           // peak R of the aligned capture of each iteration
+  std::vector<double> hold;                   // hold point (1 + m) R that the next actuation uses
   std::vector<double> fit_error_db;           // postinverse residual over v, per iteration
   std::vector<bool> coef_range;               // iteration rejected with COEF_RANGE, c_cur kept
 };
@@ -42,14 +47,15 @@ struct FixedCoef {
 
 // the specification's LUT build of a coefficient vector: entries (the low 14 bits of each component, sign
 // extended, where they overflow) and the checks that would reject it; an adaptation build evaluates at
-// min(i S, peak) with the capture peak R, a firmware BUILD (peak negative) at i S
+// min(i S, H) with H = R + ((R K) >> 3) from the capture peak R, a firmware BUILD (peak negative) at i S
 struct LutBuildResult {
   LutBank bank;
   bool overflow = false;
   bool over_bound = false;
 };
+int64_t lut_hold_point(int64_t peak, int hold_eighths = kLutHoldMarginEighths);
 LutBuildResult lut_build(const Params& params, const std::vector<FixedCoef>& coefficients, uint32_t gain_bound,
-                         int64_t peak = -1);
+                         int64_t peak = -1, int hold_eighths = kLutHoldMarginEighths);
 
 // the specification's damped update c_cur + ((c_ls - c_cur) MU) >> 15, exact; empty when a component leaves the
 // 32-bit coefficient format, which rejects the iteration with COEF_RANGE and keeps c_new

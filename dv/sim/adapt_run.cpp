@@ -114,13 +114,15 @@ void analyze_adaptation(Context& context, Adapt& adapt, const Expected& expected
   std::vector<hmp::Iq> ideal = reference.coefficients.empty()
                                    ? bypass
                                    : hmp::reference_pa_output(params, pa, reference.coefficients.back(), x, first, end,
-                                                              setup.gain_out, setup.backoff_db, reference.peak.back());
+                                                              setup.gain_out, setup.backoff_db, reference.hold.back());
   std::string residuals;
   for (double value : reference.fit_error_db) residuals += format(" %.1f", value);
   std::string peaks;
-  for (double value : reference.peak) peaks += format(" %.0f", value);
+  for (size_t index = 0; index < reference.hold.size(); ++index) {
+    peaks += format(" %.0f/%.0f", reference.capture_peak[index], reference.hold[index]);
+  }
   checks().note(format("double-precision model: %zu iterations at MU %.4f, LAMBDA %d, postinverse residual%s dB, "
-                       "capture peak R%s",
+                       "capture peak R and hold point H%s",
                        reference.coefficients.size(), config.mu, config.lambda, residuals.c_str(), peaks.c_str()));
 
   // design review R1: with G_out below one the loop converges to the same linearization as at unity
@@ -134,7 +136,7 @@ void analyze_adaptation(Context& context, Adapt& adapt, const Expected& expected
     hmp::AdaptRefResult unity_result =
         hmp::adapt_reference(unity_config, unity_pa, x, starts, hmp::identity_coefficients(params));
     unity = hmp::reference_pa_output(params, unity_pa, unity_result.coefficients.back(), x, first, end,
-                                     hmp::kUnityGain, setup.backoff_db, unity_result.peak.back());
+                                     hmp::kUnityGain, setup.backoff_db, unity_result.hold.back());
   }
 
   std::string rate = " --rate 153600000" + adapt.carrier_text();
