@@ -1076,6 +1076,54 @@ limit on the strong PA (2.10 dB). The fraction therefore has
 at most 64 magnitude steps in every build. The specification, the model, the
 LUT build and the actuator use 14-bit entries and this fraction.
 
+LUT hold margin
+~~~~~~~~~~~~~~~
+
+In an adaptation run the LUT build holds every branch polynomial above
+``H = R + floor(R m)``, and the margin *m* was chosen from a sweep of the
+double-precision adaptation model. ``make hold-sweep``
+(``dv/model/width_check.cpp``) adapts the model on its own captures of one
+18 MHz carrier with CFR at 8.0 dB, at 6 dB back-off on the default and the
+strong PA, at -10, -13 and -20 dBFS drive, on seeds 11 to 15, in the default
+(six iterations), min (six) and mid (three) builds. Each run is repeated with
+every capture moved by 3, 150 and 400 cycles, for *m* of 2/8, 3/8, 4/8, 6/8
+and 8/8 and without a hold. ACLR is measured on 60,000 samples after the last
+capture, from the model's own predistorter and from the LUT that the
+fixed-point build makes of its final coefficients. Every iteration's
+coefficients, rounded to the coefficient format, are also built by the
+fixed-point rule at the capture's peak and counted as a reject when the build
+overflows or exceeds GAIN_BOUND 2.0. A margin holds when the ACLR spread that
+it adds to the spread over the capture offsets without a hold stays below
+0.5 dB, every run improves ACLR by at least 15 dB and no build rejects, and
+the sweep fails when no margin holds. The table gives the worst case over
+every build, PA, drive and seed (spread and improvement in dB, rejects out
+of 600 builds per drive level in dBFS).
+
+======  =======  ======  ======  ======  ===========  =======  =======  =======
+margin  spread   spread  spread  added   worst        rejects  rejects  rejects
+        default  min     mid             improvement  -10      -13      -20
+======  =======  ======  ======  ======  ===========  =======  =======  =======
+2/8     0.50     3.31    2.01    0.02    21.11        0        0        0
+3/8     0.50     3.31    2.01    0.00    21.11        0        100      103
+4/8     0.50     3.31    2.01    0.00    21.11        0        236      240
+6/8     0.50     3.31    2.01    0.00    21.11        0        456      457
+8/8     0.50     3.31    2.01    0.00    21.11        0        545      564
+none    0.50     3.31    2.01    0.00    21.11        0        549      600
+======  =======  ======  ======  ======  ===========  =======  =======  =======
+
+The ACLR does not depend on the margin in these runs. The model with a hold
+ends within 0.02 dB of the model without one, and the LUT spreads are the
+same for every margin, so almost no transmit sample after a capture reaches
+its hold point once both CFR stages have limited the peaks. The spread over
+the capture offsets comes from the captures themselves. It is 0.50 dB at most
+in the default build and reaches 3.31 dB in the min build (1,024-sample
+captures) and 2.01 dB in the mid build, with or without a hold. The LUT built from the
+same coefficients spreads by up to 0.80, 3.29 and 2.12 dB. Margins of 3/8
+and more make the build reject at -13 and -20 dBFS, because the polynomial
+that a low-drive capture fits grows past the entry format or GAIN_BOUND
+above its peak. The margin is therefore 1/4 (LUT_HOLD_MARGIN_EIGHTHS 2), the
+smallest in the sweep and the only one that keeps low-drive adaptation.
+
 Memories
 --------
 

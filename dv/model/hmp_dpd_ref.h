@@ -19,7 +19,7 @@ using DpdCoefficients = std::vector<std::complex<double>>;
 DpdCoefficients identity_coefficients(const Params& params);
 
 // branch sum v in double, LSB in and out, exact magnitudes, no rounding; each branch polynomial is
-// evaluated at min(r, peak), as a LUT built with its grid held at the capture peak
+// evaluated at min(r, peak), as a LUT held above its hold point
 std::vector<std::complex<double>> dpd_actuate(const Params& params, const DpdCoefficients& coefficients,
                                               const std::vector<std::complex<double>>& x, double peak = INFINITY);
 std::vector<std::complex<double>> dpd_actuate(const Params& params, const DpdCoefficients& coefficients,

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <atomic>
 #include <cmath>
 #include <complex>
 #include <cstddef>
@@ -8,8 +9,10 @@
 #include <map>
 #include <sstream>
 #include <string>
+#include <thread>
 #include <vector>
 
+#include "hmp_adapt_ref.h"
 #include "hmp_dpd_ref.h"
 #include "hmp_model.h"
 #include "hmp_pa.h"
@@ -378,6 +381,18 @@ std::vector<Iq> pa_output(const hmp::PaModel& pa, const std::vector<Iq>& drive, 
   return out;
 }
 
+std::vector<Iq> pa_output_from(const hmp::PaModel& pa, const std::vector<Iq>& drive, uint64_t first) {
+  std::vector<Iq> out;
+  out.reserve(drive.size());
+  for (const auto& value : pa.run(drive, 6.0, first)) {
+    Iq sample;
+    sample.i = static_cast<int32_t>(std::max(-32768.0, std::min(32767.0, std::floor(value.real() + 0.5))));
+    sample.q = static_cast<int32_t>(std::max(-32768.0, std::min(32767.0, std::floor(value.imag() + 0.5))));
+    out.push_back(sample);
+  }
+  return out;
+}
+
 double pa_aclr(const hmp::PaModel& pa, const std::vector<Iq>& drive, const std::string& name) {
   const std::string path = dump_dir + "/" + name + ".iq16";
   if (!write_iq16(path, slice(pa_output(pa, drive, 6.0), kSettle))) {
@@ -392,8 +407,7 @@ double pa_aclr(const hmp::PaModel& pa, const std::vector<Iq>& drive, const std::
   return values["aclr_db"];
 }
 
-std::vector<Iq> cfr_chain(const std::vector<Iq>& interp, uint32_t thresh) {
-  hmp::Params params;
+std::vector<Iq> cfr_chain(const std::vector<Iq>& interp, uint32_t thresh, const hmp::Params& params = hmp::Params()) {
   hmp::CfrEvent event;
   event.config.enable = true;
   event.config.thresh = thresh;
@@ -504,13 +518,282 @@ int act_sweep(const std::vector<int>& entries, const std::vector<int>& fractions
   return ok ? 0 : 1;
 }
 
+
+// LUT hold margin sweep: the double-precision adaptation model on its own captures, each capture moved by a few
+// and by a few hundred cycles, for every margin and without a hold
+
+constexpr double kSpreadLimit = 0.5;
+constexpr size_t kHoldLead = 6000;
+constexpr size_t kHoldSpacing = 6000;
+constexpr size_t kHoldMeasure = 60000;
+constexpr size_t kHoldMeasureDelay = 4096;
+constexpr uint32_t kGainBound = 0x8000;
+// the harness default of 1 LSB at the observation port over its gain of about 0.2
+constexpr double kObservationNoise = 5.0;
+
+struct HoldBuild {
+  const char* name;
+  int lut_entries;
+  int mem_depth;
+  int num_cpg;
+  int capture_len;
+  int iterations;
+};
+
+const HoldBuild kHoldBuilds[] = {
+    {"default", 32, 4, 4, 4096, 6},
+    {"min", 16, 2, 2, 1024, 6},
+    {"mid", 32, 3, 4, 2048, 3},
+};
+
+struct HoldRun {
+  std::string model_path;
+  std::string lut_path;
+  int rejects = 0;
+  double model_aclr = NAN;
+  double lut_aclr = NAN;
+};
+
+std::vector<hmp::FixedCoef> fixed_coefficients(const hmp::DpdCoefficients& coefficients) {
+  std::vector<hmp::FixedCoef> out;
+  for (const auto& value : coefficients) {
+    const auto component = [](double part) {
+      return static_cast<int32_t>(std::clamp(std::floor(part * 16777216.0 + 0.5), -2147483648.0, 2147483647.0));
+    };
+    out.push_back({component(value.real()), component(value.imag())});
+  }
+  return out;
+}
+
+// ACLR of every file in one run of the analysis script
+bool aclr_batch(std::vector<HoldRun*>& runs, const std::string& list_path) {
+  std::ofstream list(list_path);
+  for (const HoldRun* run : runs) {
+    list << run->model_path << "\n" << run->lut_path << "\n";
+  }
+  list.close();
+  const std::string command = "python3 " + analyze_script + " --aclr-list " + list_path + carrier_arguments(kOneCarrier);
+  FILE* pipe = popen(command.c_str(), "r");
+  if (pipe == nullptr) return false;
+  std::map<std::string, double> values;
+  char line[1024];
+  while (std::fgets(line, sizeof line, pipe) != nullptr) {
+    char path[900];
+    double value = 0.0;
+    if (std::sscanf(line, "aclr %899s %lf", path, &value) == 2) values[path] = value;
+  }
+  if (pclose(pipe) != 0) return false;
+  for (HoldRun* run : runs) {
+    if (!values.count(run->model_path) || !values.count(run->lut_path)) return false;
+    run->model_aclr = values[run->model_path];
+    run->lut_aclr = values[run->lut_path];
+  }
+  return true;
+}
+
+int hold_sweep(const std::vector<int>& margins, const std::vector<int>& seeds, const std::vector<int>& offsets,
+               const std::vector<int>& drives, int jobs_count) {
+  std::printf("LUT hold margin: double-precision adaptation at 6 dB back-off, one 18 MHz carrier, CFR at 8.0 dB, "
+              "captures moved by");
+  for (int offset : offsets) std::printf(" %d", offset);
+  std::printf(" cycles, seeds");
+  for (int seed : seeds) std::printf(" %d", seed);
+  std::printf("\nspread is the ACLR range over the capture offsets, added the range of the ACLR less that of the "
+              "model without a hold at the same offset, LUT the range of the LUT built from each final c_cur by the "
+              "fixed-point rule, and to none the largest ACLR loss against the model without a hold; a margin holds "
+              "when its added spread stays below %.1f dB, every run improves ACLR by %.0f dB, and no iteration's LUT "
+              "build (c_cur at 24 fractional bits) overflows or exceeds GAIN_BOUND 2.0\n",
+              kSpreadLimit, kImprovementTarget);
+
+  const int kinds = static_cast<int>(margins.size()) + 1;  // the last kind holds nowhere
+  struct Figures {
+    std::map<std::string, double> build_spread;
+    double spread = 0.0;
+    double added = 0.0;
+    double lut_spread = 0.0;
+    double distance = -INFINITY;
+    double worst_improvement = INFINITY;
+    int rejects = 0;
+  };
+  std::vector<Figures> worst(static_cast<size_t>(kinds));
+  std::printf("%-8s %-7s %5s %5s  %-7s %8s %8s %8s %8s %8s %8s %4s\n", "build", "PA", "dBFS", "seed", "margin",
+              "bypass", "worst", "spread", "added", "LUT", "to none", "rej");
+
+  for (const HoldBuild& build : kHoldBuilds) {
+    hmp::Params params;
+    params.lut_entries = build.lut_entries;
+    params.mem_depth = build.mem_depth;
+    params.num_cpg = build.num_cpg;
+    params.capture_len = build.capture_len;
+    const size_t capture = static_cast<size_t>(build.capture_len);
+    const size_t last_start = kHoldLead + static_cast<size_t>(build.iterations - 1) * (capture + kHoldSpacing) +
+                              2 * static_cast<size_t>(*std::max_element(offsets.begin(), offsets.end()));
+    const size_t measure_first = last_start + capture + kHoldMeasureDelay;
+    const size_t length = measure_first + kHoldMeasure;
+
+    for (int drive : drives) {
+      for (int seed : seeds) {
+        Scenario scenario = kOneCarrier;
+        scenario.rms_dbfs = drive;
+        scenario.seed = static_cast<uint64_t>(seed);
+        const std::vector<Iq> interp = interp_stream(scenario, length / 5 + 64, 3);
+        const std::vector<Iq> head(interp.begin(), interp.begin() + 5 * 12000);
+        const uint32_t thresh = hmp::cfr_threshold(kPaprTarget, rms(head, 1000));
+        const std::vector<Iq> x = cfr_chain(interp, thresh, params);
+        const double drive_rms = rms(x, 1000);
+
+        for (const char* pa_name : {"default", "strong"}) {
+          hmp::PaModel pa(pa_name);
+          pa.set_reference_rms(drive_rms);
+          const size_t lead = measure_first - 64;
+          const std::vector<Iq> window(x.begin() + static_cast<std::ptrdiff_t>(lead),
+                                       x.begin() + static_cast<std::ptrdiff_t>(length));
+          HoldRun bypass_run;
+          bypass_run.model_path = dump_dir + "/hold_bypass.iq16";
+          bypass_run.lut_path = bypass_run.model_path;
+          if (!write_iq16(bypass_run.model_path, slice(pa_output_from(pa, window, lead), 64))) analysis_failed = true;
+
+          std::vector<std::vector<HoldRun>> runs(static_cast<size_t>(kinds), std::vector<HoldRun>(offsets.size()));
+          // every margin and offset of this case on its own thread
+          std::vector<std::pair<int, size_t>> jobs;
+          for (int kind = 0; kind < kinds; ++kind) {
+            for (size_t which = 0; which < offsets.size(); ++which) jobs.emplace_back(kind, which);
+          }
+          std::atomic<size_t> next{0};
+          std::atomic<bool> written{true};
+          const auto worker = [&]() {
+            for (size_t job = next++; job < jobs.size(); job = next++) {
+              const auto [kind, which] = jobs[job];
+              const int eighths = kind < static_cast<int>(margins.size()) ? margins[static_cast<size_t>(kind)] : -1;
+              std::vector<uint64_t> starts;
+              for (int iteration = 0; iteration < build.iterations; ++iteration) {
+                starts.push_back(kHoldLead + static_cast<size_t>(iteration) * (capture + kHoldSpacing) +
+                                 2 * static_cast<size_t>(offsets[which]));
+              }
+              hmp::AdaptRefConfig config;
+              config.params = params;
+              config.mu = 0.75;
+              config.noise_rms = kObservationNoise;
+              config.seed = static_cast<uint64_t>(seed) * 101 + 7;
+              config.hold_eighths = eighths;
+              const hmp::AdaptRefResult result =
+                  hmp::adapt_reference(config, pa, x, starts, hmp::identity_coefficients(params));
+              HoldRun& run = runs[static_cast<size_t>(kind)][which];
+
+              // the LUT build of every iteration's c_cur, held at the integer peak as the chip does
+              hmp::LutBank bank;
+              for (size_t iteration = 0; iteration < result.coefficients.size(); ++iteration) {
+                const hmp::LutBuildResult built =
+                    hmp::lut_build(params, fixed_coefficients(result.coefficients[iteration]), kGainBound,
+                                   eighths >= 0 ? static_cast<int64_t>(result.capture_peak[iteration]) : -1,
+                                   std::max(eighths, 0));
+                run.rejects += built.overflow || built.over_bound;
+                bank = built.bank;
+              }
+
+              const std::string stem = dump_dir + "/hold_" + std::to_string(kind) + "_" + std::to_string(which);
+              run.model_path = stem + "_model.iq16";
+              run.lut_path = stem + "_lut.iq16";
+              const std::vector<Iq> model_out = hmp::reference_pa_output(
+                  params, pa, result.coefficients.back(), x, measure_first, length, hmp::kUnityGain, 6.0,
+                  result.hold.back());
+              const hmp::ActResult actuated = hmp::run_actuator(params, window, bank, true, hmp::kUnityGain, {});
+              const std::vector<Iq> lut_out = slice(pa_output_from(pa, actuated.z, lead), 64);
+              if (!write_iq16(run.model_path, model_out) || !write_iq16(run.lut_path, lut_out)) written = false;
+            }
+          };
+          std::vector<std::thread> threads;
+          for (int thread = 0; thread < jobs_count; ++thread) threads.emplace_back(worker);
+          for (auto& thread : threads) thread.join();
+          if (!written) analysis_failed = true;
+          std::vector<HoldRun*> all = {&bypass_run};
+          for (auto& kind_runs : runs) {
+            for (auto& run : kind_runs) all.push_back(&run);
+          }
+          if (!aclr_batch(all, dump_dir + "/hold_list.txt")) {
+            std::printf("FAIL: the analysis script did not measure every hold run\n");
+            return 1;
+          }
+          const double bypass = bypass_run.model_aclr;
+
+          for (int kind = 0; kind < kinds; ++kind) {
+            Figures& figures = worst[static_cast<size_t>(kind)];
+            double low = INFINITY, high = -INFINITY, lut_low = INFINITY, lut_high = -INFINITY, distance = -INFINITY;
+            double added_low = INFINITY, added_high = -INFINITY;
+            int rejects = 0;
+            for (size_t which = 0; which < offsets.size(); ++which) {
+              const HoldRun& run = runs[static_cast<size_t>(kind)][which];
+              const double to_none = run.model_aclr - runs.back()[which].model_aclr;
+              added_low = std::min(added_low, to_none);
+              added_high = std::max(added_high, to_none);
+              low = std::min(low, run.model_aclr);
+              high = std::max(high, run.model_aclr);
+              lut_low = std::min(lut_low, run.lut_aclr);
+              lut_high = std::max(lut_high, run.lut_aclr);
+              distance = std::max(distance, to_none);
+              rejects += run.rejects;
+            }
+            figures.spread = std::max(figures.spread, high - low);
+            figures.build_spread[build.name] = std::max(figures.build_spread[build.name], high - low);
+            figures.added = std::max(figures.added, added_high - added_low);
+            figures.lut_spread = std::max(figures.lut_spread, lut_high - lut_low);
+            figures.distance = std::max(figures.distance, distance);
+            figures.worst_improvement = std::min(figures.worst_improvement, bypass - high);
+            figures.rejects += rejects;
+            const std::string label =
+                kind < static_cast<int>(margins.size()) ? std::to_string(margins[static_cast<size_t>(kind)]) + "/8" : "none";
+            std::printf("%-8s %-7s %5d %5d  %-7s %8.2f %8.2f %8.2f %8.2f %8.2f %8.2f %4d\n", build.name, pa_name, drive,
+                        seed, label.c_str(), bypass, high, high - low, added_high - added_low, lut_high - lut_low,
+                        distance, rejects);
+          }
+          std::fflush(stdout);
+        }
+      }
+    }
+  }
+
+  // the hold must not add to the spread that the captures themselves cause without it
+  std::printf("\nper margin, worst over every build, PA, drive and seed (dB):\n");
+  std::printf("%-7s %8s %8s %8s %8s %8s %8s %8s %12s %8s  holds\n", "margin", "default", "min", "mid", "spread",
+              "added", "LUT", "to none", "improvement", "rejects");
+  int chosen = -1;
+  for (int kind = 0; kind < kinds; ++kind) {
+    Figures& figures = worst[static_cast<size_t>(kind)];
+    const bool margin = kind < static_cast<int>(margins.size());
+    const bool holds = margin && figures.added < kSpreadLimit && figures.worst_improvement >= kImprovementTarget &&
+                       figures.rejects == 0;
+    if (holds && chosen < 0) chosen = margins[static_cast<size_t>(kind)];
+    const std::string label = margin ? std::to_string(margins[static_cast<size_t>(kind)]) + "/8" : "none";
+    std::printf("%-7s %8.2f %8.2f %8.2f %8.2f %8.2f %8.2f %8.2f %12.2f %8d  %s\n", label.c_str(),
+                figures.build_spread["default"], figures.build_spread["min"], figures.build_spread["mid"],
+                figures.spread, figures.added, figures.lut_spread, figures.distance, figures.worst_improvement,
+                figures.rejects, margin ? (holds ? "yes" : "no") : "-");
+  }
+  if (analysis_failed) {
+    std::printf("FAIL: the analysis script did not run on every point\n");
+    return 1;
+  }
+  if (chosen < 0) {
+    std::printf("FAIL: no margin keeps its added ACLR spread below %.1f dB with every run adapted and no build "
+                "rejected\n",
+                kSpreadLimit);
+    return 1;
+  }
+  std::printf("smallest margin that holds: %d/8 (LUT_HOLD_MARGIN_EIGHTHS %d in the model)\n", chosen,
+              hmp::kLutHoldMarginEighths);
+  std::printf("PASS\n");
+  return 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   if (argc < 4) {
     std::fprintf(stderr,
                  "usage: width_check ANALYZE_SCRIPT DUMP_DIR cfr|cfr-grid|act|act-grid [tap or entry widths] "
-                 "[amplitude or fraction widths] [LUT_ENTRIES,MEM_DEPTH pairs of the act builds]\n");
+                 "[amplitude or fraction widths] [LUT_ENTRIES,MEM_DEPTH pairs of the act builds]\n"
+                 "       width_check ANALYZE_SCRIPT DUMP_DIR hold [margins in eighths] [seeds] [capture offsets in "
+                 "cycles] [drives in dBFS] [threads]\n");
     return 2;
   }
   analyze_script = argv[1];
@@ -530,6 +813,11 @@ int main(int argc, char** argv) {
       builds.emplace_back(sizes[index], sizes[index + 1]);
     }
     return act_sweep(entries, fractions, mode == "act-grid", builds);
+  }
+  if (mode == "hold") {
+    return hold_sweep(parse_list(argc > 4 ? argv[4] : "2,3,4,6,8"), parse_list(argc > 5 ? argv[5] : "11,12,13,14,15"),
+                      parse_list(argc > 6 ? argv[6] : "0,3,150,400"), parse_list(argc > 7 ? argv[7] : "-10,-13,-20"),
+                      std::max(1, argc > 8 ? std::atoi(argv[8]) : 3));
   }
   std::fprintf(stderr, "unknown mode %s\n", mode.c_str());
   return 2;

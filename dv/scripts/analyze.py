@@ -154,6 +154,26 @@ def tone_spur(x, cycles):
     return level, spur if spur < size // 2 else spur - size, tone_dbfs
 
 
+def aclr_list(listing, rate, carriers):
+    try:
+        with open(listing) as handle:
+            paths = [line.strip() for line in handle if line.strip()]
+    except OSError as error:
+        print(f"error {error}", file=sys.stderr)
+        return 2
+    if not paths:
+        print(f"error {listing}: no sample files", file=sys.stderr)
+        return 2
+    for path in paths:
+        try:
+            result = aclr(read_iq16(path), rate, carriers)
+        except (OSError, ValueError) as error:
+            print(f"error {path}: {error}", file=sys.stderr)
+            return 1
+        print(f"aclr {path} {max(result.values()):.2f}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("file", nargs="?", help="samples, int16 I and Q interleaved")
@@ -168,16 +188,20 @@ def main():
     parser.add_argument("--no-aclr", action="store_true", help="skip ACLR")
     parser.add_argument("--no-papr", action="store_true", help="skip PAPR")
     parser.add_argument("--tone", type=int, metavar="K", help="spur level of a tone of K cycles over the file")
+    parser.add_argument("--aclr-list", metavar="LIST",
+                        help="only the ACLR of every sample file named in LIST, one path a line, as 'aclr PATH dBc'")
     # a carrier below 0 Hz would read as an option
     argv = sys.argv[1:]
     for index in range(len(argv) - 1):
         if argv[index] == "--carrier":
             argv[index:index + 2] = ["--carrier=" + argv[index + 1], ""]
     args = parser.parse_args([word for word in argv if word != ""])
+    carriers = args.carrier or [(0.0, 18e6)]
+    if args.aclr_list:
+        return aclr_list(args.aclr_list, args.rate, carriers)
     path = args.input or args.file
     if path is None or (args.input and args.file):
         parser.error("give the samples once, as FILE or --in")
-    carriers = args.carrier or [(0.0, 18e6)]
 
     status = 0
     try:
