@@ -251,8 +251,11 @@ basis, rows, LAMBDA, MU and iteration count. It captures at the chip's
 CAPTURE_TS positions from the same PA model, with the observation noise
 referred to the PA output, aligns ideally, fits by the loaded least squares
 and applies the damped update, all in double precision. Like the LUT build of
-a run, it evaluates every branch polynomial at ``min(r, H)`` with ``H`` the
-first grid point at or above the peak magnitude of its last aligned capture. The adapted ACLR must
+a run, it holds every branch polynomial above a hold point, here at
+``min(r, H)`` with ``H = (1 + m) R`` exactly, where ``R`` is the peak
+magnitude of its own last aligned capture and ``m`` the LUT hold margin (2/8).
+The expected shadow bank of a run is built from the chip's ``R`` by the
+fixed-point rule of the specification. The adapted ACLR must
 lie within 2 dB of the double-precision model's. For one carrier on the
 default PA at 6 dB back-off after six or more iterations it must also improve
 on no predistortion by at least 15 dB. Every run prints ACLR, EVM and the
@@ -269,34 +272,53 @@ is part of the plant, so the fixed point of the loop must not move with it.
 The two runs go side by side, so the test takes two cores for the time of one,
 and the child is killed when the harness ends, so a timeout stops both.
 
-=========================  ===================================================
-test                       what it exercises
-=========================  ===================================================
-adapt_one_carrier          the requirements' first command, six checked
-                           iterations, the improvement target, the CFR target
-adapt_two_carrier          two 9 MHz carriers at ±6 MHz, three iterations in
-                           one run
-adapt_gout_08              ``G_out`` of 0.8, six iterations in one run, the
-                           improvement target and the double-precision model
-                           at unity ``G_out`` within 2 dB (design review R1)
-adapt_gout_pair            ``G_out`` of 0.8 with a companion run at 1.0 on
-                           the same seed, six iterations in one run each,
-                           both improvement targets and the two adapted
-                           ACLRs within 2 dB of each other (design review R1)
-min_adapt_one_carrier      1,024-sample capture, memory depth 2, 16 entries,
-                           six iterations
-mid_adapt_one_carrier      2,048-sample capture, memory depth 3
-max_adapt_one_carrier      64 entries, two iterations
-adapt_low_drive            composite at -13 dBFS (``--drive``), six checked
-                           iterations, LUT entries above the capture peak held
-adapt_very_low_drive       composite at -20 dBFS, six checked iterations
-adapt_pa_step              the requirements' third command: the PA changes
-                           from the default to the strong model halfway
-                           through the observation capture of iteration 4 of
-                           8, every iteration checked, and the final ACLR
-                           within 2 dB of the double-precision model that
-                           sees the same step
-=========================  ===================================================
+With ``--adapt-delay N`` the harness waits N more cycles before the first
+ADAPT write, so every capture of the run moves by N cycles on the same
+stimulus. With ``--compare-delay A,B`` it also starts the same command with
+each of those further delays in a child process, with its files and log in
+``delay_companion_N`` below its own. Every child must pass its own checks,
+including the 2 dB to its own double-precision model, each of the runs must
+improve on no predistortion by at least 15 dB, and the adapted ACLRs of all
+the runs must lie within 1 dB of each other. A hold that depended on where
+one capture's peak fell would fail this comparison.
+
+==============================  ===================================================
+test                            what it exercises
+==============================  ===================================================
+adapt_one_carrier               the requirements' first command, six checked
+                                iterations, the improvement target, the CFR target
+adapt_two_carrier               two 9 MHz carriers at ±6 MHz, three iterations in
+                                one run
+adapt_gout_08                   ``G_out`` of 0.8, six iterations in one run, the
+                                improvement target and the double-precision model
+                                at unity ``G_out`` within 2 dB (design review R1)
+adapt_gout_pair                 ``G_out`` of 0.8 with a companion run at 1.0 on
+                                the same seed, six iterations in one run each,
+                                both improvement targets and the two adapted
+                                ACLRs within 2 dB of each other (design review R1)
+adapt_capture_offset            six iterations in one run with companion runs
+                                whose captures move by 3 and by 300 cycles on the
+                                same seed, each run within 2 dB of its model and
+                                improving by 15 dB, and the three adapted ACLRs
+                                within 1 dB of each other
+adapt_one_carrier_seed111       as ``adapt_one_carrier`` on seeds 111 and 112
+adapt_one_carrier_seed112
+min_adapt_one_carrier           1,024-sample capture, memory depth 2, 16 entries,
+                                six iterations
+mid_adapt_one_carrier           2,048-sample capture, memory depth 3
+mid_adapt_one_carrier_seed113   as ``mid_adapt_one_carrier`` on seeds 113 and 114
+mid_adapt_one_carrier_seed114
+max_adapt_one_carrier           64 entries, two iterations
+adapt_low_drive                 composite at -13 dBFS (``--drive``), six checked
+                                iterations, LUT entries above the hold point held
+adapt_very_low_drive            composite at -20 dBFS, six checked iterations
+adapt_pa_step                   the requirements' third command: the PA changes
+                                from the default to the strong model halfway
+                                through the observation capture of iteration 4 of
+                                8, every iteration checked, and the final ACLR
+                                within 2 dB of the double-precision model that
+                                sees the same step
+==============================  ===================================================
 
 Adaptation controls
 ~~~~~~~~~~~~~~~~~~~

@@ -70,7 +70,7 @@ struct BuildRecord {
   bool stale = false;           // mark_stale seen
   int64_t swap_req_cycle = -1;
   int64_t swap_ack_cycle = -1;
-  bool adaptation = false;      // built in an adaptation run, so held at the capture peak
+  bool adaptation = false;      // built in an adaptation run, so held above the capture peak
   hmp::LutBank bank;            // mirrored shadow bank at the swap acknowledge
 };
 
@@ -139,7 +139,8 @@ class Adapt {
   // LUT mirror and the specification's arithmetic
   const hmp::LutBank& shadow() const { return shadow_; }     // shadow bank as mirrored from the build port
   const std::vector<BuildRecord>& builds() const { return builds_; }
-  // entries and expected outcome, at min(i S, peak) for a run and at i S for a BUILD (peak negative)
+  // entries and expected outcome, at min(i S, H) from the capture peak for a run and at i S for a BUILD (peak
+  // negative)
   LutBuild horner(const CoefVector& coefficients, uint32_t gain_bound, int64_t peak = -1) const;
   // last swapped bank against the build of c_cur; a run's build needs the peak of its capture, which is
   // read from the windows when not given

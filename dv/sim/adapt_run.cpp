@@ -3,6 +3,7 @@
 
 #include "adapt.h"
 #include "check.h"
+#include "delay_companion.h"
 #include "gout_companion.h"
 #include "hmp_adapt_ref.h"
 #include "hmp_regs.h"
@@ -222,9 +223,10 @@ void adaptation(Context& context) {
   }
 
   GoutCompanion companion(options);
+  DelayCompanions delayed(options);
   Adapt adapt(context);
   if (!adapt.start(setup)) return;
-  adapt.run(kSettleCycles);
+  adapt.run(kSettleCycles + options.adapt_delay);
   uint32_t mu = options.mu;
   int iterations = options.adapt;
 
@@ -255,6 +257,7 @@ void adaptation(Context& context) {
   Expected expected = adapt.finish();
   analyze_adaptation(context, adapt, expected, mu);
   if (companion.requested()) companion.compare(" --rate 153600000" + adapt.carrier_text());
+  if (delayed.requested()) delayed.compare(" --rate 153600000" + adapt.carrier_text());
 }
 
 void pa_step_without_adapt(Context&) {

@@ -1,9 +1,10 @@
 #ifndef HMP_SIM_GOUT_COMPANION_H
 #define HMP_SIM_GOUT_COMPANION_H
 
+#include <memory>
 #include <string>
-#include <sys/types.h>
 
+#include "companion.h"
 #include "options.h"
 
 namespace sim {
@@ -22,17 +23,10 @@ class GoutCompanion {
   void compare(const std::string& analysis);
 
  private:
-  int wait();
-
   const Options& options_;
-  std::string directory_;
-  std::string companion_directory_;
-  pid_t child_ = -1;
+  std::unique_ptr<Companion> companion_;
   bool compared_ = false;
 };
-
-// sample folder of an adaptation run
-std::string adaptation_directory(const Options& options);
 
 }  // namespace sim
 

@@ -125,6 +125,20 @@ std::string parse_options(int argc, char** argv, Options& options) {
       double gain = 0.0;
       if (!parse_double(value, gain) || gain <= 0.0 || gain >= 2.0) return "bad --compare-gout: " + value;
       options.companion_gain_out = static_cast<int32_t>(std::lround(gain * hmp::kUnityGain));
+    } else if (name == "--adapt-delay") {
+      if (!parse_int(value, number) || number < 0 || number > 100000) return "bad --adapt-delay: " + value;
+      options.adapt_delay = number;
+    } else if (name == "--compare-delay") {
+      options.companion_delays.clear();
+      size_t start = 0;
+      while (start <= value.size()) {
+        size_t comma = value.find(',', start);
+        std::string item = value.substr(start, comma == std::string::npos ? std::string::npos : comma - start);
+        if (!parse_int(item, number) || number <= 0 || number > 100000) return "bad --compare-delay: " + value;
+        options.companion_delays.push_back(number);
+        if (comma == std::string::npos) break;
+        start = comma + 1;
+      }
     } else if (name == "--drive") {
       if (!parse_double(value, options.drive_dbfs) || options.drive_dbfs > 0.0 || options.drive_dbfs < -40.0) {
         return "bad --drive: " + value;
@@ -159,6 +173,13 @@ std::string Options::text() const {
   if (gain_out != hmp::kUnityGain) text += format(" gout=%.4f", gain_out / static_cast<double>(hmp::kUnityGain));
   if (companion_gain_out > 0) {
     text += format(" compare-gout=%.4f", companion_gain_out / static_cast<double>(hmp::kUnityGain));
+  }
+  if (adapt_delay > 0) text += format(" adapt-delay=%lld", static_cast<long long>(adapt_delay));
+  if (!companion_delays.empty()) {
+    text += " compare-delay=";
+    for (size_t index = 0; index < companion_delays.size(); index++) {
+      text += format("%s%lld", index ? "," : "", static_cast<long long>(companion_delays[index]));
+    }
   }
   if (drive_set) text += format(" drive=%.1f", drive_dbfs);
   if (samples > 0) text += format(" samples=%lld", static_cast<long long>(samples));
