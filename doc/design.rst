@@ -359,8 +359,10 @@ Guard
 -----
 
 The guard measures the power of each pair six clocks ahead of its gain stage,
-so a trip decided on a pair changes the gain from the next pair on. The
-squares, the pair power and the peak comparisons share one clock. Each square
+so a trip decided on a pair changes the gain from the next pair on. The four
+squares of a pair are taken from the first stage register and registered as
+two sample powers, and the pair power and the peak comparisons follow in the
+next clock, so no clock holds a square and a further add. Each square
 is taken of the ones' complement of a negative component with ``2c + 1`` added
 as a row, as in the index unit, so no negation carry chain precedes the
 squares. The window sum is split into a 32-bit and a 20-bit part with a
@@ -383,6 +385,34 @@ squares and their sum the next, and the shift and clamp to a bin the third, so
 the bins count three clocks after the source. The bins have no enable: a clock
 without a counted pair adds zero. A bin saturates by limiting its increment
 when its upper 23 bits are all ones, which the counters share.
+
+The adder result bits of the elaborated unit (5,841) are accounted for in the
+table below. The squares dominate the count, but each one is merged by
+synthesis into one carry-save tree, which costs about 6,800 µm² of logic for a
+16-bit operand against about 11,400 µm² for a general 16 by 16 product.
+Counters and sums are as wide as the value they must hold: the event counters
+and the bins as wide as their registers, the window position for 2^19 pairs,
+and the window sum for 2^20 samples of the largest power. The per-window peak
+count can reach 2^20 and is not narrowed to the 17 bits that the comparison
+with GUARD_PEAK_COUNT needs, because holding it at saturation would take an
+enable on every bit, which costs more than the four flops it saves.
+
+==========================================  =====  =========================
+adders                                      bits   width
+==========================================  =====  =========================
+rows of the eight squares                   4,096  8 x 16 rows of 32 bits
+correction rows of negative components      128    4 x 32
+sample and pair powers, peak count          134    2 x 32, 2 x 33, 4
+rounding constant of the gain products      128    4 x 32
+ramp down and up                            31     15, 16
+window position, sums, carry, peak count    95     19, 33, 20, 2, 21
+last position of the window                 37     from WINDOW_LOG2
+histogram magnitudes and powers             128    4 x 16, 2 x 32
+histogram bins and their increments         832    32 x 24, 32 x 2
+histogram length, stamp and pair counts     102    24, 32, 10, 8, 28
+trip, saturation and clip counters          130    4 x 32, 2
+total                                       5,841
+==========================================  =====  =========================
 
 Observation and sequencer
 -------------------------

@@ -94,7 +94,7 @@ module hmp_guard (
   logic release_falling;
 
   // measurement
-  power_t [LANES-1:0] sample_power;
+  power_t [LANES-1:0] sample_power_q;
   logic [PAIR_POWER_WIDTH-1:0] pair_sum;
   logic [PAIR_POWER_WIDTH-1:0] pair_power_q;
   logic [1:0] pair_peaks;
@@ -215,15 +215,21 @@ module hmp_guard (
     stage_data_q <= {stage_data_q[DECISION_DEPTH-1:1], in.data};
   end
 
-  // stage 3 pair power and peaks, from the squares of the stage-2 pair
+  // stage 2 sample powers
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      sample_power_q[lane] <= sample_square(stage_data_q[1][lane].i) +
+          sample_square(stage_data_q[1][lane].q);
+    end
+  end
+
+  // stage 3 pair power and peaks
   always_comb begin
     pair_sum   = '0;
     pair_peaks = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      sample_power[lane] = sample_square(stage_data_q[2][lane].i) +
-          sample_square(stage_data_q[2][lane].q);
-      pair_sum = pair_sum + PAIR_POWER_WIDTH'(sample_power[lane]);
-      pair_peaks = pair_peaks + 2'(sample_power[lane] > power_t'(cfg.peak_limit));
+      pair_sum   = pair_sum + PAIR_POWER_WIDTH'(sample_power_q[lane]);
+      pair_peaks = pair_peaks + 2'(sample_power_q[lane] > power_t'(cfg.peak_limit));
     end
   end
 
