@@ -891,6 +891,19 @@ raised, so an error has no side effect. The commit state machine (idle, armed,
 in flight) drives ``commit_start`` for one clock after the frame strobe edge
 and ends the commit when the marker leaves the predistorter.
 
+The register file is split into modules along the same lines.
+``hmp_regs_apb`` holds the request register, the read selects, the state
+machine, the window requests and the port registers. ``hmp_regs_commit`` holds
+the commit state machine and the committed shadows, ``hmp_regs_guard`` the
+guard and histogram settings with the MUTE, RELEASE and HIST_START strobes, and
+``hmp_regs_status`` the sample counter, the stamps, the interrupt status and
+enable, the underflow counters and the CLEAR_COUNTERS strobe. Every wide
+register that holds between writes is one ``hmp_regs_field``, a register on
+its own gated clock. ``hmp_regs`` keeps the register decode, the read
+multiplexer, the refusals and the interrupt events, and connects the unit
+interfaces. The split changes no register, wait state or cycle at a port,
+and ``make unit-area UNIT=u_regs`` gives 74,596 µm² (828 flops) after it.
+
 The adaptation registers, the restart counter, CAPTURE_TS and the coefficient,
 capture and Gram windows sit in ``hmp_regs_adapt``, which decodes the offsets
 that ``hmp_regs`` does not map and returns its read data, refusals and window

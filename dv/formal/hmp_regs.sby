@@ -6,7 +6,7 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -F rtl/common.f rtl/hmp_regs_adapt.sv rtl/hmp_regs.sv hmp_fv_reset.sv hmp_regs_fv.sv --top hmp_regs_fv
+read_slang -F rtl/common.f rtl/hmp_regs_field.sv rtl/hmp_regs_apb.sv rtl/hmp_regs_commit.sv rtl/hmp_regs_guard.sv rtl/hmp_regs_status.sv rtl/hmp_regs_adapt.sv rtl/hmp_regs.sv hmp_fv_reset.sv hmp_regs_fv.sv --top hmp_regs_fv
 prep -top hmp_regs_fv
 select -set gated w:*_clk %co1:+[CLK] t:$dff %i
 cutpoint @gated

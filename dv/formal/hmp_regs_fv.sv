@@ -186,7 +186,7 @@ module hmp_regs_fv #(
   logic [3:0] request_strobe_q;
 
   always_ff @(posedge clk) begin
-    if (u_regs.capture) begin
+    if (u_regs.u_apb.capture) begin
       request_addr_q   <= paddr;
       request_write_q  <= pwrite;
       request_wdata_q  <= pwdata;
@@ -198,7 +198,7 @@ module hmp_regs_fv #(
     assume (u_regs.addr_q == request_addr_q);
     assume (u_regs.write_q == request_write_q);
     assume (u_regs.wdata_q == request_wdata_q);
-    assume (u_regs.strobe_q == request_strobe_q);
+    assume (u_regs.u_apb.strobe_q == request_strobe_q);
   end
 
   // checked from the first cycle after a reset
@@ -229,7 +229,7 @@ module hmp_regs_fv #(
       frame_q <= 1'b0;
     end else begin
       frame_q <= frame_strobe;
-      if (!busy && u_regs.commit_write) begin
+      if (!busy && u_regs.u_commit.commit_write) begin
         armed_q <= 1'b1;
       end else if (armed_q && frame_edge) begin
         armed_q <= 1'b0;
@@ -250,14 +250,14 @@ module hmp_regs_fv #(
 
   commit_states :
   assert property (@(posedge clk) !check ||
-      ((u_regs.commit_state_q == 2'd1) == armed_q) && ((u_regs.commit_state_q == 2'd2) == in_flight_q));
+      ((u_regs.u_commit.commit_state_q == 2'd1) == armed_q) && ((u_regs.u_commit.commit_state_q == 2'd2) == in_flight_q));
 
   // nothing committed changes from arming until the commit is over
   committed_write_idle :
   assert property (@(posedge clk) !check || !(u_regs.reg_write && u_regs.reg_committed) || !busy);
 
   commit_write_idle :
-  assert property (@(posedge clk) !check || !u_regs.commit_write || !busy);
+  assert property (@(posedge clk) !check || !u_regs.u_commit.commit_write || !busy);
 
   pulse_write_idle :
   assert property (@(posedge clk) !check ||
@@ -276,7 +276,7 @@ module hmp_regs_fv #(
 
   // induction helper: only window accesses and LUT_SWAP wait for an answer
   held_is_window :
-  assert property (@(posedge clk) !check || (u_regs.apb_state_q != 2'd2) || !u_regs.reg_space ||
-      ((u_regs.target_q == 3'd3) && u_regs.sel_dpd_ctrl));
+  assert property (@(posedge clk) !check || (u_regs.u_apb.apb_state_q != 2'd2) || !u_regs.u_apb.reg_space ||
+      ((u_regs.u_apb.target_q == 3'd3) && u_regs.sel_dpd_ctrl));
 
 endmodule

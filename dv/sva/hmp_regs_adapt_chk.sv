@@ -89,7 +89,7 @@ bind hmp_regs hmp_regs_adapt_chk u_regs_adapt_chk (
       adapt_cfg.sat_limit,
       adapt_cfg.silent_limit
     })),
-    .lut_req(lut_request),
+    .lut_req(u_apb.lut_request),
     .swap_req(swap_request),
     .win_req({gram_win.req, cap_win.req, coef_win.req}),
     .win_ack({gram_win.ack, cap_win.ack, coef_win.ack}),

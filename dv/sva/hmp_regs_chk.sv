@@ -77,7 +77,9 @@ module hmp_regs_chk (
 
   // commit
   assert property (@(posedge clk) disable iff (!rst_n) commit_state inside {[2'd0 : 2'd2]});
-  assert property (@(posedge clk) disable iff (!rst_n) commit_state != COMMIT_IDLE |=> $stable(shadow));
+  assert property (@(posedge clk) disable iff (!rst_n) commit_state != COMMIT_IDLE |=> $stable(
+      shadow
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) commit_start |=> !commit_start);
   assert property (@(posedge clk) disable iff (!rst_n) commit_start |-> commit_state == COMMIT_IN_FLIGHT);
 
@@ -118,8 +120,9 @@ module hmp_regs_chk (
   end
 
   // a commit starts only at a frame strobe edge while armed, and table writes wait for it
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_start == $past(rst_n && commit_state == COMMIT_ARMED && frame_edge));
+  assert property (@(posedge clk) disable iff (!rst_n) commit_start == $past(
+      rst_n && commit_state == COMMIT_ARMED && frame_edge
+  ));
   for (genvar port = 1; port < 3; port++) begin : g_table_idle
     assert property (@(posedge clk) disable iff (!rst_n)
         request[port] && request_write[port] |-> commit_state == COMMIT_IDLE);
@@ -137,16 +140,16 @@ bind hmp_regs hmp_regs_chk u_regs_chk (
     .pready(pready),
     .pslverr(pslverr),
     .irq(irq),
-    .decoding(decoding),
-    .held(held_target),
-    .request({swap_request, pulse2_request, pulse1_request, lut_request}),
+    .decoding(u_apb.decoding),
+    .held(u_apb.held_target),
+    .request({swap_request, u_apb.pulse2_request, u_apb.pulse1_request, u_apb.lut_request}),
     .ack({dpd_cfg.swap_ack, pulse2_win.ack, pulse1_win.ack, lut_win.ack}),
     .request_write({write_q, pulse2_win.write, pulse1_win.write, lut_win.write}),
     .request_addr({hmp_pkg::WIN_ADDR_WIDTH'(0), pulse2_win.addr, pulse1_win.addr, lut_win.addr}),
     .request_wdata({wdata_q, pulse2_win.wdata, pulse1_win.wdata, lut_win.wdata}),
     .irq_status(irq_status_q),
     .irq_enable(irq_enable_q),
-    .commit_state(commit_state_q),
+    .commit_state(u_commit.commit_state_q),
     .commit_start(car_cfg.commit_start),
     .shadow(256'({car_enable_q, car_freq_q, car_gain_q, cfr_enable_q, cfr_thresh_q, gain_out_q})),
     .clear_counters(clear_counters),
@@ -155,8 +158,8 @@ bind hmp_regs hmp_regs_chk u_regs_chk (
     .pwdata(pwdata),
     .irq_event(irq_event),
     .underflow(underflow),
-    .frame_edge(frame_edge),
-    .commit_write(commit_write),
+    .frame_edge(u_commit.frame_edge),
+    .commit_write(u_commit.commit_write),
     .guard_mute(guard_cfg.mute),
     .guard_release(guard_cfg.release_mute)
 );

@@ -20,7 +20,8 @@ $(UNIT_BUILD)/obs_%/tb: $(UNIT_DEPS) $(wildcard $(UNIT_OBS_DIR)/*)
 	  --Mdir $(UNIT_BUILD)/obs_$*/obj -o $(abspath $@) \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
 
-UNIT_REGS_ADAPT_RTL = -F rtl/common.f rtl/hmp_regs_adapt.sv rtl/hmp_regs.sv \
+UNIT_REGS_ADAPT_RTL = -F rtl/common.f rtl/hmp_regs_field.sv rtl/hmp_regs_apb.sv rtl/hmp_regs_commit.sv \
+  rtl/hmp_regs_guard.sv rtl/hmp_regs_status.sv rtl/hmp_regs_adapt.sv rtl/hmp_regs.sv \
   dv/sva/hmp_regs_adapt_chk.sv $(wildcard dv/sva/hmp_regs_chk.sv)
 
 unit-run-regs_adapt: $(UNIT_BUILD)/regs_adapt/tb
