@@ -92,8 +92,10 @@ octant fold of the angle is registered, then the table word, then the
 swapped and negated pair, which lines up with the filter result. By octant
 symmetry the table gives exactly the values of a 1,024-entry quarter-wave
 sine table at the same angles, from half the entries and one port instead of
-two tables. One three-multiplier complex mixer takes each pre-add in the
-stage of its product, and two gain multipliers are shared by the carriers.
+two tables. The last NCO stage registers the cosine and the sums
+``sin + cos`` and ``sin - cos`` that the three-multiplier complex mixer needs,
+so only the pre-add of the filtered sample sits in the stage of a product.
+Two gain multipliers are shared by the carriers.
 Frequency words, phases and gains are clocked through gates that open when
 they change and in reset. New enables and frequency words apply at the
 marked slot, and new gains when the marker reaches the gain stage.
@@ -110,13 +112,22 @@ before                                      0.7763    0.3010    0.0279    0.4471
 coefficients, truncation, octant table      0.4860    0.2010    0.0222    0.2631
 mixer pre-adds in the product stage         0.4797    0.1970    0.0220    0.2610
 interleaved line, gated words and gains     0.4466    0.1940    0.0021    0.2499
+trig pre-adds in the last NCO stage         0.4475    0.1952    0.0019    0.2504
 ==========================================  ========  ========  ========  ========
 
 The flop count fell from 6,142 to 3,967, and the adder result bits of the
 elaborated unit from 12,048 to 3,898. Synthesized alone against the
 slow-corner library and timed in OpenSTA without buffers or wire load, as for
 the interpolator below, the unit meets 13.02 ns with 2.14 ns of slack on its
-worst path, so the NCO stages meet it too.
+worst path, so the NCO stages meet it too. Placement then showed the NCO
+cosine through the trig pre-adds into the mixer products failing, and moving
+those pre-adds into the NCO added 18 flops.
+
+Of the 3,985 flops, 2,976 are the interleaved delay line and 32 the held
+sample of carrier 1, which the filter reads in full every clock, and 376 are
+the group and tree registers of the filter. The other 601 hold the NCO, mixer,
+gain and sum stages, the phases and the committed frequency words and gains.
+None of them can go without a change of the filter or of the carrier latency.
 
 Interpolator
 ------------

@@ -63,7 +63,6 @@ module hmp_carrier
   logic [ANGLE_WIDTH-1:0] engine_angle;
 
   iq_t filtered;
-  sample_t sine;
   sample_t cosine;
 
   logic signed [FOLD_WIDTH-1:0] mix_a_sum;
@@ -275,22 +274,21 @@ module hmp_carrier
     end
   end
 
-  // sine and cosine, registered alongside the filter result
+  // cosine and the trig pre-adds, registered alongside the filter result
   hmp_nco u_nco (
       .clk(clk),
       .angle(engine_angle),
-      .sine(sine),
-      .cosine(cosine)
+      .cosine(cosine),
+      .sine_plus_cosine(mix_trig_sum),
+      .sine_minus_cosine(mix_trig_diff)
   );
 
   // mixer, three products
   assign mix_i = MIX_SUM_WIDTH'(mix_k1) - MIX_SUM_WIDTH'(mix_k3) + MIX_ROUND;
   assign mix_q = MIX_SUM_WIDTH'(mix_k1) + MIX_SUM_WIDTH'(mix_k2) + MIX_ROUND;
 
-  // each product takes its short pre-add in the same stage
+  // the sample pre-add is the one adder ahead of a product
   assign mix_a_sum = FOLD_WIDTH'(filtered.i) + FOLD_WIDTH'(filtered.q);
-  assign mix_trig_diff = FOLD_WIDTH'(sine) - FOLD_WIDTH'(cosine);
-  assign mix_trig_sum = FOLD_WIDTH'(sine) + FOLD_WIDTH'(cosine);
 
   always_ff @(posedge clk) begin
     mix_k1  <= MIX_PRODUCT_WIDTH'(cosine) * MIX_PRODUCT_WIDTH'(mix_a_sum);

@@ -4,8 +4,9 @@ module hmp_nco
 (
     input logic clk,
     input logic [SINE_INDEX_WIDTH+1:0] angle,
-    output sample_t sine,
-    output sample_t cosine
+    output sample_t cosine,
+    output logic signed [SAMPLE_WIDTH:0] sine_plus_cosine,
+    output logic signed [SAMPLE_WIDTH:0] sine_minus_cosine
 );
 
   localparam int unsigned INDEX_WIDTH = $clog2(NCO_ENTRIES);
@@ -75,9 +76,12 @@ module hmp_nco
     endcase
   end
 
+  // The mixer pre-adds are formed here, a stage ahead of the products, so that no
+  // adder sits between the table and a multiplier.
   always_ff @(posedge clk) begin
-    sine   <= sine_next;
     cosine <= cosine_next;
+    sine_plus_cosine <= (SAMPLE_WIDTH + 1)'(sine_next) + (SAMPLE_WIDTH + 1)'(cosine_next);
+    sine_minus_cosine <= (SAMPLE_WIDTH + 1)'(sine_next) - (SAMPLE_WIDTH + 1)'(cosine_next);
   end
 
 endmodule
