@@ -3,21 +3,22 @@ Hampstead-DFE design
 
 Hampstead-DFE is a single-clock transmit front end. Every register runs on
 ``clk`` at 76.8 MHz and is reset synchronously by the reset register of its
-unit. The transmit path is a
-fixed-latency stream without backpressure: two carriers enter at
-30.72 Msample/s, are filtered, mixed, scaled and summed, then interpolated by
-five to 153.6 Msample/s and carried two samples per clock through two CFR
-stages, the predistorter and the guard to the DAC port. The adaptation path
-(capture, alignment, accumulation, solve and LUT build) is not built yet. Its
-ports exist at the top level and are unused.
+unit. The transmit path is a fixed-latency stream without backpressure: two
+carriers enter at 30.72 Msample/s, are filtered, mixed, scaled and summed,
+then interpolated by five to 153.6 Msample/s and carried two samples per clock
+through two CFR stages, the predistorter and the guard to the DAC port. The
+adaptation path runs beside it as a sequence of phases (capture, alignment,
+accumulation, solve, LUT build and swap) and touches the transmit path only
+through the LUT swap.
 
 ::
 
    s0_axis ─┐                                  CFR stage 1        CFR stage 2
-   s1_axis ─┴─ hmp_carrier ── hmp_interp ── peak ─ cpg ── peak ─ cpg ── hmp_dpd_act ── hmp_guard ── dac_data
-               30.72 Msps      x5, 2 lanes                                    │ v
-                                                                              └── capture reference (not built)
-   APB ── hmp_regs ── configuration and status of every unit, LUT and pulse-table windows, irq
+   s1_axis ─┴─ hmp_carrier ── hmp_interp ── peak ─ cpg ── peak ─ cpg ── hmp_dpd_act ──┬── hmp_guard ── dac_data
+               30.72 Msps      x5, 2 lanes                                           │ v
+   obs_data ── hmp_obs (DC removal, capture RAMs, sequencer) ◄─────────────────────────┘
+                 └── hmp_align ── hmp_gram ── hmp_solve ── hmp_lutgen ──► shadow LUT bank
+   APB ── hmp_regs ── configuration and status of every unit, RAM windows, irq
 
 Units talk through SystemVerilog interfaces with modports. The sample stream
 between units is ``hmp_iq_if``: a valid, one or two lane samples and the
