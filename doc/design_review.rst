@@ -231,10 +231,10 @@ that cannot be met as written.
      - Entry and fraction widths are chosen from a model sweep against the
        linearization target and its 2 dB margin, then fixed in the
        specification and model.
-     - ``make width-sweep-act`` (14-bit entries and a 4-bit fraction, with
-       the tables in the design document), ``make synth`` per unit. The sweep
-       of the 16-entry build misses the 2 dB margin on the strong PA, which
-       is a known issue.
+     - ``make width-sweep-act`` (14-bit entries and a fraction of
+       ``max(4, s - 6)`` bits, five at 16 entries, with the tables in the
+       design document) at 16, 32 and 64 entries on both PA models, and
+       ``make synth`` per unit.
    * - A2
      - A ±13.5 MHz composite needs about 150 interpolator taps and 0.55 to
        0.7 mm² of constant-filter adders.
