@@ -186,18 +186,29 @@ module hmp_cfr_gen
   logic signed [PULSE_AMPLITUDE_WIDTH-1:0] gain_i;
   logic signed [GAIN_SUM_WIDTH-1:0] gain_sum;
   logic signed [GAIN_SUM_WIDTH-1:0] gain_difference;
+  logic gain_enable;
   logic gain_clk;
+
+  // The gains are cleared in reset, which opens the gate. An idle generator multiplies a zero tap, and
+  // with an unknown gain the gate-level products would be unknown although their value is zero.
+  assign gain_enable = first_pipe[0] | ~rst_n;
 
   hmp_clock_gate u_gain_gate (
       .clk(clk),
-      .enable(first_pipe[0]),
+      .enable(gain_enable),
       .gated_clk(gain_clk)
   );
 
   always_ff @(posedge gain_clk) begin
-    gain_i <= amplitude_i;
-    gain_sum <= amplitude_sum;
-    gain_difference <= amplitude_difference;
+    if (!rst_n) begin
+      gain_i <= '0;
+      gain_sum <= '0;
+      gain_difference <= '0;
+    end else begin
+      gain_i <= amplitude_i;
+      gain_sum <= amplitude_sum;
+      gain_difference <= amplitude_difference;
+    end
   end
 
   // Three products per lane from one tap pre-adder, with c = a + jb and h = x + jy:
