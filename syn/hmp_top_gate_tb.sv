@@ -115,10 +115,15 @@ module hmp_top_gate_tb;
     end
   end
 
-  task automatic report(input string what);
+  // each kind of output has its own report limit, so one kind cannot hide the others
+  int unsigned reported[3];
+
+  task automatic report(input int kind, input string what);
     mismatches++;
-    if (mismatches <= ReportLimit) begin
+    if (reported[kind] < ReportLimit) begin
+      reported[kind]++;
       $display("mismatch in cycle %0d of the trace: %s", cycles, what);
+      $fflush();
     end
   endtask
 
@@ -139,6 +144,7 @@ module hmp_top_gate_tb;
     compared_cycles = 0;
     compared_pairs = 0;
     mismatches = 0;
+    reported = '{default: 0};
     unknown_after_reset = 0;
     reset_known = 1'b0;
 
@@ -187,19 +193,19 @@ module hmp_top_gate_tb;
       if (reset_known) begin
         compared_cycles++;
         if (control !== expected_control) begin
-          report($sformatf(
+          report(0, $sformatf(
                  "irq pready pslverr tready0 tready1 dac_valid pa_mute %b, expected %b",
                  control,
                  expected_control
                  ));
         end
         if (prdata !== expected_prdata) begin
-          report($sformatf("prdata %h, expected %h", prdata, expected_prdata));
+          report(1, $sformatf("prdata %h, expected %h", prdata, expected_prdata));
         end
         if (expected_dac_valid === 1'b1) begin
           compared_pairs++;
           if (dac_data !== expected_dac_data) begin
-            report($sformatf("dac_data %h, expected %h", dac_data, expected_dac_data));
+            report(2, $sformatf("dac_data %h, expected %h", dac_data, expected_dac_data));
           end
         end
         if ($isunknown(control)) unknown_after_reset++;
