@@ -95,7 +95,21 @@ def attribute(cells):
     return keys
 
 
-def read_unit(path):
+def liberty_areas(path):
+    areas = {}
+    name = None
+    for line in path.read_text().splitlines():
+        match = re.match(r'\s*cell\s*\(\s*"?([A-Za-z0-9_]+)"?\s*\)', line)
+        if match:
+            name = match.group(1)
+            continue
+        match = re.match(r"\s*area\s*:\s*([0-9.]+)", line)
+        if match and name:
+            areas.setdefault(name, float(match.group(1)))
+    return areas
+
+
+def read_unit(path, library):
     if not path.is_file():
         raise SystemExit(f"contributors: missing {path}")
     design = json.loads(path.read_text())
@@ -105,19 +119,26 @@ def read_unit(path):
         cells = {}
         for name, cell in module["cells"].items():
             area, kind = gate_area(cell["type"])
+            if area is None and cell["type"] in library:
+                # a library cell instantiated by a wrapper (latch, clock gate) keeps its own area
+                area = library[cell["type"]]
+                kind = "latch" if cell["type"].startswith("sg13g2_dl") else "logic"
+                cell = dict(cell, kept=True)
             if area is None:
                 if cell["type"].startswith("$"):
                     unknown.add(cell["type"])
-                continue  # a macro or a kept library cell
+                continue  # a macro
             cells[name] = dict(cell, area=area, kind=kind,
                                key=statement(cell.get("attributes", {}).get("src", "")))
         keys = attribute(cells)
         for name, cell in cells.items():
             area, kind = cell["area"], cell["kind"]
             key = keys.get(name, "unattributed")
-            entry = groups.setdefault(key, {"area": 0.0, "flop": 0.0, "latch": 0.0, "logic": 0.0})
+            entry = groups.setdefault(key, {"area": 0.0, "flop": 0.0, "latch": 0.0, "logic": 0.0, "kept": 0.0})
             entry["area"] += area
             entry[kind] += area
+            if cell.get("kept"):
+                entry["kept"] += area
     if unknown:
         raise SystemExit(f"contributors: no price for {', '.join(sorted(unknown))} in {path}")
     return groups
@@ -152,20 +173,28 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit-dir", type=Path, required=True, help="folder of <unit>_gates.json and <unit>.txt")
     parser.add_argument("--root", type=Path, default=Path(__file__).resolve().parents[1])
+    parser.add_argument("--liberty", type=Path, required=True, help="the library the units are mapped to")
     parser.add_argument("--most", type=int, default=20)
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
+    library = liberty_areas(args.liberty)
     rows = []
     for unit in args.units:
-        groups = read_unit(args.unit_dir / f"{unit}_gates.json")
-        estimate = sum(entry["area"] for entry in groups.values())
-        scale = mapped_area(args.unit_dir / f"{unit}.txt") / estimate if estimate else 0.0
-        print(f"{unit:<12} mapped {mapped_area(args.unit_dir / f'{unit}.txt') * 1e-6:.3f} mm2, "
-              f"gate estimate {estimate * 1e-6:.3f} mm2")
+        groups = read_unit(args.unit_dir / f"{unit}_gates.json", library)
+        kept = sum(entry["kept"] for entry in groups.values())
+        estimate = sum(entry["area"] for entry in groups.values()) - kept
+        mapped = mapped_area(args.unit_dir / f"{unit}.txt")
+        # only the generic gates are an estimate, so only they are scaled to the mapped area
+        scale = (mapped - kept) / estimate if estimate else 0.0
+        print(f"{unit:<12} mapped {mapped * 1e-6:.3f} mm2, library cells {kept * 1e-6:.3f} mm2, "
+              f"gate estimate of the rest {estimate * 1e-6:.3f} mm2")
         for key, entry in groups.items():
-            rows.append((entry["area"] * scale, unit, key, entry["flop"] * scale, entry["latch"] * scale,
-                         entry["logic"] * scale))
+            generic = scale if entry["kept"] == 0.0 else 1.0
+            if entry["kept"] and entry["kept"] != entry["area"]:
+                generic = (entry["kept"] + (entry["area"] - entry["kept"]) * scale) / entry["area"]
+            rows.append((entry["area"] * generic, unit, key, entry["flop"] * scale, entry["latch"],
+                         entry["logic"] * generic))
     rows.sort(key=lambda row: -row[0])
     print()
     print(f"{'unit':<12}{'statement':<28}{'mm2':>8}{'flop':>8}{'latch':>8}{'logic':>8}  source")

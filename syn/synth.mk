@@ -57,7 +57,8 @@ area-contributors:
 	   $(UNIT_AREA_ENV) HMP_UNIT={} HMP_UNIT_REPORT=$(CURDIR)/$(BUILD)/unit_area/{}_gates.txt \
 	     HMP_UNIT_JSON=$(CURDIR)/$(BUILD)/unit_area/{}_gates.json \
 	     $(YOSYS) -q -l $(BUILD)/unit_area/{}_gates.log -c syn/unit.tcl || echo "area-contributors: {} failed"'
-	$(PYTHON) syn/contributors.py --unit-dir $(BUILD)/unit_area $(CONTRIBUTOR_UNITS)
+	$(PYTHON) syn/contributors.py --unit-dir $(BUILD)/unit_area \
+	  --liberty $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib $(CONTRIBUTOR_UNITS)
 
 # slow-corner timing of one unit before placement, after high-fanout repair (make unit-timing UNIT=u_gram)
 unit-timing:
