@@ -14,7 +14,8 @@ KNOWN = ROOT / "dv" / "tests" / "known_failures.txt"
 DURATIONS = ROOT / "dv" / "tests" / "cases" / "durations.txt"
 BUILD = Path(os.environ.get("HMP_BUILD", ROOT / "build")).resolve()
 MAX_JOBS = 8
-TIME_LIMIT = 1200
+# a wall-clock limit only against a hung process; the harness has its own cycle watchdog
+TIME_LIMIT = 2400
 
 
 def read_cases(path):
