@@ -63,13 +63,15 @@ def attribute(cells):
                 if isinstance(bit, int):
                     (drivers if output else loads).setdefault(bit, []).append(name)
     keys = {name: cell["key"] for name, cell in cells.items() if cell["key"]}
-    for _ in range(64):
-        changed = False
-        for name, cell in cells.items():
-            if name in keys:
-                continue
-            found = None
-            for prefer_output in (True, False):
+    # the loads first, to a fixed point, so a product's inner gates go to the statement that takes
+    # the product; only what drives nothing with a line takes the line of its drivers
+    for prefer_output in (True, False):
+        for _ in range(256):
+            changed = False
+            for name, cell in cells.items():
+                if name in keys:
+                    continue
+                found = None
                 for port, bits in cell["connections"].items():
                     output = cell.get("port_directions", {}).get(port) == "output"
                     if output != prefer_output:
@@ -86,12 +88,10 @@ def attribute(cells):
                     if found:
                         break
                 if found:
-                    break
-            if found:
-                keys[name] = found
-                changed = True
-        if not changed:
-            break
+                    keys[name] = found
+                    changed = True
+            if not changed:
+                break
     return keys
 
 
