@@ -17,17 +17,21 @@ MM2 = 1e-6
 # budgets per unit in mm2, without synthesis buffers (design document, Area and timing)
 BUDGET_MM2 = {
     "hmp_regs": 0.08,
-    "hmp_carrier": 0.58,
-    "hmp_interp": 0.27,
-    "cfr stage 1": 0.475,
-    "cfr stage 2": 0.475,
-    "hmp_dpd_act": 1.55,
-    "hmp_guard": 0.18,
-    "hmp_obs": 0.06,
+    "hmp_carrier": 0.57,
+    "hmp_interp": 0.23,
+    "cfr stage 1": 0.525,
+    "cfr stage 2": 0.525,
+    "hmp_dpd_act": 1.47,
+    "hmp_guard": 0.20,
+    "hmp_obs": 0.08,
+    "hmp_gram": 0.80,
+    "hmp_solve": 0.18,
+    "hmp_align": 0.12,
+    "hmp_lutgen": 0.08,
 }
 
 # the adaptation units that share one budget line
-SHARED_BUDGET = ("adaptation", ("hmp_gram", "hmp_align", "hmp_solve", "hmp_lutgen"), 0.78)
+SHARED_BUDGET = ("adaptation", ("hmp_gram", "hmp_align", "hmp_solve", "hmp_lutgen"), 1.18)
 
 UNIT_INSTANCES = {
     "u_regs": "hmp_regs",
