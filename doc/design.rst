@@ -1366,3 +1366,110 @@ hmp_dpd_act    1,294,293    1,302,529    flops 188,264 (3,843), latches
 hmp_interp     165,629      164,065      flops 58,640 (1,197), multiplexers
                                          3,302, clock gates 136, logic 101,987
 =============  ===========  ===========  =======================================
+
+Fourth area round
+~~~~~~~~~~~~~~~~~
+
+The fourth round audited every unit against a line of its own and put back
+the timing registers of the adaptation units, which the new LUT hold point
+made safe. ``make unit-area`` before and after, at the typical corner with
+the SRAM macros as black boxes (CFR per stage, the second stage is the same
+module):
+
+==========  =======  =======  ==============================================
+unit        before   after    change
+            (mm²)    (mm²)
+==========  =======  =======  ==============================================
+hmp_regs    0.0746   0.0746   split into its APB front end and five register
+                              groups, no change of logic
+hmp_carrier 0.4466   0.4475   trig pre-adds in the last NCO stage (timing)
+hmp_interp  0.1656   0.1641   folds registered a clock earlier, ten group
+                              registers instead of 17
+CFR stage   0.4550   0.4348   valid and mark delay lines replaced by two
+                              counters, one tap pre-adder per generator,
+                              44 tap bits registered, narrower Newton
+                              products
+hmp_dpd_act 1.2943   1.3025   gain trees registered in carry-save form
+                              (timing), ``max(4, s - 6)`` fraction bits
+hmp_guard   0.2507   0.2533   sample powers registered ahead of the pair
+                              power (timing), every adder bit accounted
+hmp_obs     0.1065   0.1026   gated DC estimate, counters sized to the
+                              capture, sequencer counts on gated clocks
+hmp_align   0.1633   0.1599   one 18-bit rounding unit shared by the filter
+                              and apply passes, gated holds, split in three
+hmp_gram    0.7188   0.7139   operand registers back, a power delay line per
+                              slot, one window sample per slot pair, write
+                              addresses from a table of row starts
+hmp_solve   0.2732   0.2519   result register back, addresses stepped by
+                              additions, gated holds, split in three
+hmp_lutgen  0.1194   0.0549   build point by point with one running gain
+                              total and the gain-bound squares on the array
+==========  =======  =======  ==============================================
+
+Every unit except the LUT build stays over its line. The audits found no
+register whose removal the placed timing allows, and the remaining area is
+in the arithmetic that the specification fixes (see the contributor list
+below). The ABC area script of the flow was measured with ``make timing``
+once with it and once without on the same tree (the design before this round):
+
+==============================================  ============  ============
+figure                                          speed script  area script
+==============================================  ============  ============
+``make synth``, without synthesis buffers       5.700 mm²     5.325 mm²
+after placement and resize, buffers included    6.354 mm²     5.813 mm²
+of which resize buffers                         0.436 mm²     0.270 mm²
+worst setup slack after placement               -6.10 ns      -6.94 ns
+total negative slack                            -1,995 ns     -1,717 ns
+==============================================  ============  ============
+
+The area script saves more after placement (0.54 mm²) than in synthesis
+(0.38 mm²), which is the first condition for it to count toward the target,
+but timing after placement does not meet with either script and is worse with
+the area script, so it does not count. The speed script stays the default.
+
+Largest contributors
+~~~~~~~~~~~~~~~~~~~~
+
+``make area-contributors`` maps every unit flat for its area and reads it
+again as generic gates that keep their source lines. Each gate is priced at
+the library cell that usually implements it, the gates of a product are
+given to the statement that takes the product, library cells kept by the
+wrappers (LUT latches, clock gates) keep their own area, and each unit's
+estimate is scaled to its mapped area. The twenty largest statements of the
+design after this round, at the typical corner (CFR per stage, so its rows
+count twice):
+
+====  ===========  ======  ===========================================================
+rank  unit         mm²     contents
+====  ===========  ======  ===========================================================
+1     hmp_dpd_act  0.225   three-multiplier complex products of the diagonal branches
+                           1 to M-1 with ``x(n-m)``, both lanes
+2     hmp_dpd_act  0.195   active LUT banks, latches
+3     hmp_dpd_act  0.195   shadow LUT banks, latches
+4     hmp_carrier  0.182   channel filter delay line (0.141 of flops) and tap folds
+5     hmp_gram     0.129   array lane sums of the imaginary parts with their products
+6     hmp_gram     0.128   array lane sums of the real parts with their products
+7     CFR stage    0.104   generator products with the tap pre-adder, per stage
+8     hmp_carrier  0.103   channel filter digit group sums and their registers
+9     hmp_dpd_act  0.088   even-entry read multiplexers of the active banks
+10    hmp_dpd_act  0.088   odd-entry read multiplexers of the active banks
+11    hmp_interp   0.086   polyphase digit group sums and their registers
+12    hmp_dpd_act  0.086   product of ``x(n)`` with the summed first diagonal and
+                           cross-term gains
+13    hmp_dpd_act  0.075   carry-save gain trees, majority half
+14    hmp_gram     0.075   leading-one search of the prescale
+15    CFR stage    0.073   generator imaginary product and term, per stage
+16    hmp_gram     0.068   basis prescale shifters
+17    hmp_carrier  0.048   shared three-multiplier mixer
+18    hmp_dpd_act  0.046   saturation of ``v`` and ``z``
+19    hmp_guard    0.045   ramp gain products
+20    hmp_dpd_act  0.045   carry-save gain trees, sum half
+====  ===========  ======  ===========================================================
+
+Together they hold about 2.1 mm² of the 4.39 mm² that ``make unit-area``
+gives for the whole design. The latch banks and the multipliers of the
+predistorter and the Gram array are fixed by the specified structure and the
+review of the plan (C1 and C5 of the design review). The channel filter delay
+line, the leading-one search of the Gram prescale and the saturation logic of
+the predistorter are the largest items that a narrower or shared structure
+could still reach.
