@@ -198,6 +198,8 @@ class Bench {
     active_valid_stable_from = 0;
     drive_enable = false;
     swap_state = 0;
+    feed = true;
+    idle_cycles = 0;
   }
 
   bool commit_window_open() const { return pending_mark >= 0 || marks_in_flight > 0; }
@@ -241,7 +243,7 @@ class Bench {
     top->cfg_gain_out = static_cast<uint16_t>(drive_gain);
     top->cfg_swap_req = swap_state == 1;
     bool mark_now = false;
-    if (in_reset) {
+    if (in_reset || !feed) {
       top->in_valid = 0;
       top->in_data = 0;
       top->in_mark = 0;
@@ -307,7 +309,11 @@ class Bench {
       pending_mark = -1;
       ++marks_in_flight;
     }
-    ++fed_pairs;
+    if (feed) {
+      ++fed_pairs;
+    } else {
+      ++idle_cycles;
+    }
 
     // output stream
     if (cfg_out_valid != out_valid) {
@@ -340,7 +346,7 @@ class Bench {
       if (first_out_cycle >= 0) {
         fail("out.valid dropped at epoch cycle " + std::to_string(epoch_cycle) + " with a continuous input");
         first_out_cycle = -2;
-      } else if (first_out_cycle == -1 && epoch_cycle > static_cast<uint64_t>(kLatencyLimit)) {
+      } else if (first_out_cycle == -1 && epoch_cycle > kLatencyLimit + idle_cycles) {
         fail("no output within " + std::to_string(kLatencyLimit) + " cycles");
         first_out_cycle = -2;
       }
@@ -835,6 +841,9 @@ class Bench {
   uint64_t epoch_cycle = 0;
   double amplitude = 20000.0;
   bool full_scale = false;
+  // the input is idle while feed is low, as it is after reset until the chain ahead primes
+  bool feed = true;
+  uint64_t idle_cycles = 0;
 
   std::vector<Iq> stream;
   uint64_t fed_pairs = 0;
@@ -1053,6 +1062,23 @@ void test_commit_after_reset(Bench& bench) {
   expect_stimulus(bench, bench.mark_out_cycles.size() == 2, "two markers out");
 }
 
+// The LUT is loaded, swapped and enabled before the first pair after reset, so the first pairs
+// take their memory terms from the cleared history.
+void test_enable_before_traffic(Bench& bench) {
+  bench.reset(2);
+  bench.feed = false;
+  bench.queue_bank(random_bank(bench.rng, hmp::kLutMax), true);
+  bench.swap();
+  bench.set_enable(true);
+  bench.run(8);
+  bench.feed = true;
+  bench.run(200);
+  bench.drain();
+  bench.check();
+  expect_stimulus(bench, bench.first_out_cycle > static_cast<int64_t>(bench.idle_cycles),
+                  "every pair enters after the swap and the enable");
+}
+
 void test_enable_switching(Bench& bench) {
   bench.reset(2);
   bench.load(smooth_bank(0.6, 0.5, 0.1));
@@ -1127,6 +1153,7 @@ const tb::Test<Bench> kTests[] = {
     {"stale", test_stale, 6, false},
     {"enable_switching", test_enable_switching, 7, false},
     {"commit_after_reset", test_commit_after_reset, 11, false},
+    {"enable_before_traffic", test_enable_before_traffic, 13, false},
     {"reset_mid_traffic", test_reset_mid_traffic, 8, false},
     {"random_init", test_random, 9, true},
     {"random_traffic", test_random, 10, true},
