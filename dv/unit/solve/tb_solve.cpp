@@ -1300,6 +1300,44 @@ void test_lambda_limit(Bench& bench) {
                (exact.rejected ? std::string("rejected") : db_text(exact.error));
 }
 
+// Two nearly collinear bases with opposite cross terms put a regularized solution of about 2^19
+// along their difference, beyond the word of the solution vector and far outside the coefficient
+// format, while the pivot ratio of about 2^-19 passes at LAMBDA 31.
+void test_vector_range(Bench& bench) {
+  Problem problem;
+  problem.gram.assign(kCoefs * kCoefs, Cint(0, 0));
+  problem.cross.assign(kCoefs, Cint(0, 0));
+  for (int i = 0; i < kCoefs; ++i) {
+    problem.gram[i * kCoefs + i] = Cint(int64_t{1} << 40, 0);
+  }
+  problem.gram[1] = Cint((int64_t{1} << 40) - (int64_t{1} << 20), 0);
+  problem.gram[kCoefs] = problem.gram[1];
+  problem.cross[0] = Cint(int64_t{1} << 38, 0);
+  problem.cross[1] = Cint(-(int64_t{1} << 38), 0);
+  double ratio = 0.0;
+  double largest = 0.0;
+  for (const auto& value : reference_solution(problem, 31, &ratio)) {
+    largest = std::max({largest, std::abs(value.real()), std::abs(value.imag())});
+  }
+  bench.expect(largest > 4096.0, "reference coefficients reach only " + std::to_string(largest));
+
+  bench.top->cfg_lambda = 31;
+  bench.top->cfg_pivot_log2 = 0;
+  bench.top->cfg_mu = 0x4000;
+  bench.load_problem(problem);
+  const std::vector<Cint> current = random_coefs(bench.rng, 0.05);
+  bench.load_vector(kCurBase, current);
+  bench.load_vector(kNewBase, current);
+  bool rejected = false;
+  int reason = 0;
+  bench.run_solve(&rejected, &reason);
+  bench.expect(rejected && reason == kReasonCoefRange,
+               "a solution outside the coefficient format gave reject " + std::to_string(rejected) + ", reason " +
+                   std::to_string(reason));
+  bench.expect(bench.read_vector(kCurBase) == current, "the solve changed c_cur");
+  bench.expect(bench.read_vector(kNewBase) == current, "the rejected solve changed c_new");
+}
+
 // an abort that meets an idle build unit, as after a reject in the cycle of ABORT, marks nothing stale
 void test_build_idle_abort(Bench& bench) {
   const auto current = bench.read_vector(kCurBase);
@@ -1329,6 +1367,7 @@ const Test kTests[] = {
     {"coef_range_update", test_coef_range_update, 15},
     {"lambda_limit", test_lambda_limit, 16},
     {"build_idle_abort", test_build_idle_abort, 17},
+    {"vector_range", test_vector_range, 18},
 };
 
 const Test kMeasurements[] = {
