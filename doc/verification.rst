@@ -797,8 +797,8 @@ of deliberate test bugs, to its own copy of the source and runs the test named
 in the row, and CI runs it. It fails on a mutant that is neither killed,
 proved equivalent by ``eqy`` nor one of at most two waivers, and an ``eqy``
 proof that cannot run counts as not proved. ``make mutants`` runs the rows of
-the units listed in ``dv/mutants.mk``, which is every unit. The table holds 100
-rows, 51 of them in control logic, with six to nine rows and both classes in
+the units listed in ``dv/mutants.mk``, which is every unit. The table holds 102
+rows, 51 of them in control logic, with six to eleven rows and both classes in
 every unit. Ten rows were redrawn, because they are equivalent and a proof
 would need a neighbouring unit or a RAM model, and their faults and reasons
 stay in the table as comment lines. ``dv/mutants/README.rst`` describes the draw, the
@@ -807,28 +807,32 @@ proofs and the run time.
 ==============  =====  ======  ==========  ======
 unit            rows   killed  equivalent  waived
 ==============  =====  ======  ==========  ======
-hmp_dpd_act     9      9
+hmp_dpd_act     11     11
 hmp_carrier     6      6
 hmp_gram        8      8
-hmp_cfr_peak    6      4       2
+hmp_cfr_peak    6      5       1
 hmp_cfr_cpg     6      3       3
 hmp_interp      6      5       1
 hmp_regs        8      7       1
 hmp_guard       8      6       2
-hmp_solve       8      7       1
+hmp_solve       8      8
 hmp_align       6      5       1
 hmp_lutgen      7      4       3
 hmp_obs         8      8
 hmp_adapt_seq   8      8
 hmp_regs_adapt  6      6
-total           100    86      14          0
+total           102    90      12          0
 ==============  =====  ======  ==========  ======
 
-The figures are those of ``make mutants-all``. Two cases were added for
-mutants that every other case missed: ``counters_reset`` of the guard
-testbench, which reads the event counters after reset, and a check of the
-reset values of the capture figures, phase and iteration at the start of the
-observation testbench.
+The figures are those of ``dv/mutants/run.py`` over every row of the table,
+run in two parts on the same source. ``make mutants-all`` was not run on this
+table. Four cases were added for mutants that every other case missed:
+``counters_reset`` of the guard testbench, which reads the event counters
+after reset, a check of the reset values of the capture figures, phase and
+iteration at the start of the observation testbench, ``enable_before_traffic``
+of the predistorter testbench, which enables the first pairs after reset, and
+``vector_range`` of the solve testbench, whose solution vector exceeds its
+48-bit word and must be rejected with COEF_RANGE.
 
 Not yet covered
 ---------------
