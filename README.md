@@ -215,7 +215,7 @@ for the first half of the run, a whole-design synthesis.
 | The latch arrays clear in reset through their reset pins. | The LUT latches take the unit reset on their reset pin, an asynchronous clear inside the latch wrapper, because a tied-off pin costs a tie cell per latch after placement. The specification still calls the LUT contents unknown after reset. |
 | The Gram window is not compared after a run. | The solve factors the matrix in place, so the harness checks the coefficients instead; the Gram words are checked bit-exactly in the `hmp_gram` unit testbench. |
 | `hmp_regs` (999 lines), `hmp_align` (954), `hmp_solve` (777), `hmp_dpd_act` (734), `hmp_gram` (655) and `hmp_lutgen` (616) are past the 600-line split guideline. | Not split in this round. |
-| Test code repeats itself in places. | The duplicates check finds the formal wrappers repeating interface instances of the unit testbenches, `eqy_solve.sv` repeating the solve testbench's interface instances, repeated steps in the new guard testbench cases and in the coverage scenarios of `dv/sim`, and the register testbench include (`tb_regs_dut.svh`), which the check does not read. Not merged in this round. |
+| Test code repeats itself in places. | The duplicates check finds the formal wrappers repeating interface instances of the unit testbenches, repeated steps in the new guard testbench cases and in the coverage scenarios of `dv/sim`, and the register testbench include (`tb_regs_dut.svh`), which the check does not read. Not merged in this round. |
 | The whole design is not laid out flat. | It is about 550,000 cells, and about 30,000 cells route in an hour on these machines, so a flat run does not finish in a working day. `make pnr UNIT=...` lays out one unit at a time, as it sits in `hmp_top`, from the same configuration and constraints. `u_cfr1` stands for the identical `u_cfr2`. |
 | Only `u_lutgen` is laid out. | The other units wait for the rows below, and the flat design for the row above. |
 | `make pnr UNIT=u_cfr1` stopped in global routing. | The unit (50,541 cells after the floorplan, six SRAM macros) had no setup violation after the clock tree step, which inserted 774 hold buffers, and `check_power_grid` found every instance and macro connected to VDD and VSS after placement. Global routing ended with 102 overflows (GRT-0116). Its congestion report of the twentieth iteration places every overflow in the 40 µm channel between two stacked pulse-table macros, where the pins on the bottom edge of the upper macro face the lower one. The halo is now 40 µm instead of 20 µm, which widens such channels to 80 µm. The unit has not been run again with it. |
