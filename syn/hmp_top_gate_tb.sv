@@ -144,7 +144,7 @@ module hmp_top_gate_tb;
     compared_cycles = 0;
     compared_pairs = 0;
     mismatches = 0;
-    reported = '{default: 0};
+    for (int kind = 0; kind < 3; kind++) reported[kind] = 0;
     unknown_after_reset = 0;
     reset_known = 1'b0;
 

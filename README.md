@@ -58,8 +58,10 @@ These work on main and are covered by the tests:
   diagonally loaded LDL^H solve with a damped update and a COEF_RANGE reject
   for a solution outside the coefficient format, and a Horner LUT build with
   overflow and gain-bound checks into the shadow bank, swapped hitlessly. A
-  run builds the LUT up to the first grid point at or above the capture's
-  peak and holds it beyond, so a low drive level adapts. Alignment, solve and
+  run builds the LUT up to a hold point a quarter above the capture's peak
+  magnitude, not rounded to the grid, and holds it beyond, so a low drive
+  level adapts and the LUT does not depend on where one capture's peak falls
+  against the grid. Alignment, solve and
   build borrow the four MACs of the Gram unit. DPD_CTRL.BUILD builds a LUT
   from coefficients written over APB.
 
@@ -100,8 +102,12 @@ timing after buffering and the placed area), `make unit-area UNIT=u_carrier`
 (a quick per-unit area with the SRAM macros as black boxes),
 `make pnr UNIT=u_lutgen` (layout of one unit through detailed routing, timed
 at both corners after extraction, see Measured results),
-`make width-sweep-cfr` and `make width-sweep-act` (the word-width sweeps), and
-single runs of the harness, for example:
+`make width-sweep-cfr` and `make width-sweep-act` (the word-width sweeps),
+`make hold-sweep` (the LUT hold margin from the double-precision model),
+`make area-contributors` (the largest area contributors below unit level),
+`make netlist-test` (one harness run replayed on the synthesized netlist in
+Icarus, after `make synth` or `make timing`), and single runs of the harness,
+for example:
 
 ```
 make sim-default
