@@ -1406,10 +1406,18 @@ hmp_lutgen  0.1194   0.0549   build point by point with one running gain
                               total and the gain-bound squares on the array
 ==========  =======  =======  ==============================================
 
-Every unit except the LUT build stays over its line. The audits found no
-register whose removal the placed timing allows, and the remaining area is
-in the arithmetic that the specification fixes (see the contributor list
-below). The ABC area script of the flow was measured with ``make timing``
+In ``make timing`` (whose synthesis step is that of ``make synth``) the
+design went from 5.700 to 5.692 mm² without synthesis buffers and from 6.354
+to 6.326 mm² after placement and resize. The register file (0.077 mm²), the
+interpolator (0.212) and the LUT build (0.067) are under their lines. The CFR
+stages grew in the flow's synthesis (1.196 to 1.265 mm² for both) although
+``make unit-area`` measured them smaller, and the predistorter grew by the
+flops of its carry-save registers (1.518 to 1.555). The Gram unit (0.997),
+the solve (0.282), the alignment (0.176), ``hmp_obs`` (0.132), the guard
+(0.335) and the carrier (0.593) stay over their lines. The audits found no
+register whose removal the placed timing allows, and most of the remaining
+area is in the arithmetic that the specification fixes (see the contributor
+list below). The ABC area script of the flow was measured with ``make timing``
 once with it and once without on the same tree (the design before this round):
 
 ==============================================  ============  ============

@@ -875,3 +875,22 @@ No test is known to give the solve's result shifter a left shift of 80 bits
 or more, the then-arm of ``left_overflow`` in ``hmp_solve_path``, and no
 argument that the exponents exclude it has been written, so the branch is
 neither hit nor excluded.
+
+Netlist test
+------------
+
+``make netlist-test`` checks the synthesized whole-design netlist against the
+RTL. The harness runs ``one_carrier`` with the default PA's fixed LUT, both
+CFR stages at 8.0 dB and 4,000 composite samples (``--no-figures``, so only
+the bit-exact checks run), and ``--port-trace`` writes the value of every port
+in every cycle. The testbench ``syn/hmp_top_gate_tb.sv`` drives the trace's
+inputs into the netlist in Icarus, with every flop and SRAM word unknown at
+the start, and compares every control output and ``prdata`` in every cycle
+from the sixth cycle of reset on, and the DAC word in every cycle with
+``dac_valid``, with the outputs of the RTL run. An unknown value is a
+difference. It runs outside CI, after ``make synth`` or ``make timing``.
+The first run found the CFR generators' gain registers unknown until a
+generator's first pulse: the gate models of the products of an unknown gain
+and a zero tap are unknown, the unknown reached stage 2's peak qualification,
+busy counters and hard-clip event, and from there ``irq``, ``prdata``,
+``pready`` and every DAC word. The gains are now cleared in reset.
