@@ -272,7 +272,15 @@ longer describe it:
 | power reported by the flow, slow and fast corner | 38.50 mW, 58.70 mW |
 | routed netlist from unknown state in Icarus (`make pnr-gate UNIT=u_lutgen`) | every control output known after reset |
 
-@CI@
+`.ci/run` (`make lint test elab coverage formal mutants-all`) passed in
+2,371 s on a clean clone of main on an 8-core machine that also ran the end of
+a whole-design placement and a one-core netlist simulation during the first
+half of the run: `make lint` 24 s, `make coverage` 1,634 s (the four harness
+builds, the unit testbenches and checks, 97 top-level tests with up to eight
+at once and the coverage figures), `make elab` 14 s, `make formal` 46 s
+(12 proofs) and `make mutants-all` 630 s (102 rows, 90 killed and 12 proved
+equivalent by `eqy`). The longest tests take about 420 s, and the runner
+starts them first from the times in `dv/tests/cases/durations.txt`.
 
 ## Known issues
 
@@ -284,7 +292,7 @@ longer describe it:
 | The companion runs report a wrong exit status. | When a companion run of `--compare-delay` or `--compare-gout` fails its own checks, the parent names it as failed with exit -1 although the child exited with 1. The verdict is right; the status that `waitpid` returned was not read. |
 | Margins above 1/4 make low-drive builds reject. | In `make hold-sweep` a hold margin of 3/8 or more makes the fixed-point build reject with LUT_OVERFLOW or GAIN_BOUND in 100 to 564 of 600 runs at -13 and -20 dBFS, so the margin is 1/4, the smallest the specification allows. |
 | Two saturations have no test, Verilator cannot count a branch that returns, and one new branch is not covered. | `make coverage` passes: every module has at least 95 % of its lines and 90 % of its branches and every cover bin is hit, with the exclusions and their reasons listed in the verification document. No test saturates the scaled basis of `hmp_gram_basis` or a filtered or normalized sample of `hmp_align`, which needs an aligned observation of 2^15 or more. Verilator 5.052 leaves the counter out of the then-branch of an `if` that returns from a function. The then-arm of `left_overflow` in `hmp_solve_path` (a left shift of 80 bits or more) is neither hit nor excluded, because its reachability is not shown; the module has 47 of 48 branches. |
-| The CI run is over the half-hour aim. | @CI_ROW@ |
+| The CI run is over the half-hour aim. | `.ci/run` took 2,371 s (39.5 minutes, from 3,271 s in the run recorded before this round) against the half-hour aim. The top-level suite with its four builds is most of it (`make coverage` 1,634 s), then the mutant table (630 s). The runner now starts the longest tests first and runs eight at once, and `.ci/run` prints the time of each target. Not built: sharing the harness builds between the test suite and the mutant copies, which build without coverage counters. |
 | Not every formal property is proved. | The done or reject of the solve has no proved bound (only its abort acknowledge is bounded), because no elapsed-time function of its nested row, column and inner-product loops has been written. The latch array check is bounded at 24 cycles because the induction step of the two-phase clock model does not advance the clock, and the proofs run at the smallest parameters except the peak allocator, which is proved at NUM_CPG 2, 4 and 8. |
 | An abort can meet a build start in the observation testbench. | With the DC restart case of `tb_obs` placed before its abort cases, `obs_4096` fails the checker's `!(start && abort)` for the build unit at cycle 471,645, with the sequencer of this round and the one before. The case runs last, so the other cases keep their timing; whether the sequencer or the testbench's phase models raise the pair has not been found. |
 | Very low captures can reject with COEF_RANGE. | At low drive the high-order coefficients are barely observable and relative loading does not regularize them; a capture of about 800 LSB rms gave cross-term coefficients near ±2000 in the solve testbench. The -13 and -20 dBFS tests pass. |
