@@ -144,7 +144,7 @@ reset of the CFR generator gains and in tests and documents).
 | NCO spur level, tone at 1.8755 MHz | at most -66 dBc (specification) | -72.19 dBc | `make test` (tests `nco_spur`, `min_nco_spur`) |
 | latency from a carrier slot to the DAC pair | constant | 192 cycles in every mode | `make test` (printed by `hmp_sim`) |
 | bit-exact match with the reference model at every stream point | every sample | every sample of every test | `make test` |
-| synthesized netlist against the reference run, every output of every cycle after reset | no difference | not finished: the run on the `make timing` netlist of the final RTL had reported no mismatch after 34 minutes of a 21,059-cycle trace (the testbench reports each mismatch as it happens); the first run, on the netlist before this round, found the unknown CFR generator gains, which are now cleared in reset | `make netlist-test` |
+| synthesized netlist against the reference run, every output of every cycle after reset | no difference | not finished: the run on the `make timing` netlist of the final RTL had reported no mismatch after 59 minutes of a 21,059-cycle trace (the testbench reports each mismatch as it happens); the first run, on the netlist before this round, found the unknown CFR generator gains, which are now cleared in reset | `make netlist-test` |
 
 Standard-cell area per unit without synthesis buffers, each against its line
 of the fourth area round, from `make timing` on the design before and after
@@ -303,4 +303,4 @@ starts them first from the times in `dv/tests/cases/durations.txt`.
 | The whole design is not laid out flat. | It is about 550,000 cells, and about 30,000 cells route in an hour on these machines, so a flat run does not finish in a working day. `make pnr UNIT=...` lays out one unit at a time, as it sits in `hmp_top`, from the same configuration and constraints. `u_cfr1` stands for the identical `u_cfr2`. |
 | Only `u_lutgen` is laid out, and on the RTL before this round. | Every unit changed in this round, the LUT build most of all (0.119 to 0.055 mm² in `make unit-area`), so the earlier `u_lutgen` layout no longer describes the design. No layout was run in this round. |
 | `make pnr UNIT=u_cfr1` stopped in global routing. | The unit (50,541 cells after the floorplan, six SRAM macros) had no setup violation after the clock tree step. Global routing ended with 102 overflows (GRT-0116), all in the 40 µm channel between two stacked pulse-table macros whose pin edges face each other. The halo is now 40 µm, which widens such channels to 80 µm; a fixed macro placement with the pin edges toward the standard cells is not written. The unit has not been run again. |
-| The netlist test has not finished on the final netlist. | `make netlist-test` replays a 21,059-cycle harness run on the synthesized whole design in Icarus; on the final netlist it had reported no mismatch after 34 minutes but had not finished. Its first run, on the netlist before this round, found every DAC word, `irq`, `prdata` and `pready` unknown because the CFR generators' gain registers were unknown until their first pulse (gate-model pessimism on a product with a zero tap); they are now cleared in reset. No routed netlist of this round has run it. |
+| The netlist test has not finished on the final netlist. | `make netlist-test` replays a 21,059-cycle harness run on the synthesized whole design in Icarus; on the final netlist it had reported no mismatch after 59 minutes but had not finished. Its first run, on the netlist before this round, found every DAC word, `irq`, `prdata` and `pready` unknown because the CFR generators' gain registers were unknown until their first pulse (gate-model pessimism on a product with a zero tap); they are now cleared in reset. No routed netlist of this round has run it. |
