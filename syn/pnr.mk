@@ -1,15 +1,19 @@
-PNR_BUILD := $(CURDIR)/$(BUILD)/pnr/$(UNIT)
+# PNR_CONFIG=min lays the unit out at the sizes of the min build (make pnr UNIT=u_gram PNR_CONFIG=min),
+# for a unit whose layout at the default sizes does not finish in about four hours here.
+PNR_CONFIG ?= default
+PNR_BUILD := $(CURDIR)/$(BUILD)/pnr/$(UNIT)$(if $(filter-out default,$(PNR_CONFIG)),-$(PNR_CONFIG))
 PNR_RESULTS = $(PNR_BUILD)/results/ihp-sg13g2/hampstead/base
 PNR_CORES := $(shell jobs=$(JOBS); echo $$(( jobs < 4 ? jobs : 4 )))
 
 PNR_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/layout.mk \
   HMP_ROOT=$(CURDIR) HMP_RTL_FILES="$(HMP_RTL_FILES)" HMP_UNIT=$(UNIT) WORK_HOME=$(PNR_BUILD) \
-  NUM_CORES=$(PNR_CORES)
+  NUM_CORES=$(PNR_CORES) VERILOG_TOP_PARAMS="$(subst =, ,$(PARAMS_$(PNR_CONFIG)))"
 
 .PHONY: pnr pnr-report pnr-gate pnr-unit-check pnr-synth pnr-floorplan
 
 pnr-unit-check:
 	@test -n "$(UNIT)" || { echo "make pnr needs UNIT, the unit's instance in hmp_top (UNIT=u_lutgen)"; exit 1; }
+	@test -n "$(filter $(PNR_CONFIG),$(CONFIGS))" || { echo "PNR_CONFIG must be one of $(CONFIGS)"; exit 1; }
 
 # The flow elaborates the whole design once, with hmp_top as its top, and keeps the unit.
 pnr: pnr-unit-check
