@@ -35,6 +35,7 @@ ifeq ($(HMP_UNIT),u_regs)
 export CORE_UTILIZATION = 25
 endif
 export PDN_TCL = $(HMP_ROOT)/syn/pdn.tcl
+export FASTROUTE_TCL = $(HMP_ROOT)/syn/fastroute.tcl
 
 export GPL_TIMING_DRIVEN = 1
 export GPL_ROUTABILITY_DRIVEN = 1
