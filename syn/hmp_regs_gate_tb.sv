@@ -1,6 +1,11 @@
 `timescale 1ns / 10ps
 
-module hmp_regs_gate_tb;
+module hmp_regs_gate_tb #(
+    parameter int unsigned NUM_CARRIERS = 2
+);
+
+  localparam int unsigned PhaseWidth = 32;
+  localparam int unsigned GainWidth = 16;
 
   logic clk;
   logic rst_n;
@@ -9,7 +14,7 @@ module hmp_regs_gate_tb;
   logic pready;
   logic pslverr;
   logic irq;
-  logic [1:0] car_cfg_enable;
+  logic [NUM_CARRIERS-1:0] car_cfg_enable;
   logic car_cfg_commit_start;
   logic cfr1_cfg_enable;
   logic cfr2_cfg_enable;
@@ -42,8 +47,8 @@ module hmp_regs_gate_tb;
   logic cap_win_write;
   logic gram_win_write;
   logic [31:0] prdata;
-  logic [63:0] car_cfg_freq;
-  logic [31:0] car_cfg_gain;
+  logic [NUM_CARRIERS*PhaseWidth-1:0] car_cfg_freq;
+  logic [NUM_CARRIERS*GainWidth-1:0] car_cfg_gain;
   logic [15:0] cfr1_cfg_thresh;
   logic [15:0] cfr2_cfg_thresh;
   logic [15:0] dpd_cfg_gain_out;
@@ -79,8 +84,8 @@ module hmp_regs_gate_tb;
   logic [13:0] gram_win_addr;
   logic [31:0] gram_win_wdata;
 
-  logic [27:0] control;
-  logic [755:0] data;
+  logic [NUM_CARRIERS+25:0] control;
+  logic [NUM_CARRIERS*(PhaseWidth+GainWidth)+659:0] data;
 
   assign control = {
     pready,
@@ -176,7 +181,7 @@ module hmp_regs_gate_tb;
       .\car_cfg.freq (car_cfg_freq),
       .\car_cfg.gain (car_cfg_gain),
       .\car_cfg.commit_start (car_cfg_commit_start),
-      .\car_cfg.underflow (2'd0),
+      .\car_cfg.underflow ({NUM_CARRIERS{1'b0}}),
       .\cfr1_cfg.enable (cfr1_cfg_enable),
       .\cfr1_cfg.thresh (cfr1_cfg_thresh),
       .\cfr1_cfg.clip (1'd0),

@@ -47,12 +47,22 @@ PNR_MACROS = $(foreach macro,$(shell grep -ohE 'RM_IHPSG13_[A-Za-z0-9_]+' $(PNR_
   $(SRAM_VERILOG)/$(macro).v) $(SRAM_VERILOG)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
   $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
 
+# A testbench declares the build parameters that its port widths follow (NUM_CARRIERS in the
+# carrier and register file testbenches) and gets their PNR_CONFIG values. Any compile warning,
+# a port width mismatch among them, fails the target, because Icarus pads or prunes such a port.
+PNR_GATE_TB_PARAMS = $(shell sed -n 's/^ *parameter int unsigned \([A-Z_]*\) .*/\1/p' syn/$(PNR_GATE_TB).sv)
+PNR_GATE_PARAMS = $(foreach param,$(PARAMS_$(PNR_CONFIG)),\
+  $(if $(filter $(firstword $(subst =, ,$(param))),$(PNR_GATE_TB_PARAMS)),-P$(PNR_GATE_TB).$(param)))
+
 pnr-gate: pnr-unit-check
 	@test -f $(PNR_NETLIST) || { echo "no netlist $(PNR_NETLIST)"; exit 1; }
 	@test -f syn/$(PNR_GATE_TB).sv || { echo "no testbench syn/$(PNR_GATE_TB).sv"; exit 1; }
 	@mkdir -p $(PNR_BUILD)
-	iverilog -g2012 -gno-specify -Isyn -s $(PNR_GATE_TB) -o $(PNR_BUILD)/gate.vvp syn/$(PNR_GATE_TB).sv \
-	  $(PNR_NETLIST) $(PNR_MACROS) $(STDCELL_VERILOG)/sg13g2_stdcell.v $(STDCELL_VERILOG)/sg13g2_udp.v \
+	iverilog -g2012 -gno-specify -Isyn -s $(PNR_GATE_TB) $(strip $(PNR_GATE_PARAMS)) -o $(PNR_BUILD)/gate.vvp \
+	  syn/$(PNR_GATE_TB).sv $(PNR_NETLIST) $(PNR_MACROS) \
+	  $(STDCELL_VERILOG)/sg13g2_stdcell.v $(STDCELL_VERILOG)/sg13g2_udp.v \
 	  > $(PNR_BUILD)/gate_compile.log 2>&1 || { cat $(PNR_BUILD)/gate_compile.log; exit 1; }
+	@if grep -A1 'warning:' $(PNR_BUILD)/gate_compile.log; then \
+	  echo "pnr-gate: syn/$(PNR_GATE_TB).sv does not match $(PNR_NETLIST) at PNR_CONFIG=$(PNR_CONFIG)"; exit 1; fi
 	vvp -n $(PNR_BUILD)/gate.vvp | tee $(PNR_BUILD)/gate.log
 	@grep -q '^pass' $(PNR_BUILD)/gate.log
