@@ -1,10 +1,14 @@
 #!/usr/bin/env python3
 import argparse
+import json
 import re
 import sys
 from pathlib import Path
 
 DESIGN = Path("ihp-sg13g2") / "hampstead" / "base"
+
+# cell classes of the flow's final report that are not standard cells of the unit
+PHYSICAL_CLASSES = ("fill_cell", "tap_cell", "endcap_cell", "antenna_cell", "macro", "cover", "pad", "bump")
 
 
 class ReportError(Exception):
@@ -57,6 +61,46 @@ def power(path):
     raise ReportError(f"{path}: no total power line")
 
 
+def run_name(work):
+    # make pnr names the folder u_<unit>, or u_<unit>-<size> for a build other than the default
+    match = re.fullmatch(r"(u_[a-z0-9_]+?)(?:-([a-z]+))?", work.resolve().name)
+    if not match:
+        raise ReportError(f"{work}: not a make pnr folder (u_<unit> or u_<unit>-<size>)")
+    return match.group(1), match.group(2) or "default"
+
+
+def standard_cells(path, cell_area):
+    try:
+        metrics = json.loads(read(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}")
+    count = 0
+    area = 0.0
+    classes = 0
+    for key, value in metrics.items():
+        match = re.fullmatch(r"finish__design__instance__(count|area)__class:(\w+)", key)
+        if not match:
+            continue
+        if not isinstance(value, (int, float)):
+            raise ReportError(f"{path}: cannot parse {key} = {value!r}")
+        classes += 1
+        if match.group(2).startswith(PHYSICAL_CLASSES):
+            continue
+        if match.group(1) == "count":
+            count += int(value)
+        else:
+            area += float(value)
+    if classes == 0:
+        raise ReportError(f"{path}: no cell classes")
+    # The classes must add up to the summary's standard-cell area, so a class that is
+    # missing from the list above shows here rather than in the count.
+    if abs(area - cell_area) > 1.0 + 1e-4 * cell_area:
+        raise ReportError(
+            f"{path}: standard-cell classes add up to {area:.1f} um2, the summary has {cell_area:.1f} um2"
+        )
+    return count
+
+
 def last_count(text, pattern, name):
     counts = re.findall(pattern, text)
     if not counts:
@@ -71,7 +115,9 @@ def main():
     reports = args.work / "reports" / DESIGN
     logs = args.work / "logs" / DESIGN
     try:
+        unit, size = run_name(args.work)
         values = summary(reports / "pnr_summary.txt")
+        cell_count = standard_cells(logs / "6_report.json", values["cell_area"])
         powers = {corner: power(reports / f"pnr_power_{corner}.txt") for corner in ("slow", "fast")}
         route_log = read(logs / "5_2_route.log")
         drc = last_count(route_log, r"Number of violations = (\d+)", "DRC violation")
@@ -80,9 +126,14 @@ def main():
         print(f"pnr report: {error}")
         return 1
 
-    print(f"die                      {values['die'][0]:.1f} x {values['die'][1]:.1f} um")
+    die_area = values["die"][0] * values["die"][1]
+    print(f"unit                     {unit}")
+    print(f"build size               {size}")
+    die = f"{values['die'][0]:.1f} x {values['die'][1]:.1f} um"
+    print(f"die                      {die}, {die_area / 1e6:.3f} mm2")
     print(f"core                     {values['core'][0]:.1f} x {values['core'][1]:.1f} um")
     print(f"utilization              {values['utilization']:.1f} %")
+    print(f"standard cells           {cell_count}")
     print(f"standard-cell area       {values['cell_area'] / 1e6:.3f} mm2")
     print(f"macro area               {values['macro_area'][0] / 1e6:.3f} mm2 ({values['macro_area'][1]} macros)")
     failed = False
