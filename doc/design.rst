@@ -1599,3 +1599,83 @@ main-delay macro, inside the halo of its macro grid, so the 19 Metal1 rails
 beside that macro get no via to it (PDN-0110 warnings). Those rails reach the
 next stripe 75.6 µm further on. ``u_gram`` and ``u_cfr2`` use the same script and have not been
 run through the floorplan, and no unit has been placed or routed with it.
+
+The global route derates the signal layers in ``syn/fastroute.tcl``: Metal2
+by 0.45, Metal3 by 0.25, and Metal4 and Metal5 by 0.10. At the platform's
+uniform 5 % the global routes stayed on Metal2 and Metal3, leaving Metal4 and
+Metal5 almost empty, and the detailed router then spent hours on shorts in
+the Metal2 pin access. The derating moves the global routes up to Metal4 and
+Metal5. The ``u_interp`` layout of this release was routed before the
+derating, at the platform's 5 %.
+
+Build sizes
+~~~~~~~~~~~
+
+``PNR_CONFIG`` lays a unit out at the sizes of another shipped build
+(``make pnr UNIT=u_gram PNR_CONFIG=min``). The build's parameters are passed to
+``hmp_top``, so the unit is cut out of the smaller chip with the same
+configuration, constraints and macro placement, and the run works in
+``build/pnr/u_gram-min``. It is meant for a unit whose layout at the default
+sizes would not finish in about four hours on these machines. The min build
+has one carrier, memory depth 2, 16 LUT entries, two pulse generators per
+stage and a 1,024-sample capture.
+
+The flow's synthesis of each unit (``1_2_yosys.v`` of ``make pnr`` or
+``make pnr-synth``) gave the cell counts below. The counts include the
+synthesis buffers and delay cells, which the floorplan step removes, and they
+are given apart. A dash marks a unit whose netlist at that size has not been
+read. ``u_interp`` and ``u_guard`` take no build parameter, and the two
+``u_guard`` netlists have the same count of every cell type.
+
+===========  ======================  ======================  ===================
+unit         default build, cells    min build, cells        SRAM macros, min
+             (buffers and delays)    (buffers and delays)
+===========  ======================  ======================  ===================
+u_regs       \-                      5,068 (911)             none
+u_carrier    \-                      79,668 (41,070)         none
+u_interp     19,214 (2,599)          same as default         none
+u_cfr1       \-                      44,843 (12,689)         4
+u_dpd_act    \-                      119,445 (59,543)        none
+u_guard      34,609 (9,598)          34,609 (9,598)          none
+u_obs        11,669 (1,867)          10,842 (1,613)          2
+u_align      13,421 (2,123)          13,360 (2,100)          none
+u_gram       \-                      171,053 (88,604)        3
+u_solve      22,670 (3,559)          22,396 (3,571)          none
+u_lutgen     4,488 (766)             4,409 (740)             none
+===========  ======================  ======================  ===================
+
+SRAM macros
+~~~~~~~~~~~
+
+Every RAM of the design is a macro. The wrappers map each size that the
+builds use to one macro of the kit, and any other size stops synthesis, so
+the macro list follows from the wrapper instances and the build parameters.
+Every pulse generator of a CFR stage owns one 1P 256x64 table, each stage has
+two 2P 256x32 main delay macros (one per lane), ``hmp_obs`` has two capture
+macros of ``CAPTURE_LEN / 2`` words by 64 bits, and ``hmp_gram`` three 1P
+1024x32 slices in every build. Sizes are the outlines of the kit's LEF views,
+without halo. The table gives the default build in full and the totals of
+the other builds, with the macro count in parentheses:
+
+=======  =====================  ================  =====  =======  ===========  ===========  ===========
+unit     macro, default build   size (µm)         count  default  min          mid          max
+                                                         (mm²)    (mm²)        (mm²)        (mm²)
+=======  =====================  ================  =====  =======  ===========  ===========  ===========
+u_cfr1   1P 256x64 pulse table  784.48 x 118.78   4      0.3727
+         2P 256x32 main delay   702.83 x 136.97   2      0.1925
+         stage total                              6      0.5653   0.3789 (4)   0.5653 (6)   0.9380 (10)
+u_cfr2   as ``u_cfr1``                            6      0.5653   0.3789 (4)   0.5653 (6)   0.9380 (10)
+u_obs    1P 2048x64 capture     784.48 x 626.70   2      0.9833   0.3002 (2)   0.5279 (2)   0.9833 (2)
+u_gram   1P 1024x32 Gram slice  416.64 x 336.46   3      0.4205   0.4205 (3)   0.4205 (3)   0.4205 (3)
+total                                             17     2.5343   1.4785 (13)  2.0790 (17)  3.2798 (25)
+=======  =====================  ================  =====  =======  ===========  ===========  ===========
+
+The min build has two pulse tables per stage and captures of 1P 512x64
+(784.48 x 191.34 µm), the mid build 1P 1024x64 captures (784.48 x 336.46
+µm), and the max build eight pulse tables per stage. The other units hold no
+macro: the LUT banks are latch arrays, the ROMs map to logic and the other
+stores are flops. The
+flow's synthesized netlists agree with the table where one has been read:
+``u_cfr1`` at min (two 1P 256x64 and two 2P 256x32), ``u_obs`` at min (two 1P
+512x64) and at default (two 1P 2048x64), and ``u_gram`` at min (three 1P
+1024x32).
