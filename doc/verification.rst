@@ -977,3 +977,60 @@ generator's first pulse: the gate models of the products of an unknown gain
 and a zero tap are unknown, the unknown reached stage 2's peak qualification,
 busy counters and hard-clip event, and from there ``irq``, ``prdata``,
 ``pready`` and every DAC word. The gains are now cleared in reset.
+
+Layout
+------
+
+Each laid-out unit has a reset test of its netlist from unknown state
+(``make pnr-gate``). The unit's testbench ties every input idle, and Icarus
+starts every flop and SRAM word unknown. Reset is held for eight clocks, and
+the run fails if any control output is unknown in any of the sixteen clocks
+that follow. Data outputs may stay unknown, and their count of unknown bits
+is printed.
+
+The control outputs are the handshakes, valids, commit marks, events,
+reasons, phase controls, RAM enables and write strobes and the unit's own
+state flags (``pa_mute``, ``tripped``, ``stale``). Sample words, RAM
+addresses and data, counters, statistics and the configuration values that
+``hmp_regs`` hands to the units count as data, and so do the write flags of
+the RAM windows, which hold the last APB direction and are read only with
+their request.
+
+The test takes its port widths from the build (``PNR_CONFIG``), and a port
+width that differs from the netlist fails its compile. Results on this
+release's RTL, on the flow's synthesis of each unit (``1_2_yosys.v`` of
+``make pnr`` or ``make pnr-synth``) and on the routed ``u_interp``
+(``6_final.v``, laid out at the default sizes):
+
+==========  =======  ==========  =========  ========================================
+unit        build    netlist     cells      result, unknown data bits after reset
+==========  =======  ==========  =========  ========================================
+u_regs      min      synthesis   5,068      pass, 257 of 708
+u_carrier   min      synthesis   79,668     pass, 0 of 32
+u_interp    default  routed      19,462     pass, 0 of 64
+u_cfr1      min      synthesis   44,843     pass, 0 of 96
+u_dpd_act   min      synthesis   119,445    pass, 0 of 160
+u_guard     default  synthesis   34,609     pass, 0 of 992
+u_guard     min      synthesis   34,609     pass, 0 of 992
+u_obs       default  synthesis   11,669     pass, 256 of 592
+u_obs       min      synthesis   10,842     pass, 256 of 592
+u_align     default  synthesis   13,421     pass, 64 of 662
+u_align     min      synthesis   13,360     pass, 64 of 662
+u_gram      min      synthesis   171,053    pass, 1,366 of 1,594
+u_solve     default  synthesis   22,670     pass, 242 of 538
+u_solve     min      synthesis   22,396     pass, 242 of 538
+u_lutgen    default  synthesis   4,488      pass, 10 of 520
+u_lutgen    min      synthesis   4,409      pass, 10 of 520
+==========  =======  ==========  =========  ========================================
+
+The synthesized cell counts include the synthesis buffers, and the routed
+count is the standard cells without fill and antenna cells. The unknown data
+bits are the RAM read data of the capture and Gram macros, the window
+payloads of ``hmp_regs``, and data registers of the adaptation units that
+have no reset (array operands and results, RAM addresses and write data).
+The default-size netlists of ``u_regs``, ``u_carrier``, ``u_cfr1``,
+``u_dpd_act`` and ``u_gram`` have not been run on this RTL, and no routed
+netlist other than that of ``u_interp`` has run. Before the testbenches took
+the build's carrier count, the ``u_carrier`` and ``u_regs`` tests compiled
+against their min netlists with Icarus padding or pruning the carrier
+configuration ports and passed. The target now fails on that.
