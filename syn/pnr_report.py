@@ -34,6 +34,8 @@ def summary(path):
                 values["cell_area"] = float(fields[1])
             elif fields[0] == "macro_area":
                 values["macro_area"] = (float(fields[1]), int(fields[2]))
+            elif fields[0] == "unrouted":
+                values["unrouted"] = int(fields[1])
             elif fields[0] == "utilization":
                 values["utilization"] = float(fields[1])
             elif fields[0] == "slack":
@@ -42,7 +44,7 @@ def summary(path):
                 raise ValueError
         except (IndexError, ValueError):
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
-    needed = ["die", "core", "cell_area", "macro_area", "utilization"]
+    needed = ["die", "core", "cell_area", "macro_area", "utilization", "unrouted"]
     needed += [("slack", corner, check) for corner in ("slow", "fast") for check in ("setup", "hold")]
     missing = [str(key) for key in needed if key not in values]
     if missing:
@@ -144,9 +146,10 @@ def main():
             failed |= worst < 0
     for corner in ("slow", "fast"):
         print(f"power, {corner:4s}              {powers[corner] * 1e3:.2f} mW")
+    print(f"unrouted nets            {values['unrouted']}")
     print(f"DRC violations           {drc}")
     print(f"antenna violations       {antenna}")
-    failed |= drc > 0 or antenna > 0
+    failed |= values["unrouted"] > 0 or drc > 0 or antenna > 0
     return 1 if failed else 0
 
 

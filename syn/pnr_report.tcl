@@ -36,6 +36,19 @@ puts $summary [format "cell_area %.1f" $cell_area]
 puts $summary [format "macro_area %.1f %d" $macro_area $macro_count]
 puts $summary [format "utilization %.2f" [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
 
+# signal nets with two or more connections and no routed wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set connections [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$connections > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $summary "unrouted $unrouted"
+
 # setup and hold at every corner
 foreach corner {slow fast} {
   foreach {check delay} {setup max hold min} {
