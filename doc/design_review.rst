@@ -1,11 +1,18 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it
-and worked concrete cases through it. A second review of the plan added the
-cases S1 to S4. Each row gives the failing case, its severity, the fix and the
-test or run that covers it. A test is named as in the test list, a unit
-testbench case together with its testbench, and a run by its make target.
+Before design work the plan was reviewed independently of its writing, by
+working concrete cases through it. A second review of the plan added the cases
+S1 to S4. Each row gives the failing case, its severity, the fix and the test
+or run that covers it. A test is named as in the test list, a unit testbench
+case together with its testbench, a proof by its wrapper in ``make formal``,
+and a run by its make target.
+
+CI runs ``make lint test elab coverage formal mutants-all``, which includes
+every top-level test, every unit testbench case and every proof named below.
+``make synth``, ``make timing``, ``make unit-area``, ``make width-sweep-act``
+and ``make hold-sweep`` run outside CI, and a row that only they cover says
+that no test covers it.
 
 First review
 ------------
@@ -38,10 +45,14 @@ First review
      - serious
      - A commit marker travels with the stream and each unit switches on the
        marked sample. Committed registers refuse writes until COMMIT_DONE.
-     - ``commit_all``, ``min_commit_all`` and ``max_commit_all`` commit gains,
-       thresholds, pulse tables, NCO words and ``G_out`` in one frame and
-       stay bit-exact with the model's clip counts. Register file testbench
-       case ``commit_refusals``.
+     - ``commit_all``, ``min_commit_all`` and ``max_commit_all`` halve the
+       carrier gains and both CFR thresholds, move carrier 0 by 1 MHz and
+       change ``G_out`` and the pulse tables in one commit, then restore them
+       in a second. Every stream point stays bit-exact with the model, which
+       switches every unit on the marked sample, and the hard-clip counts
+       equal the model's. Register file testbench case ``commit_refusals``,
+       and the ``hmp_regs`` proof (no committed register or pulse-table word
+       is written while a commit is armed or in flight).
    * - R3
      - Checking diagonally loaded coefficients against plain least squares
        misses the -40 dB target by a wide margin.
@@ -68,19 +79,33 @@ First review
      - ``min_adapt_abort_wait``, ``min_adapt_abort_capture``,
        ``min_adapt_abort_align``, ``min_adapt_abort_accum``,
        ``min_adapt_abort_solve`` and ``min_adapt_abort_build``, each followed
-       by a checked iteration. ``min_adapt_abort_after_grant``,
-       ``min_adapt_guard_trip_grant`` (a guard trip on each cycle around the
-       swap request) and ``min_adapt_guard_grant`` (a mute before and after
-       the grant).
+       by a checked iteration. ``min_adapt_abort_after_grant`` (ABORT in SWAP
+       keeps the accepted iteration), ``min_adapt_guard_trip_grant`` (a
+       measured peak trip early in the build and after the swap acknowledge,
+       then on the last cycle that still rejects, found by bisection, and on
+       its neighbours, every outcome on one side of one boundary) and
+       ``min_adapt_guard_grant`` (a mute late in BUILD and in SWAP). The
+       ``hmp_adapt_seq`` proof (a grant never follows an abort, trip or
+       reject, and ABORT rejects within 72 cycles) and the abort acknowledge
+       within 64 cycles in the ``hmp_align``, ``hmp_gram``, ``hmp_solve`` and
+       ``hmp_lutgen`` proofs. No test checks where the boundary lies against
+       the grant, because the specification places the grant by its effect.
    * - R6
      - LUT_SWAP and BUILD could bypass a reject, swapping a rejected or half
        built bank into use.
      - serious
      - Stale mark on a rejected or aborted build, LUT_SWAP refused while stale
        or busy, BUILD refused while busy.
-     - ``lut_refusals`` for the stale rules, ``adapt_refusals`` for the run
-       and build rules, ``adapt_lut_overflow`` and ``adapt_gain_bound`` for
-       LUT_SWAP after a rejected build and for a reject that swaps nothing
+     - ``lut_refusals`` (LUT_SWAP and ENABLE refused before a whole bank is
+       written), ``adapt_refusals`` and ``min_adapt_refusals`` (BUILD and
+       LUT_SWAP refused in WAIT, CAPTURE and ALIGN of a run and during a
+       BUILD), ``adapt_lut_overflow`` and ``adapt_gain_bound`` (no swap after
+       a rejected build, and LUT_SWAP of the stale shadow refused, also after
+       one more shadow write), the register testbench ``tb_regs_adapt``
+       (BUILD and LUT_SWAP refused while a run is busy), and the scoreboard
+       check of every adaptation test that the actuator never used a rejected
+       bank. LUT_SWAP in the BUILD phase of a run is not tested by itself, and
+       the rule that LUT_SWAP never meets a build write is not proved.
    * - R7
      - Pulse-table writes pending at a commit left generator copies with
        different tables, and a partly written table mixed two generations.
@@ -90,7 +115,8 @@ First review
      - ``pulse_tables``, ``min_pulse_tables`` and ``max_pulse_tables``
        (writes refused while a commit is armed, a partial table that does not
        flip), CFR stage testbench cases ``apb_race``, ``commit_in_flight``
-       and ``partial_table``
+       and ``partial_table``, and the ``hmp_regs`` proof (no pulse-table word
+       is written while a commit is armed or in flight)
    * - R8
      - Two 18 MHz carriers do not fit the 30.72 Msample/s composite.
      - serious
@@ -110,13 +136,15 @@ First review
      - serious
      - A multiplier count per unit and the area-saving structures of the plan,
        with an early synthesis.
-     - ``make synth``, which counts the multipliers of every unit
+     - ``make synth``, which counts the multipliers of every unit. It runs
+       outside CI, and no test covers the row.
    * - R10
      - Unbounded TDD restarts hung a run without an interrupt.
      - minor
      - RESTART_LIMIT rejects the iteration.
-     - ``adapt_short_bursts`` and ``adapt_restart_limit`` (reject with
-       RESTART_LIMIT), ``min_adapt_tdd_restart``
+     - ``adapt_short_bursts`` (bursts shorter than SETTLE plus a capture
+       reject with RESTART_LIMIT), ``adapt_restart_limit`` (RESTART_LIMIT 2
+       and 0 against periodic bursts) and ``min_adapt_tdd_restart``
    * - R11
      - A mute or a ramp-up during a capture biased the fit.
      - minor
@@ -144,23 +172,29 @@ First review
      - minor
      - Identity at reset, and firmware builds the identity LUT before ENABLE.
      - ``adapt_reset`` and ``min_adapt_reset`` (``c_cur`` and ``c_new`` read
-       as identity after reset)
+       as identity after reset, and the identity BUILD leaves ``c_cur`` as
+       identity)
    * - R15
      - The Gram RAM could not hold 560 entries of 96 bits, and four lags per
        pass missed the alignment budget.
      - minor
      - Three 1024x32 macros, eight lags per pass.
-     - ``make synth`` (three 1P 1024x32 Gram macros), ``adapt_phase_cycles``,
-       Gram testbench case ``accum_random`` and the budget check of every
-       completed alignment in the alignment testbench (for example
-       ``delay_plus_63``)
+     - ``adapt_phase_cycles``, Gram testbench case ``accum_random``
+       (accumulation within 5 % of the MAC minimum, and within 600,000
+       cycles in the default build) and the budget check of every completed
+       alignment in the alignment testbench (for example ``delay_plus_63``).
+       The three 1P 1024x32 Gram macros are shown by ``make synth``, outside
+       CI.
    * - R16
      - The pulse start parity was stated the wrong way round, and the clip
        counters had two owners.
      - minor
      - Wording fixed, and the guard owns the clip counters.
-     - guard testbench case ``clear_same_cycle`` and ``counters`` for the
-       clip counters. The wording needs no test.
+     - guard testbench cases ``clear_same_cycle`` and ``counters_reset``,
+       and ``cfr_overflow``, ``min_cfr_overflow`` and ``max_cfr_overflow``
+       (hard-clip counts read back against the model) for the clip counters.
+       CFR stage testbench cases ``peak_lane0`` and ``peak_lane1`` for the
+       pulse start parity.
 
 Second review
 -------------
@@ -234,7 +268,9 @@ that cannot be met as written.
      - ``make width-sweep-act`` (14-bit entries and a fraction of
        ``max(4, s - 6)`` bits, five at 16 entries, with the tables in the
        design document) at 16, 32 and 64 entries on both PA models, and
-       ``make synth`` per unit.
+       ``make synth`` per unit, both outside CI. In CI the chosen widths are
+       held by the bit-exact actuator tests and the linearization target of
+       ``adapt_one_carrier``.
    * - A2
      - A ±13.5 MHz composite needs about 150 interpolator taps and 0.55 to
        0.7 mm² of constant-filter adders.
@@ -243,8 +279,8 @@ that cannot be met as written.
        20.22 MHz.
      - ``one_carrier`` and ``two_carrier`` (filter check of both coefficient
        tables against the specified response and of the outputs against
-       ``upfirdn``), ``two_carrier_cfr_target`` at the new edge, ``make
-       synth`` per unit
+       ``upfirdn``) and ``two_carrier_cfr_target`` at the new edge. The area
+       is shown by ``make synth`` per unit, outside CI.
    * - A3
      - Alignment, accumulation and the solve each need their own arithmetic,
        which together exceeds their area lines, and ``c_cur`` in flops alone
@@ -253,13 +289,19 @@ that cannot be met as written.
      - The phases share the four complex MACs of ``hmp_gram`` under one
        0.64 mm² line, and the coefficient vectors live in spare Gram RAM
        words.
-     - ``make synth`` per unit, ``adapt_phase_cycles``
+     - ``adapt_phase_cycles``, the ``hmp_adapt_seq`` proof (one phase unit
+       at a time owns the array and the Gram RAM), the ``hmp_gram`` proof
+       (the array serves exactly the running phase's client), and the three
+       coefficient vectors, which share the Gram RAM, checked after every
+       adaptation run and in the Gram window by ``adapt_reset``. The area is
+       shown by ``make synth`` per unit, outside CI.
    * - A4
      - The guard's ramp, squarers, window accumulators and histogram exceed
        its 0.12 mm² line.
      - serious
      - The guard line is 0.20 mm², and the histogram bins stay in flops.
-     - ``make unit-area UNIT=u_guard``, ``make synth`` per unit
+     - ``make unit-area UNIT=u_guard`` and ``make synth`` per unit, both
+       outside CI. No test covers the row.
    * - A5
      - Dropping resets saves no area in this library, and fewer flops save
        only about 0.45 mm².
@@ -267,8 +309,9 @@ that cannot be met as written.
      - Holding banks run on a gated clock instead of an enable multiplexer
        per flop, and the word-width sweeps carry the rest of the cut.
      - ``make synth`` per unit, and ``make unit-area UNIT=u_carrier`` before
-       and after the gated channel-filter delay lines, which include the 63
-       added select copies (0.803 to 0.777 mm²)
+       and after the interleaved delay line with gated words and gains (0.480
+       to 0.447 mm², in the design document), both outside CI. No test covers
+       the row.
 
 Review of the area budget after the second synthesis
 ----------------------------------------------------
@@ -294,10 +337,11 @@ reviewed for lines that the named structure changes cannot reach.
      - serious
      - Basis generation forms ``conj(y_b) y_b'`` once per branch pair and
        sample and scales it by the real power product. The array keeps its 16
-       real multipliers.
-     - ``make unit-area UNIT=u_gram``, the coefficient check of R3 and
-       ``adapt_phase_cycles``. The basis rebuild is not built yet and is
-       listed as a known issue.
+       real multipliers. The factored basis was withdrawn with C1 and never
+       built.
+     - ``adapt_phase_cycles`` (alignment within its budget with four
+       multipliers a lane) and the coefficient check of R3 on the unfactored
+       basis. ``make unit-area UNIT=u_gram`` runs outside CI.
    * - B2
      - The actuator's latch banks, read multiplexers, about 40 multipliers and
        a minimal pipeline leave a floor of about 1.65 mm² against its 1.55 mm²
@@ -306,9 +350,10 @@ reviewed for lines that the named structure changes cannot reach.
      - Diagonal branch 0 and the cross terms share one complex product with
        ``x(n)``, six multipliers fewer, and the plan names pipeline depth and
        hold multiplexers for the rest of the gap.
-     - ``make unit-area UNIT=u_dpd_act`` (2.073 to 1.267 mm²), the actuator
-       testbench and ``one_carrier_pa``, ``one_carrier_pa_strong`` and
-       ``adapt_one_carrier``
+     - The actuator testbench (MEM_DEPTH 2 and 4, bit-exact against the
+       model), ``one_carrier_pa``, ``one_carrier_pa_strong`` and
+       ``adapt_one_carrier``. ``make unit-area UNIT=u_dpd_act`` (2.073 to
+       1.267 mm²) runs outside CI.
    * - B3
      - Adder bits were priced at 45 µm², which overstated the filter cuts, and
        one NCO table port cannot give eight lookups in five clocks.
@@ -316,16 +361,20 @@ reviewed for lines that the named structure changes cannot reach.
      - Constant-add bits are priced near 28 µm², and the shared NCO table is
        an octant table that returns sine and cosine in one word, sized to the
        specified spur level.
-     - the filter check of ``one_carrier`` and ``two_carrier``, ``nco_spur``
-       and ``min_nco_spur``, ``make unit-area UNIT=u_carrier`` (0.776 to
-       0.447 mm²)
+     - the filter check of ``one_carrier`` and ``two_carrier``, and
+       ``nco_spur`` and ``min_nco_spur`` (every octant-table entry visited,
+       spurs at least 66 dB below the tone). ``make unit-area
+       UNIT=u_carrier`` (0.776 to 0.447 mm²) runs outside CI.
    * - B4
      - A histogram bin register file needs two read-modify-writes a clock and
        costs more per bin bit than the counters it would replace.
      - serious
      - The bins stay counters in flops, and the power sums are narrowed
        instead.
-     - ``make unit-area UNIT=u_guard`` (0.261 to 0.242 mm²)
+     - ``make unit-area UNIT=u_guard`` (0.261 to 0.242 mm²), outside CI. No
+       test covers the area. The narrowed sums and the bin counters are
+       checked against the model by guard testbench cases ``window_limit``
+       and ``hist_saturation``.
    * - B5
      - The ABC area mode mostly moved area into synthesis buffers that
        placement partly restores, and the split kept 0.4 % of margin.
@@ -333,15 +382,16 @@ reviewed for lines that the named structure changes cannot reach.
      - The ABC area mode counts for nothing, ``make timing`` prints the area
        after placement and resize beside the ``make synth`` figures, and the
        split sums to 4.45 mm².
-     - ``make synth`` and ``make timing``
+     - ``make synth`` and ``make timing``, both outside CI. No test covers
+       the row.
 
 Review of the fourth area round and the LUT hold point
 ------------------------------------------------------
 
-One reviewer read the requirements and the plan for the fourth area round (a
-factored Gram basis, three-multiplier array lanes, a margin on the LUT hold
-point and new area lines) and recomputed its budgets with a numerical model of
-its own.
+The plan for the fourth area round (a factored Gram basis, three-multiplier
+array lanes, a margin on the LUT hold point and new area lines) was reviewed
+against the requirements, and its budgets were recomputed with an independent
+numerical model.
 
 .. list-table::
    :header-rows: 1
@@ -382,18 +432,25 @@ its own.
      - The hold point is ``H = R + floor(R m)`` exactly, the build evaluates
        at ``min(i S, H)``, and the double-precision model holds at
        ``(1 + m) R``.
-     - ``adapt_capture_offset``, ``make hold-sweep``, ``adapt_low_drive``
-       and ``adapt_very_low_drive``
+     - ``adapt_capture_offset`` (captures moved by 0, 3 and 300 cycles, the
+       adapted ACLRs within 1 dB of each other), ``adapt_low_drive`` and
+       ``adapt_very_low_drive`` (the expected shadow bank built from the
+       chip's ``R`` by the specified hold rule). ``make hold-sweep``, outside
+       CI, sets the margin.
    * - C4
      - One squarer pair for the capture statistics sees every other sample
        at two samples a clock, so the recorded peak can be 0.6 dB low.
      - minor
      - The statistics keep four squares a clock.
-     - the capture statistics checks of the ``hmp_obs`` unit testbench
+     - the observation testbench ``tb_obs`` (CAPTURE_LEN 1024 and 4096),
+       which checks CAPTURE_POWER, CAPTURE_PEAK and CAPTURE_SAT over every
+       sample of both lanes at the start of every alignment, and the same
+       figures against the harness replay in every adaptation test
    * - C5
      - Three-multiplier lanes widen the operands to 19 bits behind their
        pre-adders, save about 0.03 mm² and cut the alignment search to four
        lags a pass (about 79,000 cycles).
      - minor
      - The array keeps four multipliers a lane.
-     - ``make unit-area UNIT=u_gram`` and ``adapt_phase_cycles``
+     - ``adapt_phase_cycles`` (alignment within its budget).
+       ``make unit-area UNIT=u_gram`` runs outside CI.
