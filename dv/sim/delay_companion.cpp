@@ -35,7 +35,9 @@ void DelayCompanions::compare(const std::string& analysis) {
   for (size_t index = 0; index < companions_.size(); index++) {
     Companion& companion = *companions_[index];
     int64_t delay = options_.adapt_delay + options_.companion_delays[index];
-    checks().expect(companion.finish(), "capture_offset",
+    // wait for the child before its status goes into the message
+    bool finished = companion.finish();
+    checks().expect(finished, "capture_offset",
                     format("the companion run with the ADAPT write %lld cycles later failed with exit %d, log %s",
                            static_cast<long long>(delay), companion.status(), companion.log().c_str()));
     delays.push_back(delay);
