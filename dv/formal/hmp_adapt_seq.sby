@@ -13,3 +13,4 @@ prep -top hmp_adapt_seq_fv
 rtl rtl
 hmp_fv_reset.sv dv/formal/hmp_fv_reset.sv
 hmp_adapt_seq_fv.sv dv/formal/hmp_adapt_seq_fv.sv
+hmp_seq_phase_ifs.svh dv/include/hmp_seq_phase_ifs.svh

@@ -46,22 +46,7 @@ module hmp_adapt_seq_fv (
   logic [6:0][31:0] cycles;
   logic capture_arm;
 
-  hmp_phase_if align_phase (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_phase_if gram_phase (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_phase_if solve_phase (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_phase_if build_phase (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  `include "hmp_seq_phase_ifs.svh"
 
   assign align_phase.done = unit_done[0];
   assign align_phase.reject = unit_reject[0];

@@ -31,22 +31,9 @@ module tb_obs #(
       .clk  (clk),
       .rst_n(rst_n)
   );
-  hmp_phase_if align_phase (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_phase_if gram_phase (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_phase_if solve_phase (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_phase_if build_phase (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  `include "hmp_seq_phase_ifs.svh"
+
+  // capture ram ports
   hmp_ram_port_if align_ref_ram (
       .clk  (clk),
       .rst_n(rst_n)

@@ -16,7 +16,7 @@ $(addprefix unit-run-obs_,$(UNIT_OBS_LENGTHS)): unit-run-obs_%: $(UNIT_BUILD)/ob
 $(UNIT_BUILD)/obs_%/tb: $(UNIT_DEPS) $(wildcard $(UNIT_OBS_DIR)/*)
 	@mkdir -p $(UNIT_BUILD)/obs_$*/obj
 	$(VERILATOR) $(UNIT_OBS_FLAGS) --top-module tb_obs -GCAPTURE_LEN=$* \
-	  $(UNIT_OBS_RTL) $(UNIT_OBS_DIR)/tb_obs.sv \
+	  $(UNIT_OBS_RTL) +incdir+dv/include $(UNIT_OBS_DIR)/tb_obs.sv \
 	  --Mdir $(UNIT_BUILD)/obs_$*/obj -o $(abspath $@) \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
 
