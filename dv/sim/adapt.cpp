@@ -473,20 +473,8 @@ void Adapt::run(int64_t cycles) { context_.bench.run(cycles); }
 
 Expected Adapt::finish() {
   Bench& bench = context_.bench;
-  Firmware& firmware = context_.firmware;
   last_composite_ = bench.slots.size();
-  firmware.set_carrier_enable(0);
-  firmware.commit();
-  firmware.wait_commit();
-  bench.run(3000);
-
-  FinalCounts counts;
-  counts.valid = true;
-  counts.underflow[0] = firmware.read(HMP_UNDERFLOW0);
-  counts.underflow[1] = firmware.read(HMP_UNDERFLOW1);
-  counts.clips[0] = firmware.read(HMP_CFR1_CLIP_COUNT);
-  counts.clips[1] = firmware.read(HMP_CFR2_CLIP_COUNT);
-  counts.dac_saturated = firmware.read(HMP_DAC_SAT_COUNT);
+  FinalCounts counts = drain_counts(context_, false);
   Expected expected = context_.scoreboard.check(counts);
 
   // reference captures against the model's branch sum
@@ -938,17 +926,7 @@ bool Adapt::check_observation(const AlignReport& report, const std::vector<hmp::
 // one iteration with every check
 
 std::string Adapt::iteration_directory(int number) const {
-  std::string base = context_.options.dump;
-  if (base.empty()) {
-    std::string root = repository_root();
-    mkdir((root + "/build").c_str(), 0755);
-    mkdir((root + "/build/sim").c_str(), 0755);
-    mkdir((root + "/build/sim/run").c_str(), 0755);
-    base = root + format("/build/sim/run/%s-%llu", context_.options.scenario.c_str(),
-                         static_cast<unsigned long long>(context_.options.seed));
-  }
-  mkdir(base.c_str(), 0755);
-  std::string directory = base + format("/iteration%d", number);
+  std::string directory = run_directory(context_.options) + format("/iteration%d", number);
   mkdir(directory.c_str(), 0755);
   return directory;
 }

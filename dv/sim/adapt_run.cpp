@@ -28,12 +28,6 @@ constexpr uint64_t kMeasureDelay = 4096;
 constexpr double kTargetImprovementDb = 15.0;
 constexpr double kDoubleMarginDb = 2.0;
 
-std::vector<hmp::Iq> slice(const std::vector<hmp::Iq>& stream, uint64_t first, uint64_t end) {
-  first = std::min<uint64_t>(first, stream.size());
-  end = std::min<uint64_t>(end, stream.size());
-  return std::vector<hmp::Iq>(stream.begin() + first, stream.begin() + end);
-}
-
 std::vector<hmp::Iq> round_output(const std::vector<std::complex<double>>& values) {
   std::vector<hmp::Iq> out;
   out.reserve(values.size());
@@ -44,20 +38,6 @@ std::vector<hmp::Iq> round_output(const std::vector<std::complex<double>>& value
     out.push_back(sample);
   }
   return out;
-}
-
-bool measure(const std::string& label, const std::string& arguments, std::map<std::string, double>& values) {
-  std::string output;
-  int status = run_script("dv/scripts/analyze.py", arguments, values, output);
-  bool complete = values.count("aclr_db") && values.count("ccdf_papr_db");
-  if (!checks().expect(status == 0 && complete, "analysis",
-                       format("analyze.py on %s exited with %d: %s", label.c_str(), status, output.c_str()))) {
-    return false;
-  }
-  std::string text = label + ":";
-  for (const auto& [key, value] : values) text += format(" %s %.2f", key.c_str(), value);
-  checks().note(text);
-  return true;
 }
 
 void analyze_adaptation(Context& context, Adapt& adapt, const Expected& expected, uint32_t mu) {
@@ -81,13 +61,7 @@ void analyze_adaptation(Context& context, Adapt& adapt, const Expected& expected
     return;
   }
 
-  std::string directory = options.dump;
-  if (directory.empty()) {
-    std::string root = repository_root();
-    directory = root + format("/build/sim/run/%s-%llu", options.scenario.c_str(),
-                              static_cast<unsigned long long>(options.seed));
-  }
-  mkdir(directory.c_str(), 0755);
+  std::string directory = run_directory(options);
 
   // the same PA and drive for all three; a PA step before the stretch is in the schedule
   hmp::PaModel pa = adapt.pa();
@@ -155,12 +129,12 @@ void analyze_adaptation(Context& context, Adapt& adapt, const Expected& expected
 
   std::string reference_file = " --ref " + directory + "/interp.iq16";
   std::map<std::string, double> cfr_values, dac_values, pa_values, bypass_values, double_values;
-  bool cfr = measure("cfr2", "--in " + directory + "/cfr2.iq16" + reference_file + rate, cfr_values);
-  measure("dac", "--in " + directory + "/dac.iq16" + reference_file + rate, dac_values);
-  bool chip = measure("pa", "--in " + directory + "/pa.iq16" + reference_file + rate, pa_values);
-  bool none = measure("pa without predistortion", "--in " + directory + "/pa_bypass.iq16" + reference_file + rate,
+  bool cfr = analyze("cfr2", "--in " + directory + "/cfr2.iq16" + reference_file + rate, cfr_values);
+  analyze("dac", "--in " + directory + "/dac.iq16" + reference_file + rate, dac_values);
+  bool chip = analyze("pa", "--in " + directory + "/pa.iq16" + reference_file + rate, pa_values);
+  bool none = analyze("pa without predistortion", "--in " + directory + "/pa_bypass.iq16" + reference_file + rate,
                       bypass_values);
-  bool model = measure("pa with the double-precision model",
+  bool model = analyze("pa with the double-precision model",
                        "--in " + directory + "/pa_double.iq16" + reference_file + rate, double_values);
 
   double with_dpd = chip ? pa_values["aclr_db"] : NAN;
@@ -175,7 +149,7 @@ void analyze_adaptation(Context& context, Adapt& adapt, const Expected& expected
 
   if (with_unity) {
     std::map<std::string, double> unity_values;
-    bool measured = measure("pa with the double-precision model at unity G_out",
+    bool measured = analyze("pa with the double-precision model at unity G_out",
                             "--in " + directory + "/pa_double_unity.iq16" + reference_file + rate, unity_values);
     double unity_aclr = measured ? unity_values["aclr_db"] : NAN;
     checks().expect(chip && measured && std::fabs(with_dpd - unity_aclr) <= kDoubleMarginDb, "aclr_gout",

@@ -5,6 +5,7 @@
 #include <sys/stat.h>
 
 #include "check.h"
+#include "companion.h"
 #include "hmp_regs.h"
 #include "signals.h"
 
@@ -12,6 +13,60 @@
 #include "hmp_pa.h"
 
 namespace sim {
+
+FinalCounts drain_counts(Context& context, bool guard_counts) {
+  Firmware& firmware = context.firmware;
+  firmware.set_carrier_enable(0);
+  firmware.commit();
+  firmware.wait_commit();
+  context.bench.run(3000);
+
+  FinalCounts counts;
+  counts.valid = true;
+  counts.underflow[0] = firmware.read(HMP_UNDERFLOW0);
+  counts.underflow[1] = firmware.read(HMP_UNDERFLOW1);
+  counts.clips[0] = firmware.read(HMP_CFR1_CLIP_COUNT);
+  counts.clips[1] = firmware.read(HMP_CFR2_CLIP_COUNT);
+  counts.dac_saturated = firmware.read(HMP_DAC_SAT_COUNT);
+  if (guard_counts) {
+    counts.guard_valid = true;
+    counts.guard_trips = firmware.read(HMP_GUARD_TRIP_COUNT);
+  }
+  return counts;
+}
+
+std::string run_directory(const Options& options) {
+  if (options.dump.empty()) {
+    std::string root = repository_root();
+    mkdir((root + "/build").c_str(), 0755);
+    mkdir((root + "/build/sim").c_str(), 0755);
+    mkdir((root + "/build/sim/run").c_str(), 0755);
+  }
+  std::string directory = adaptation_directory(options);
+  mkdir(directory.c_str(), 0755);
+  return directory;
+}
+
+std::vector<hmp::Iq> slice(const std::vector<hmp::Iq>& stream, uint64_t first, uint64_t end) {
+  first = std::min<uint64_t>(first, stream.size());
+  end = std::min<uint64_t>(end, stream.size());
+  return std::vector<hmp::Iq>(stream.begin() + first, stream.begin() + end);
+}
+
+bool analyze(const std::string& label, const std::string& arguments, std::map<std::string, double>& values) {
+  std::string output;
+  int status = run_script("dv/scripts/analyze.py", arguments, values, output);
+  bool complete = values.count("aclr_db") && values.count("ccdf_papr_db");
+  if (!checks().expect(status == 0 && complete, "analysis",
+                       format("analyze.py on %s exited with %d: %s", label.c_str(), status, output.c_str()))) {
+    return false;
+  }
+  std::string text = label + ":";
+  for (const auto& [key, value] : values) text += format(" %s %.2f", key.c_str(), value);
+  checks().note(text);
+  return true;
+}
+
 namespace {
 
 struct Plan {
@@ -223,22 +278,7 @@ void check_irq_bit(uint32_t irq, uint32_t bit, bool expected, const char* name) 
 // carriers off at a commit, the chain drains, then counters, every scoreboard and the interrupt bits
 Expected finish(Context& context, bool guard_counts = false) {
   Firmware& firmware = context.firmware;
-  firmware.set_carrier_enable(0);
-  firmware.commit();
-  firmware.wait_commit();
-  context.bench.run(3000);
-
-  FinalCounts counts;
-  counts.valid = true;
-  counts.underflow[0] = firmware.read(HMP_UNDERFLOW0);
-  counts.underflow[1] = firmware.read(HMP_UNDERFLOW1);
-  counts.clips[0] = firmware.read(HMP_CFR1_CLIP_COUNT);
-  counts.clips[1] = firmware.read(HMP_CFR2_CLIP_COUNT);
-  counts.dac_saturated = firmware.read(HMP_DAC_SAT_COUNT);
-  if (guard_counts) {
-    counts.guard_valid = true;
-    counts.guard_trips = firmware.read(HMP_GUARD_TRIP_COUNT);
-  }
+  FinalCounts counts = drain_counts(context, guard_counts);
   uint32_t irq = firmware.read(HMP_IRQ_STATUS);
   bool irq_line = context.bench.irq_now();
   context.bench.step();
@@ -257,36 +297,6 @@ Expected finish(Context& context, bool guard_counts = false) {
   checks().note(format("counts: underflow %u %u, hard clips %u %u, saturated %u", counts.underflow[0],
                        counts.underflow[1], counts.clips[0], counts.clips[1], counts.dac_saturated));
   return expected;
-}
-
-std::string dump_directory(const Context& context) {
-  if (!context.options.dump.empty()) return context.options.dump;
-  std::string root = repository_root();
-  mkdir((root + "/build").c_str(), 0755);
-  mkdir((root + "/build/sim").c_str(), 0755);
-  mkdir((root + "/build/sim/run").c_str(), 0755);
-  return root + format("/build/sim/run/%s-%llu", context.options.scenario.c_str(),
-                       static_cast<unsigned long long>(context.options.seed));
-}
-
-std::vector<hmp::Iq> slice(const std::vector<hmp::Iq>& stream, uint64_t first, uint64_t end) {
-  first = std::min<uint64_t>(first, stream.size());
-  end = std::min<uint64_t>(end, stream.size());
-  return std::vector<hmp::Iq>(stream.begin() + first, stream.begin() + end);
-}
-
-bool analyze(const std::string& label, const std::string& arguments, std::map<std::string, double>& values) {
-  std::string output;
-  int status = run_script("dv/scripts/analyze.py", arguments, values, output);
-  bool complete = values.count("aclr_db") && values.count("ccdf_papr_db");
-  if (!checks().expect(status == 0 && complete, "analysis",
-                       format("analyze.py on %s exited with %d: %s", label.c_str(), status, output.c_str()))) {
-    return false;
-  }
-  std::string text = label + ":";
-  for (const auto& [key, value] : values) text += format(" %s %.2f", key.c_str(), value);
-  checks().note(text);
-  return true;
 }
 
 // fixed LUT fitted offline against the PA model, and the drive scale of every PA run in the scenario
@@ -460,8 +470,7 @@ void measure_after_retune(Context& context, const Plan& plan, const std::string&
 // sample files of the active part of the run, and the measurements on them
 void dump_and_analyze(Context& context, const Plan& plan, const Traffic& traffic, const Expected& expected,
                       const FixedLut* lut) {
-  std::string directory = dump_directory(context);
-  mkdir(directory.c_str(), 0755);
+  std::string directory = run_directory(context.options);
   uint64_t first = traffic.first_composite;
   uint64_t end = context.bench.commits().back().commit.composite_index;
   std::vector<hmp::Iq> inputs[2];

@@ -30,39 +30,9 @@ void begin(Context& context) {
   context.firmware.irq_enable = 0xFF;
 }
 
-std::string run_directory(const Context& context) {
-  std::string directory = context.options.dump;
-  if (directory.empty()) {
-    std::string root = repository_root();
-    mkdir((root + "/build").c_str(), 0755);
-    mkdir((root + "/build/sim").c_str(), 0755);
-    mkdir((root + "/build/sim/run").c_str(), 0755);
-    directory = root + format("/build/sim/run/%s-%llu", context.options.scenario.c_str(),
-                              static_cast<unsigned long long>(context.options.seed));
-  }
-  mkdir(directory.c_str(), 0755);
-  return directory;
-}
-
 // carriers off at a commit, the chain drains, then the counters and every scoreboard
 Expected drain_and_check(Context& context, bool guard_counts) {
-  Firmware& firmware = context.firmware;
-  firmware.set_carrier_enable(0);
-  firmware.commit();
-  firmware.wait_commit();
-  context.bench.run(3000);
-
-  FinalCounts counts;
-  counts.valid = true;
-  counts.underflow[0] = firmware.read(HMP_UNDERFLOW0);
-  counts.underflow[1] = firmware.read(HMP_UNDERFLOW1);
-  counts.clips[0] = firmware.read(HMP_CFR1_CLIP_COUNT);
-  counts.clips[1] = firmware.read(HMP_CFR2_CLIP_COUNT);
-  counts.dac_saturated = firmware.read(HMP_DAC_SAT_COUNT);
-  if (guard_counts) {
-    counts.guard_valid = true;
-    counts.guard_trips = firmware.read(HMP_GUARD_TRIP_COUNT);
-  }
+  FinalCounts counts = drain_counts(context, guard_counts);
   Expected expected = context.scoreboard.check(counts);
   if (!context.options.dump.empty()) context.scoreboard.dump(context.options.dump, expected);
   return expected;
@@ -113,7 +83,7 @@ void nco_spur(Context& context) {
   }
   Expected expected = drain_and_check(context, false);
 
-  std::string directory = run_directory(context);
+  std::string directory = run_directory(context.options);
   for (size_t index = 0; index < 2; index++) {
     uint64_t first = starts[index];
     std::vector<hmp::Iq> record;
