@@ -77,30 +77,11 @@ struct WindowOp {
   int gap = 1;
 };
 
-class Bench {
+class Bench : public tb::BenchBase<Vtb_cfr_stage> {
  public:
   Bench(const std::string& name, uint64_t seed, bool random_init)
-      : name_(name), seed_(seed), rng(seed), noise_rng(seed + 11) {
-    context = std::make_unique<VerilatedContext>();
-    context->fatalOnError(false);
-    if (random_init) {
-      context->randReset(2);
-      context->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
-    }
-    top = std::make_unique<Vtb_cfr_stage>(context.get(), "tb");
+      : BenchBase(seed, random_init), name_(name), seed_(seed), noise_rng(seed + 11) {
     params.num_cpg = kNumCpg;
-  }
-
-  ~Bench() {
-    top->final();
-    tb::write_coverage(context.get());
-  }
-
-  // failures
-  void fail(const std::string& message) {
-    if (errors.size() < 40) {
-      errors.push_back(message);
-    }
   }
 
   // stimulus stream
@@ -188,16 +169,13 @@ class Bench {
     } else {
       ensure(2 * fed_pairs + 2);
       top->in_valid = 1;
-      top->in_data = static_cast<uint64_t>(pack_iq(stream[2 * fed_pairs])) |
-                     (static_cast<uint64_t>(pack_iq(stream[2 * fed_pairs + 1])) << 32);
+      top->in_data = tb::pack_pair(stream[2 * fed_pairs], stream[2 * fed_pairs + 1]);
       mark_now = pending_mark >= 0 && static_cast<uint64_t>(pending_mark) == fed_pairs;
       top->in_mark = mark_now;
     }
     drive_window();
 
-    top->clk = 0;
-    top->eval();
-    context->timeInc(1);
+    falling_edge();
 
     // sample outputs at the edge
     const bool out_valid = top->out_valid;
@@ -210,15 +188,8 @@ class Bench {
     const bool table_error = top->cfg_table_error;
     const bool table_valid = top->cfg_table_valid;
 
-    top->clk = 1;
-    top->eval();
-    context->timeInc(1);
-    if (context->gotError()) {
-      fail(std::string("assertion failed ") + (in_reset ? "in reset" : "at epoch cycle " + std::to_string(epoch_cycle)) +
-           ", simulation time " + std::to_string(context->time()));
-      context->gotError(false);
-      context->gotFinish(false);
-    }
+    rising_edge();
+    check_assertions(tb::epoch_place(in_reset, epoch_cycle) + ", simulation time " + std::to_string(context->time()));
 
     if (in_reset) {
       // the first reset cycle still shows the registers of the traffic before it
@@ -286,13 +257,6 @@ class Bench {
 
     sample_window(ack, err, rdata);
     ++epoch_cycle;
-  }
-
-  void fail_once(bool& flag, const std::string& message) {
-    if (!flag) {
-      fail(message);
-      flag = true;
-    }
   }
 
   void run(uint64_t cycles) {
@@ -588,15 +552,10 @@ class Bench {
 
   std::string name_;
   uint64_t seed_;
-  std::mt19937_64 rng;
   // The background noise has its own generator. It is drawn as the stream is fed, so on the test
   // generator it would make every later draw depend on how long the design holds a window access.
   std::mt19937_64 noise_rng;
-  std::unique_ptr<VerilatedContext> context;
-  std::unique_ptr<Vtb_cfr_stage> top;
   hmp::Params params;
-  std::vector<std::string> errors;
-  std::string note;
 
   bool in_reset = false;
   int reset_cycles = 0;

@@ -61,6 +61,11 @@ inline int64_t wrap(int64_t value, int bits) {
   return static_cast<int64_t>(raw);
 }
 
+// where a failure happened: in reset, or at a cycle counted from the end of the last reset
+inline std::string epoch_place(bool in_reset, uint64_t epoch_cycle) {
+  return in_reset ? std::string("in reset") : "at epoch cycle " + std::to_string(epoch_cycle);
+}
+
 // fields of wide ports
 template <class Wide>
 void put_bits(Wide& port, int offset, int width, uint64_t value) {
@@ -114,6 +119,26 @@ class BenchBase {
     if (errors.size() < 40) {
       errors.push_back(message);
     }
+  }
+
+  void fail_once(bool& flag, const std::string& message) {
+    if (!flag) {
+      fail(message);
+      flag = true;
+    }
+  }
+
+  // inputs settle before the falling edge is evaluated, outputs are sampled between the edges
+  void falling_edge() {
+    top->clk = 0;
+    top->eval();
+    context->timeInc(1);
+  }
+
+  void rising_edge() {
+    top->clk = 1;
+    top->eval();
+    context->timeInc(1);
   }
 
   // a failed assertion of the last edge becomes a failure of the test

@@ -103,36 +103,10 @@ struct PendingSwitch {
   uint64_t change_cycle = 0;
 };
 
-class Bench {
+class Bench : public tb::BenchBase<Vtb_dpd_act> {
  public:
   Bench(const std::string& name, uint64_t seed, bool random_init)
-      : name_(name), seed_(seed), rng(seed), params(make_params()) {
-    context = std::make_unique<VerilatedContext>();
-    context->fatalOnError(false);
-    if (random_init) {
-      context->randReset(2);
-      context->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
-    }
-    top = std::make_unique<Vtb_dpd_act>(context.get(), "tb");
-  }
-
-  ~Bench() {
-    top->final();
-    tb::write_coverage(context.get());
-  }
-
-  void fail(const std::string& message) {
-    if (errors.size() < 40) {
-      errors.push_back(message);
-    }
-  }
-
-  void fail_once(bool& flag, const std::string& message) {
-    if (!flag) {
-      fail(message);
-      flag = true;
-    }
-  }
+      : BenchBase(seed, random_init), name_(name), seed_(seed), params(make_params()) {}
 
   // stimulus stream, uniform within a disc of the given radius
   void ensure(uint64_t samples) {
@@ -250,16 +224,13 @@ class Bench {
     } else {
       ensure(2 * fed_pairs + 2);
       top->in_valid = 1;
-      top->in_data = static_cast<uint64_t>(pack_iq(stream[2 * fed_pairs])) |
-                     (static_cast<uint64_t>(pack_iq(stream[2 * fed_pairs + 1])) << 32);
+      top->in_data = tb::pack_pair(stream[2 * fed_pairs], stream[2 * fed_pairs + 1]);
       mark_now = pending_mark >= 0 && static_cast<uint64_t>(pending_mark) == fed_pairs;
       top->in_mark = mark_now;
     }
     drive_window();
 
-    top->clk = 0;
-    top->eval();
-    context->timeInc(1);
+    falling_edge();
 
     const bool out_valid = top->out_valid;
     const uint64_t out_data = top->out_data;
@@ -276,15 +247,8 @@ class Bench {
     const bool ack = top->win_ack;
     const bool err = top->win_err;
 
-    top->clk = 1;
-    top->eval();
-    context->timeInc(1);
-    if (context->gotError()) {
-      fail(std::string("assertion failed ") + (in_reset ? "in reset" : "at epoch cycle " + std::to_string(epoch_cycle)) +
-           ", simulation time " + std::to_string(context->time()));
-      context->gotError(false);
-      context->gotFinish(false);
-    }
+    rising_edge();
+    check_assertions(tb::epoch_place(in_reset, epoch_cycle) + ", simulation time " + std::to_string(context->time()));
 
     if (in_reset) {
       // the first reset cycle still shows the registers of the traffic before it
@@ -827,12 +791,7 @@ class Bench {
 
   std::string name_;
   uint64_t seed_;
-  std::mt19937_64 rng;
   hmp::Params params;
-  std::unique_ptr<VerilatedContext> context;
-  std::unique_ptr<Vtb_dpd_act> top;
-  std::vector<std::string> errors;
-  std::string note;
   LutBank initial_bank = empty_bank();
 
   bool in_reset = false;

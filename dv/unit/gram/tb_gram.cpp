@@ -292,13 +292,6 @@ class Bench : public tb::BenchBase<Vtb_gram> {
     }
   }
 
-  void fail_once(bool& flag, const std::string& message) {
-    if (!flag) {
-      fail(message);
-      flag = true;
-    }
-  }
-
   // capture rams
   void load(const std::vector<Sample>& samples, bool observation) {
     top->load_enable = 1;

@@ -173,9 +173,7 @@ class Bench : public tb::BenchBase<Vtb_guard> {
     top->cfr_clip = now.clip;
     top->dpd_saturated = now.saturated;
 
-    top->clk = 0;
-    top->eval();
-    context->timeInc(1);
+    falling_edge();
     const bool dac_valid = top->dac_valid;
     const uint64_t dac_data = top->dac_data;
     const bool pa_mute = top->pa_mute;
@@ -189,10 +187,8 @@ class Bench : public tb::BenchBase<Vtb_guard> {
     status.hist_busy = top->cfg_hist_busy;
     const uint32_t stamp = top->cfg_hist_stamp;
 
-    top->clk = 1;
-    top->eval();
-    context->timeInc(1);
-    check_assertions(in_reset ? std::string("in reset") : "at epoch cycle " + std::to_string(epoch_cycle));
+    rising_edge();
+    check_assertions(tb::epoch_place(in_reset, epoch_cycle));
 
     if (in_reset) {
       if (!pa_mute) {
@@ -394,14 +390,6 @@ class Bench : public tb::BenchBase<Vtb_guard> {
   int hist_shift = 0;
   uint32_t hist_len = 0;
   Status status;
-
- private:
-  void fail_once(bool& flag, const std::string& message) {
-    if (!flag) {
-      fail(message);
-      flag = true;
-    }
-  }
 };
 
 // the guard measures from the pair that enters in the first cycle with ENABLE high

@@ -179,9 +179,7 @@ class Bench : public tb::BenchBase<Vtb_regs> {
     top->guard_hist_busy = 0;
     top->guard_count = 0;
 
-    top->clk = 0;
-    top->eval();
-    context->timeInc(1);
+    falling_edge();
     const bool pready = top->pready;
     const bool pslverr = top->pslverr;
     const uint32_t prdata = top->prdata;
@@ -194,10 +192,8 @@ class Bench : public tb::BenchBase<Vtb_regs> {
                               top->lut_request_wdata});
     }
 
-    top->clk = 1;
-    top->eval();
-    context->timeInc(1);
-    check_assertions(in_reset ? std::string("in reset") : "at epoch cycle " + std::to_string(epoch_cycle));
+    rising_edge();
+    check_assertions(tb::epoch_place(in_reset, epoch_cycle));
 
     if (in_reset) {
       if (pready || pslverr || prdata != 0 || irq_line) {
