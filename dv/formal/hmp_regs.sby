@@ -15,4 +15,4 @@ cutpoint @gated
 rtl rtl
 hmp_fv_reset.sv dv/formal/hmp_fv_reset.sv
 hmp_regs_fv.sv dv/formal/hmp_regs_fv.sv
-hmp_event_cfg_ifs.svh dv/unit/guard/hmp_event_cfg_ifs.svh
+hmp_regs_hookup.svh dv/include/hmp_regs_hookup.svh

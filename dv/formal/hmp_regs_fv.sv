@@ -45,45 +45,17 @@ module hmp_regs_fv #(
 
   import hmp_pkg::*;
 
-  hmp_car_cfg_if #(
-      .NUM_CARRIERS(NUM_CARRIERS)
-  ) car_cfg (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_guard_cfg_if guard_cfg (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_adapt_cfg_if adapt_cfg (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_win_if lut_win (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_win_if pulse1_win (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_win_if pulse2_win (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_win_if coef_win (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_win_if cap_win (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  hmp_win_if gram_win (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  `include "hmp_event_cfg_ifs.svh"
+  localparam int unsigned MEM_DEPTH = 2;
+  localparam int unsigned LUT_ENTRIES = 16;
+  localparam int unsigned NUM_CPG = 2;
+  localparam int unsigned CAPTURE_LEN = 1024;
+
+  logic [APB_DATA_WIDTH-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  `include "hmp_regs_hookup.svh"
 
   assign car_cfg.underflow = underflow;
   assign {cfr1_cfg.clip, cfr1_cfg.table_error, cfr1_cfg.table_valid} = cfr_events[0];
@@ -126,46 +98,6 @@ module hmp_regs_fv #(
   assign coef_win.rdata = win_rdata[3];
   assign cap_win.rdata = win_rdata[4];
   assign gram_win.rdata = win_rdata[5];
-
-  logic [APB_DATA_WIDTH-1:0] prdata;
-  logic pready;
-  logic pslverr;
-  logic irq;
-
-  hmp_regs #(
-      .NUM_CARRIERS(NUM_CARRIERS),
-      .MEM_DEPTH(2),
-      .LUT_ENTRIES(16),
-      .NUM_CPG(2),
-      .CAPTURE_LEN(1024)
-  ) u_regs (
-      .clk(clk),
-      .rst_n(rst_n),
-      .paddr(paddr),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr),
-      .irq(irq),
-      .frame_strobe(frame_strobe),
-      .car_cfg(car_cfg),
-      .cfr1_cfg(cfr1_cfg),
-      .cfr2_cfg(cfr2_cfg),
-      .dpd_cfg(dpd_cfg),
-      .guard_cfg(guard_cfg),
-      .lut_win(lut_win),
-      .pulse1_win(pulse1_win),
-      .pulse2_win(pulse2_win),
-      .adapt_cfg(adapt_cfg),
-      .coef_win(coef_win),
-      .cap_win(cap_win),
-      .gram_win(gram_win)
-  );
 
   // The request register runs on a gated clock, which the proof cuts. It is tied back to the
   // value that a register with an enable would hold, which is what the clock gate gives.

@@ -32,7 +32,7 @@ unit-run-regs_adapt: $(UNIT_BUILD)/regs_adapt/tb
 $(UNIT_BUILD)/regs_adapt/tb: $(UNIT_DEPS) $(wildcard $(UNIT_OBS_DIR)/*) $(wildcard dv/unit/regs/*.svh)
 	@mkdir -p $(UNIT_BUILD)/regs_adapt/obj
 	$(VERILATOR) $(UNIT_OBS_FLAGS) --top-module tb_regs_adapt \
-	  $(UNIT_REGS_ADAPT_RTL) +incdir+dv/unit/regs $(UNIT_OBS_DIR)/tb_regs_adapt.sv \
+	  $(UNIT_REGS_ADAPT_RTL) +incdir+dv/unit/regs +incdir+dv/include $(UNIT_OBS_DIR)/tb_regs_adapt.sv \
 	  --Mdir $(UNIT_BUILD)/regs_adapt/obj -o $(abspath $@) \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
 

@@ -10,7 +10,7 @@ unit-run-regs: $(UNIT_BUILD)/regs/tb
 $(UNIT_BUILD)/regs/tb: $(UNIT_DEPS) $(wildcard dv/unit/regs/*)
 	@mkdir -p $(UNIT_BUILD)/regs/obj
 	$(VERILATOR) $(UNIT_VERILATOR_FLAGS) --top-module tb_regs \
-	  $(UNIT_RTL_regs) +incdir+dv/unit/regs dv/unit/regs/tb_regs.sv \
+	  $(UNIT_RTL_regs) +incdir+dv/unit/regs +incdir+dv/include dv/unit/regs/tb_regs.sv \
 	  --Mdir $(UNIT_BUILD)/regs/obj -o $(abspath $@) \
 	  -CFLAGS "$(UNIT_CXXFLAGS)" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
