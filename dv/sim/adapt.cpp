@@ -68,6 +68,28 @@ std::string reject_name(uint32_t reason) {
   return reason < 11 ? names[reason] : format("reason %u", reason);
 }
 
+std::string vector_text(const CoefVector& values) {
+  std::string text = "[";
+  for (size_t index = 0; index < values.size(); index++) {
+    text += format("%s[%d, %d]", index ? ", " : "", values[index].i, values[index].q);
+  }
+  return text + "]";
+}
+
+// the two captures and coef.json of an iteration folder, as check_coef.py reads them
+void write_coef_inputs(const std::string& directory, const std::vector<hmp::Iq>& reference,
+                       const std::vector<hmp::Iq>& observation, const std::string& json) {
+  bool written = write_iq16(directory + "/ref.iq16", reference) && write_iq16(directory + "/obs.iq16", observation);
+  FILE* file = std::fopen((directory + "/coef.json").c_str(), "w");
+  if (file != nullptr) {
+    written &= std::fwrite(json.data(), 1, json.size(), file) == json.size();
+    std::fclose(file);
+  } else {
+    written = false;
+  }
+  checks().expect(written, "dump", "could not write the iteration files into " + directory);
+}
+
 }  // namespace
 
 std::string reject_text(uint32_t reason) { return reject_name(reason); }
@@ -983,28 +1005,13 @@ bool Adapt::check_readback(const CoefVector& before, uint32_t mu, int number, bo
 
   // files for check_coef.py
   std::string directory = iteration_directory(number);
-  bool written = write_iq16(directory + "/ref.iq16", reference) && write_iq16(directory + "/obs.iq16", observation);
-  auto vector_text = [](const CoefVector& values) {
-    std::string text = "[";
-    for (size_t index = 0; index < values.size(); index++) {
-      text += format("%s[%d, %d]", index ? ", " : "", values[index].i, values[index].q);
-    }
-    return text + "]";
-  };
   std::string json = format("{\"mem_depth\": %d, \"lambda\": %u, \"n_first\": %d, \"n_last\": %d, \"prescale\": %u, "
                             "\"mu\": %u,\n",
                             params.mem_depth, solve & 0x1Fu, report.n_first, report.n_last,
                             report.prescale, mu);
   json += " \"c_cur\": " + vector_text(c_cur) + ",\n \"c_new\": " + vector_text(c_new) + ",\n \"c_ls\": " +
           vector_text(c_ls) + (before.empty() ? std::string() : ",\n \"c_prior\": " + vector_text(before)) + "}\n";
-  FILE* file = std::fopen((directory + "/coef.json").c_str(), "w");
-  if (file != nullptr) {
-    written &= std::fwrite(json.data(), 1, json.size(), file) == json.size();
-    std::fclose(file);
-  } else {
-    written = false;
-  }
-  checks().expect(written, "dump", "could not write the iteration files into " + directory);
+  write_coef_inputs(directory, reference, observation, json);
 
   std::map<std::string, double> values;
   std::string output;
@@ -1109,26 +1116,11 @@ int Adapt::predict_coef_range(int number, bool rejected) {
   CoefVector c_ls = read_coef(HMP_VEC_LS);
 
   std::string directory = iteration_directory(number);
-  bool written = write_iq16(directory + "/ref.iq16", reference) && write_iq16(directory + "/obs.iq16", observation);
-  auto vector_text = [](const CoefVector& values) {
-    std::string text = "[";
-    for (size_t index = 0; index < values.size(); index++) {
-      text += format("%s[%d, %d]", index ? ", " : "", values[index].i, values[index].q);
-    }
-    return text + "]";
-  };
   std::string json = format("{\"mem_depth\": %d, \"lambda\": %u, \"n_first\": %d, \"n_last\": %d, \"mu\": %u, "
                             "\"rejected\": %s,\n \"c_prior\": %s,\n \"c_ls\": %s}\n",
                             params.mem_depth, lambda, report.n_first, report.n_last, mu, rejected ? "true" : "false",
                             vector_text(c_cur).c_str(), vector_text(c_ls).c_str());
-  FILE* file = std::fopen((directory + "/coef.json").c_str(), "w");
-  if (file != nullptr) {
-    written &= std::fwrite(json.data(), 1, json.size(), file) == json.size();
-    std::fclose(file);
-  } else {
-    written = false;
-  }
-  checks().expect(written, "dump", "could not write the iteration files into " + directory);
+  write_coef_inputs(directory, reference, observation, json);
 
   std::map<std::string, double> values;
   std::string output;
