@@ -192,6 +192,17 @@ void expect_accepted(Context& context, Adapt& adapt, const Kept& before, const s
                          what.c_str(), status));
 }
 
+// a run that rejects after the grant of its first iteration, which stands with its swap
+void expect_reject_after_grant(Context& context, Adapt& adapt, const RunEnd& end, uint32_t reason, const Kept& before,
+                               const std::string& what) {
+  expect_reason(end, reason, what);
+  checks().expect(end.iterations == 1 && end.swaps == 1, "adapt_end",
+                  format("%s: %d iteration(s) accepted and %d swap(s), expected 1 and 1", what.c_str(), end.iterations,
+                         end.swaps));
+  expect_idle(context, what);
+  expect_accepted(context, adapt, before, what);
+}
+
 // abort and its reject
 RunEnd abort_and_check(Context& context, Adapt& adapt, const Kept& before, bool during_build,
                        const std::string& what) {
@@ -1043,12 +1054,7 @@ void abort_after_grant(Context& context) {
   checks().expect(adapt.abort(), "abort", "ABORT after the grant got PSLVERR");
   RunEnd end = adapt.wait_end(kRunWatchdog);
   if (placed) {
-    expect_reason(end, HMP_REJECT_ABORTED, "ABORT after the grant");
-    checks().expect(end.iterations == 1 && end.swaps == 1, "adapt_end",
-                    format("ABORT after the grant: %d iteration(s) accepted and %d swap(s), expected 1 and 1",
-                           end.iterations, end.swaps));
-    expect_idle(context, "ABORT after the grant");
-    expect_accepted(context, adapt, before, "ABORT after the grant");
+    expect_reject_after_grant(context, adapt, end, HMP_REJECT_ABORTED, before, "ABORT after the grant");
     checks().expect(!vector_difference(adapt.read_coef(HMP_VEC_CUR), before.current).empty(), "c_cur",
                     "ABORT after the grant: c_cur equals the value before the run, the update did not land");
     uint32_t irq = firmware.read(HMP_IRQ_STATUS);
@@ -1102,12 +1108,7 @@ void guard_grant(Context& context) {
   firmware.guard_action(GuardAction::kMute);
   RunEnd end = adapt.wait_end(kRunWatchdog);
   if (placed) {
-    expect_reason(end, HMP_REJECT_GUARD, "mute after the grant");
-    checks().expect(end.iterations == 1 && end.swaps == 1, "adapt_end",
-                    format("mute after the grant: %d iteration(s) accepted and %d swap(s), expected 1 and 1",
-                           end.iterations, end.swaps));
-    expect_idle(context, "mute after the grant");
-    expect_accepted(context, adapt, before, "mute after the grant");
+    expect_reject_after_grant(context, adapt, end, HMP_REJECT_GUARD, before, "mute after the grant");
   }
   release_guard(context, "mute after the grant");
   checks().expect(adapt.checked_iteration(kMuHalf, 3), "adapt_end", "iteration after the guard cases failed");
@@ -1176,17 +1177,12 @@ void guard_trip_grant(Context& context) {
     RunEnd end = adapt.wait_end(kRunWatchdog);
     bool swapped = end.swaps > 0;
     if (swapped) {
-      expect_reason(end, HMP_REJECT_GUARD, what + ", after the grant");
-      checks().expect(end.iterations == 1 && end.swaps == 1, "adapt_end",
-                      format("%s: %d iteration(s) accepted and %d swap(s) after the grant, expected 1 and 1",
-                             what.c_str(), end.iterations, end.swaps));
       const BuildRecord& build = adapt.builds().back();
       checks().expect(build.swap_req_cycle - build.first_write_cycle == to_request, "scenario",
                       format("%s: swap request %lld cycles after the first LUT write, %lld in the timing iteration",
                              what.c_str(), static_cast<long long>(build.swap_req_cycle - build.first_write_cycle),
                              static_cast<long long>(to_request)));
-      expect_idle(context, what);
-      expect_accepted(context, adapt, before, what);
+      expect_reject_after_grant(context, adapt, end, HMP_REJECT_GUARD, before, what + ", after the grant");
     } else {
       expect_reject(context, adapt, end, HMP_REJECT_GUARD, before, true, what + ", before the grant");
       checks().expect(end.iterations == 0, "adapt_end",
