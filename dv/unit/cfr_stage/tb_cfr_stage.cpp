@@ -161,18 +161,10 @@ class Bench : public tb::BenchBase<Vtb_cfr_stage> {
     top->rst_n = in_reset ? 0 : 1;
     top->cfg_enable = drive_enable;
     top->cfg_thresh = drive_thresh;
-    bool mark_now = false;
-    if (in_reset) {
-      top->in_valid = 0;
-      top->in_data = 0;
-      top->in_mark = 0;
-    } else {
+    if (!in_reset) {
       ensure(2 * fed_pairs + 2);
-      top->in_valid = 1;
-      top->in_data = tb::pack_pair(stream[2 * fed_pairs], stream[2 * fed_pairs + 1]);
-      mark_now = pending_mark >= 0 && static_cast<uint64_t>(pending_mark) == fed_pairs;
-      top->in_mark = mark_now;
     }
+    const bool mark_now = tb::drive_stream(*top, !in_reset, stream, fed_pairs, pending_mark);
     drive_window();
 
     falling_edge();
@@ -462,12 +454,7 @@ class Bench : public tb::BenchBase<Vtb_cfr_stage> {
       write_case(input, model, mismatches);
     }
     const uint64_t emerged = out.size() / 2;
-    std::vector<uint64_t> expected_marks;
-    for (uint64_t pair : in_marks) {
-      if (pair < emerged) {
-        expected_marks.push_back(pair);
-      }
-    }
+    const std::vector<uint64_t> expected_marks = tb::pairs_out(in_marks, emerged);
     if (expected_marks != out_marks) {
       fail("out.mark on " + std::to_string(out_marks.size()) + " pairs, expected on " +
            std::to_string(expected_marks.size()) + " (the marked input pairs)");

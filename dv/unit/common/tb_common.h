@@ -61,6 +61,34 @@ inline int64_t wrap(int64_t value, int bits) {
   return static_cast<int64_t>(raw);
 }
 
+// Drives one pair of a stream input, or an idle input, and the commit marker on pair `mark` (none if
+// negative); true when this pair carries the marker.
+template <class Top>
+bool drive_stream(Top& top, bool valid, const std::vector<hmp::Iq>& stream, uint64_t pair, int64_t mark) {
+  if (!valid) {
+    top.in_valid = 0;
+    top.in_data = 0;
+    top.in_mark = 0;
+    return false;
+  }
+  top.in_valid = 1;
+  top.in_data = pack_pair(stream[2 * pair], stream[2 * pair + 1]);
+  const bool marked = mark >= 0 && static_cast<uint64_t>(mark) == pair;
+  top.in_mark = marked;
+  return marked;
+}
+
+// the pairs of a list that have come out of the unit by now
+inline std::vector<uint64_t> pairs_out(const std::vector<uint64_t>& pairs, uint64_t emerged) {
+  std::vector<uint64_t> out;
+  for (uint64_t pair : pairs) {
+    if (pair < emerged) {
+      out.push_back(pair);
+    }
+  }
+  return out;
+}
+
 // where a failure happened: in reset, or at a cycle counted from the end of the last reset
 inline std::string epoch_place(bool in_reset, uint64_t epoch_cycle) {
   return in_reset ? std::string("in reset") : "at epoch cycle " + std::to_string(epoch_cycle);

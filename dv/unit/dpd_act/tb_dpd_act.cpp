@@ -216,18 +216,11 @@ class Bench : public tb::BenchBase<Vtb_dpd_act> {
     top->cfg_enable = drive_enable;
     top->cfg_gain_out = static_cast<uint16_t>(drive_gain);
     top->cfg_swap_req = swap_state == 1;
-    bool mark_now = false;
-    if (in_reset || !feed) {
-      top->in_valid = 0;
-      top->in_data = 0;
-      top->in_mark = 0;
-    } else {
+    const bool feeding = !in_reset && feed;
+    if (feeding) {
       ensure(2 * fed_pairs + 2);
-      top->in_valid = 1;
-      top->in_data = tb::pack_pair(stream[2 * fed_pairs], stream[2 * fed_pairs + 1]);
-      mark_now = pending_mark >= 0 && static_cast<uint64_t>(pending_mark) == fed_pairs;
-      top->in_mark = mark_now;
     }
+    const bool mark_now = tb::drive_stream(*top, feeding, stream, fed_pairs, pending_mark);
     drive_window();
 
     falling_edge();
@@ -597,12 +590,7 @@ class Bench : public tb::BenchBase<Vtb_dpd_act> {
     compare("v (ref_out)", v_out, model.v, input, known);
 
     // markers and events
-    std::vector<uint64_t> expected_marks;
-    for (uint64_t pair : in_marks) {
-      if (pair < emerged) {
-        expected_marks.push_back(pair);
-      }
-    }
+    const std::vector<uint64_t> expected_marks = tb::pairs_out(in_marks, emerged);
     if (expected_marks != out_marks) {
       fail("out.mark on " + std::to_string(out_marks.size()) + " pairs, expected on " +
            std::to_string(expected_marks.size()));
@@ -618,12 +606,7 @@ class Bench : public tb::BenchBase<Vtb_dpd_act> {
         }
       }
     }
-    std::vector<uint64_t> expected_swaps;
-    for (uint64_t pair : swap_pairs) {
-      if (pair < emerged) {
-        expected_swaps.push_back(pair);
-      }
-    }
+    const std::vector<uint64_t> expected_swaps = tb::pairs_out(swap_pairs, emerged);
     if (expected_swaps != swap_mark_pairs) {
       std::string seen;
       for (uint64_t pair : swap_mark_pairs) {
