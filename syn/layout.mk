@@ -31,8 +31,15 @@ endif
 
 # The register file has 2,420 ports, and at 45 % its die edge holds only 2,088 pin positions,
 # so its core is sized for the pins rather than for its cells.
+# Its pins are left out of the floorplan, so the flow places the cells without pins first
+# and then puts each port beside its own cells. Pins placed before the cells lay round the
+# edge in no relation to the logic, and their nets crowded Metal2 and Metal3 around the
+# read multiplexer in the middle of the die. A density of 0.40 spreads the cells over the
+# large core.
 ifeq ($(HMP_UNIT),u_regs)
 export CORE_UTILIZATION = 25
+export POST_FLOORPLAN_TCL =
+export PLACE_DENSITY = 0.40
 endif
 export PDN_TCL = $(HMP_ROOT)/syn/pdn.tcl
 export FASTROUTE_TCL = $(HMP_ROOT)/syn/fastroute.tcl
