@@ -19,8 +19,13 @@ export MACRO_PLACE_HALO = 40 40
 
 # The units with SRAM macros place them by script, pin edges toward the standard cells.
 MACRO_UNITS = u_cfr1 u_cfr2 u_obs u_gram
+# Their ports keep off the bottom edge, because a signal from a pin under a macro row can
+# neither cross the macro, which blocks Metal2 to Metal4, nor pass the halo below it. The
+# pins are placed after a placement of the cells without them, so each lies beside its cells.
 ifneq ($(filter $(HMP_UNIT),$(MACRO_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(HMP_ROOT)/syn/macro_place.tcl
+export POST_FLOORPLAN_TCL =
+export PLACE_PINS_ARGS = -exclude bottom:*
 endif
 
 # The two 2048x64 capture macros need a row 1,688 um wide, and a square core at this
