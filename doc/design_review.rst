@@ -99,13 +99,15 @@ First review
      - ``lut_refusals`` (LUT_SWAP and ENABLE refused before a whole bank is
        written), ``adapt_refusals`` and ``min_adapt_refusals`` (BUILD and
        LUT_SWAP refused in WAIT, CAPTURE and ALIGN of a run and during a
-       BUILD), ``adapt_lut_overflow`` and ``adapt_gain_bound`` (no swap after
-       a rejected build, and LUT_SWAP of the stale shadow refused, also after
+       BUILD), ``adapt_lut_swap_in_build`` (LUT_SWAP of a whole shadow bank
+       written back to back through the BUILD phase of a run, every write
+       refused, and the run accepted with the one swap of its own build),
+       ``adapt_lut_overflow`` and ``adapt_gain_bound`` (no swap after a
+       rejected build, and LUT_SWAP of the stale shadow refused, also after
        one more shadow write), the register testbench ``tb_regs_adapt``
        (BUILD and LUT_SWAP refused while a run is busy), and the scoreboard
        check of every adaptation test that the actuator never used a rejected
-       bank. LUT_SWAP in the BUILD phase of a run is not tested by itself, and
-       the rule that LUT_SWAP never meets a build write is not proved.
+       bank. The rule that LUT_SWAP never meets a build write is not proved.
    * - R7
      - Pulse-table writes pending at a commit left generator copies with
        different tables, and a partly written table mixed two generations.

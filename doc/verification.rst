@@ -365,6 +365,13 @@ min_adapt_refusals                 ABORT with a command in one write, ABORT
                                    and LUT writes refused during a run and a
                                    BUILD, ITER_COUNT and MU kept by a plain
                                    DPD_CTRL write during a run
+adapt_lut_swap_in_build            LUT_SWAP of a whole shadow bank accepted
+                                   while idle, then written back to back
+                                   through the BUILD phase of a run, each
+                                   write refused with DPD_CTRL kept, the
+                                   iteration accepted with LAST_REJECT NONE
+                                   and the one swap of its passing build,
+                                   and LUT_SWAP accepted again after the run
 adapt_saturated                    SATURATED, also under the highest
                                    SILENT_LIMIT, and the same observation
                                    taken at SAT_LIMIT 0xFFFF

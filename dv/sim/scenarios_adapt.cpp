@@ -747,6 +747,83 @@ void adapt_refusals(Context& context) {
   adapt.finish();
 }
 
+// LUT_SWAP written back to back through the BUILD phase of a run, with a whole shadow bank before the run, so
+// only the active run can refuse it
+void lut_swap_in_build(Context& context) {
+  Adapt adapt(context);
+  adapt.start(base_setup());
+  Firmware& firmware = context.firmware;
+  Bench& bench = context.bench;
+  const std::string what = "LUT_SWAP in the BUILD phase of a run";
+  const uint32_t command = (firmware.dpd_enable ? HMP_DPD_ENABLE : 0u) | HMP_DPD_LUT_SWAP;
+
+  // accepted while idle
+  uint32_t status = firmware.read(HMP_STATUS);
+  checks().expect((status & HMP_STATUS_LUT_STALE) == 0, "lut_stale",
+                  format("STATUS 0x%08x before the run, expected LUT_STALE clear", status));
+  checks().expect(firmware.lut_swap(), "lut_swap", "LUT_SWAP of the whole shadow bank while idle was refused");
+
+  Kept before = keep(context, adapt);
+  uint32_t dpd = firmware.read(HMP_DPD_STATUS);
+  uint32_t control = 0;
+  uint32_t kept = 0;
+  int written = 0;
+  int inside = 0;
+  int accepted = 0;
+  auto during = [&]() {
+    if (!reach_phase(context, HMP_PHASE_BUILD, what)) return;
+    control = firmware.read(HMP_DPD_CTRL);
+    for (;;) {
+      ApbResult result = firmware.access(true, HMP_DPD_CTRL, command);
+      written++;
+      if (!result.slverr && accepted++ < 4) {
+        checks().miss("pslverr", format("%s: write %d of 0x%08x, set up in cycle %lld and completed in cycle %lld, "
+                                        "was accepted, expected PSLVERR while the run is active",
+                                        what.c_str(), written, command, static_cast<long long>(result.setup_cycle),
+                                        static_cast<long long>(result.complete_cycle)));
+      }
+      uint32_t phase = HMP_ADAPT_PHASE(bench.apb(false, HMP_ADAPT_STATUS, 0).rdata);
+      if (phase != HMP_PHASE_BUILD) break;
+      inside++;
+    }
+    kept = firmware.read(HMP_DPD_CTRL);
+  };
+  bool passed = adapt.checked_iteration(kMuHalf, 1, during);
+
+  // refusals
+  checks().note(format("%d LUT_SWAP writes from the first BUILD read, %d of them with BUILD read after them", written,
+                       inside));
+  checks().expect(inside > 0, "scenario", what + ": no LUT_SWAP write lay between two reads of BUILD");
+  checks().expect(accepted == 0, "pslverr", format("%s: %d of %d writes accepted", what.c_str(), accepted, written));
+  checks().expect(kept == control, "side_effect",
+                  format("%s: DPD_CTRL 0x%08x after the writes, 0x%08x before them", what.c_str(), kept, control));
+  uint32_t dpd_after = firmware.read(HMP_DPD_STATUS);
+  checks().expect((dpd_after & HMP_DPD_STATUS_ENABLED) == (dpd & HMP_DPD_STATUS_ENABLED) &&
+                      HMP_DPD_STATUS_LAST_REJECT(dpd_after) == HMP_REJECT_NONE,
+                  "side_effect",
+                  format("%s: DPD_STATUS 0x%08x after the run, 0x%08x before it, expected ENABLED kept and "
+                         "LAST_REJECT NONE",
+                         what.c_str(), dpd_after, dpd));
+
+  // one swap, of the passing build
+  if (passed) expect_accepted(context, adapt, before, what);
+  const std::vector<BuildRecord>& builds = adapt.builds();
+  if (checks().expect(!builds.empty(), "lut_build", what + ": no build seen on the LUT build port")) {
+    const BuildRecord& build = builds.back();
+    checks().expect(build.adaptation && build.passed && !build.stale && build.swap_ack_cycle > build.first_write_cycle,
+                    "lut_build",
+                    format("%s: last build adaptation %d, pass %d, stale %d, first write in cycle %lld, swap "
+                           "acknowledge in cycle %lld",
+                           what.c_str(), build.adaptation, build.passed, build.stale,
+                           static_cast<long long>(build.first_write_cycle),
+                           static_cast<long long>(build.swap_ack_cycle)));
+  }
+
+  // accepted again once idle
+  checks().expect(firmware.lut_swap(), "lut_swap", what + ": LUT_SWAP after the run was refused");
+  adapt.finish();
+}
+
 // long enough to cover SETTLE and the whole capture
 int64_t force_span(Context& context) {
   return context.firmware.read(HMP_SETTLE) + context.params.capture_len / 2 + 4000;
@@ -1813,6 +1890,7 @@ void build_at_commit(Context& context) {
 ScenarioRegistration registrations[] = {
     {"adapt_reset", adapt_reset},
     {"adapt_refusals", adapt_refusals},
+    {"lut_swap_in_build", lut_swap_in_build},
     {"saturated_capture", saturated_capture},
     {"silent_capture", silent_capture},
     {"tdd_restart", tdd_restart},
