@@ -49,11 +49,19 @@ filters' coefficient tables against their specified responses.
 Unit testbenches
 ----------------
 
-The CFR stage, the predistorter, the guard and the register file have
-testbenches of their own (``dv/unit``), which drive the unit ports directly
-and compare every output sample with the model. The guard and register file
-testbenches place the same-cycle cases of the table of requests that meet in
-the interface specification, and expect the outcome that its rules give.
+The CFR stage, the predistorter, the guard, the register file, the
+accumulation unit, the solve with the LUT build, the alignment and the
+observation unit with the sequencer have testbenches of their own
+(``dv/unit``, run by the targets of ``dv/unit/unit.mk``), which drive the unit
+ports directly. The transmit-path testbenches compare every output sample
+with the model. The adaptation testbenches compare with the specified
+arithmetic, bit for bit, and with double-precision solutions. The guard and
+register file testbenches place the same-cycle cases of the table of requests
+that meet in the interface specification, and expect the outcome that its
+rules give. The observation testbench runs the sequencer with stand-in phase
+units, so it can place the phase answers, aborts and transmit edges on exact
+cycles, and ``tb_regs_adapt`` connects the register file to a stand-in of the
+adaptation units.
 
 ==================  ==========================================================
 testbench           tests
@@ -85,6 +93,54 @@ register file       reset values and an access in cycle 0, read-back of the
                     strobe edge, refusals while armed and in flight, MUTE and
                     RELEASE in one write, SAMPLE_COUNT, LUT window reads and
                     unmapped writes refused before any window request
+accumulation        reset values of the vectors with an access right after
+                    reset, the coefficient window, the arithmetic array on
+                    random operands, uniform, full-scale, small and Gaussian
+                    captures with odd and even range ends, one row, no rows
+                    and a silent capture, every Gram and cross-vector word and
+                    the prescales bit-exact against the specified arithmetic,
+                    the cycle count within 5 % of the MAC minimum, aborts
+                    while idle and in a pass, random initial state (MEM_DEPTH
+                    2 to 4, CAPTURE_LEN 1,024 to 4,096)
+solve and build     healthy and narrow-band Gram matrices within -40 dB of
+                    the double-precision solution of the loaded problem and
+                    within the cycle budget, the exact damped update, a
+                    constant envelope and a zero basis rejected with PIVOT,
+                    aborts, COEF_RANGE of a solution, of low-level captures,
+                    of the damped update at both ends of the format and of a
+                    solution beyond its word, LAMBDA 31 with PIVOT_LOG2 0,
+                    identity, random, overflowing and gain-bound builds
+                    against the specified Horner arithmetic, the hold above
+                    the capture peak, build aborts, an abort that meets the
+                    idle build unit (MEM_DEPTH 2 and 4, LUT_ENTRIES 16 and
+                    32)
+alignment           integer and fractional delays up to ±63 samples, rejects
+                    at ±64 and beyond, complex gains and a saturated gain,
+                    every result and aligned sample bit-exact against the
+                    specified alignment and close to the double-precision
+                    one, aborts in every pass and on consecutive cycles of
+                    the filter pass, reset in mid-run, back-to-back runs,
+                    random scenes from random initial state (CAPTURE_LEN
+                    1,024 and 4,096, with a model of the array and with the
+                    shared array)
+observation         reset values, the sequencer through a run of two
+                    iterations with its phase counts, the capture windows,
+                    restarts and the restart limit, saturated and silent
+                    captures, rejects of each phase unit, ABORT in every
+                    phase, after the grant and with nothing running, a guard
+                    trip in a phase, before the wait and after the grant, WAIT
+                    held without unity gain, BUILD, the settle time, the
+                    sequencer corners of the coverage table, and a DC estimate
+                    cleared while no pair arrives (CAPTURE_LEN 1,024 and
+                    4,096)
+``tb_regs_adapt``   reset values and field masks of the adaptation registers
+                    of the register file, the figures of the units read back,
+                    DPD_CTRL refusals while idle and during a run, settings,
+                    windows and LUT writes refused during a run, windows
+                    during a BUILD, ENABLE taken and ITER_COUNT and MU kept
+                    during a run, ABORT forwarded, the window bounds,
+                    LAST_REJECT, the adaptation interrupts, RESTART_COUNT and
+                    CAPTURE_TS
 ==================  ==========================================================
 
 Top-level tests
@@ -466,14 +522,15 @@ errors per register class, and the build parameters. ``hmp_adapt_cov`` is
 also compiled into the ``hmp_obs`` testbench, whose stand-in phase units
 place the sequencer cases that a top-level run cannot place on a cycle.
 
-The figures below come from the whole suite on this tree, 97 top-level tests
-and 255 unit testbench contexts, merged by ``dv/scripts/coverage.py --strict``
-as ``make coverage`` runs it. One top-level test, ``adapt_capture_offset``,
-failed its ACLR checks in that run, so the coverage step was run by itself
-after the tests. It met the targets with the exclusions below and hit all 296
-bins. Every module with statements has every remaining line and branch hit,
-except the then-arm of the shift-amount test in ``left_overflow`` of
-``hmp_solve_path``, which is taken only for a left shift of 80 bits or more:
+The figures below come from the whole suite, 97 top-level tests and 255 unit
+testbench contexts, merged by ``dv/scripts/coverage.py --strict`` as
+``make coverage`` runs it. Every test passed, the targets were met with the
+exclusions below, and all 296 bins were hit. Every module with statements has
+every remaining line and branch hit except two points. The then-arm of the
+shift-amount test in ``left_overflow`` of ``hmp_solve_path`` is taken only for
+a left shift of 80 bits or more. The loop that delays the Horner value in
+``hmp_lutgen`` runs no step since the arithmetic array has four stages, so its
+body (line 285) is counted and never hit:
 
 ====================  =================  =================
 module                lines              branches
@@ -504,7 +561,7 @@ hmp_gram_sched        100.0 % (46/46)    100.0 % (58/58)
 hmp_guard             100.0 % (46/46)    100.0 % (66/66)
 hmp_interp            100.0 % (19/19)    100.0 % (28/28)
 hmp_lut_array         100.0 % (7/7)      100.0 % (4/4)
-hmp_lutgen            100.0 % (35/35)    100.0 % (60/60)
+hmp_lutgen            97.1 % (34/35)     100.0 % (60/60)
 hmp_magnitude         100.0 % (7/7)      100.0 % (4/4)
 hmp_nco               100.0 % (8/8)      100.0 % (6/6)
 hmp_obs               100.0 % (39/39)    100.0 % (36/36)
@@ -728,8 +785,8 @@ hmp_solve      The phase rules. The induction helpers fix a group's result at   
                product (a pivot two cycles earlier) and equate the outstanding
                count with the groups in flight.
 hmp_lutgen     The phase rules, and a build start is answered by done, reject or   k-induction, 12     17 s
-               abort acknowledge within ``7 MEM_DEPTH LUT_ENTRIES + 23`` cycles
-               (247 here). The swap request is held until its acknowledge, and no
+               abort acknowledge within ``5 S LUT_ENTRIES + 15`` cycles (335
+               here). The swap request is held until its acknowledge, and no
                shadow write follows the request or the grant.
 hmp_dpd_act    No shadow write in a copy cycle, and the swap mark on the first     k-induction, 8      7 s
                pair read after the copy.
@@ -811,9 +868,8 @@ every branch and batch, drain and decision.
 
 Not proved:
 
-* a bound on the done or reject of alignment, accumulation and solve (their
-  abort acknowledge is bounded at 64 cycles, and the cycle budgets are checked
-  in simulation),
+* a bound on the done or reject of the solve (its abort acknowledge is
+  bounded at 64 cycles, and its cycle budget is checked in simulation),
 * the values of the frequency, gain and threshold registers, which sit on gated
   registers that the register-file proof cuts,
 * the register file's rule that LUT_SWAP never meets a build write, which the
@@ -832,8 +888,8 @@ rows, 55 of them in control logic, with six to eleven rows and both classes in
 every unit. Ten survivors had once been redrawn on an argument (M41, M61,
 M78, M90, M91, M99, M101, M102, M110 and M114). They are live rows again with
 their original faults, the rows drawn in their place stay, and each is
-killed, proved or waived. ``dv/mutants/README.rst`` describes the draw, the
-proofs and the run time.
+killed, proved or waived. *Mutation testing*, the document kept with the
+table, describes the draw, the proofs and the run time.
 
 ==============  =====  ======  ==========  ======
 unit            rows   killed  equivalent  waived
@@ -901,8 +957,8 @@ adapt_one_carrier_seed112       12        34.7, -35.3 dB   -57.29    -58.93    1
 adapt_one_carrier_seed112       16        1.6, -62.1 dB    -58.96    -58.93    0.03
 ==============================  ========  ===============  ========  ========  ========
 
-These rows come from the design with the three-stage arithmetic array, run
-with ``--dc-shift`` set by hand. In ``adapt_one_carrier_seed112`` the six
+These rows come from the design with the three-stage arithmetic array, with
+DC_SHIFT given by ``--dc-shift``. In ``adapt_one_carrier_seed112`` the six
 captures missed by 13.3 to 46.3 LSB at 12 and by 1.6 to 10.7 LSB at 16, where
 the 10.7 belongs to the first capture, before the slower estimate has settled
 after reset. With the four-stage array and the reset value of 16, ``make
@@ -971,12 +1027,13 @@ line. It runs outside CI, after ``make synth`` or ``make timing``.
 
 ===================================  ==================================================
 figure                               ``make netlist-test`` on the ``make timing``
-                                     netlist of the final RTL
+                                     netlist of the tree before the DC_SHIFT
+                                     reset value changed
 ===================================  ==================================================
 cycles compared                      6,995 of 7,000, from the sixth cycle of reset
-DAC pairs compared                   6,797, 958 of them from the carrier
+DAC pairs compared                   6,796, 958 of them from the carrier
 mismatches                           0, and no control output unknown
-wall time                            587 s, with the reference run and the compile
+wall time                            10 minutes, with the reference run
 ===================================  ==================================================
 
 The first run found the CFR generators' gain registers unknown until a
