@@ -1070,7 +1070,7 @@ of which flops                         0.278        0.190
 =====================================  ===========  ==========
 
 The unit figures come from the same run with the hierarchy kept. The stage
-is still above its 0.50 mm² share of the plan, which is judged on
+is still above its 0.50 mm² share of the area budget, which is judged on
 ``make synth`` without buffers, and ``make synth`` has not been rerun.
 
 Predistorter
@@ -1285,7 +1285,7 @@ gram, align, solve and LUT build       0.78      1.597       2.360
 total                                  4.5       5.680       8.169
 =====================================  ========  ==========  ===========
 
-The levers of the plan's area section, each measured with ``make unit-area``
+The levers named with the area budget, each measured with ``make unit-area``
 before and after it (typical corner, SRAM macros as black boxes, so the
 figures are lower than ``make synth``'s):
 
@@ -1428,44 +1428,44 @@ hmp_interp     165,629      164,065      flops 58,640 (1,197), multiplexers
                                          3,302, clock gates 136, logic 101,987
 =============  ===========  ===========  =======================================
 
-Fourth area round
-~~~~~~~~~~~~~~~~~
+Unit area lines
+~~~~~~~~~~~~~~~
 
-The fourth round audited every unit against a line of its own and put back
-the timing registers of the adaptation units, which the new LUT hold point
-made safe. ``make unit-area`` before and after, at the typical corner with
+Every unit was audited against an area line of its own, and the timing
+registers of the adaptation units, which the LUT hold point made safe, were
+put back. ``make unit-area`` before and after, at the typical corner with
 the SRAM macros as black boxes (CFR per stage, the second stage is the same
 module):
 
-==========  =======  =======  ==============================================
-unit        before   after    change
-            (mm²)    (mm²)
-==========  =======  =======  ==============================================
-hmp_regs    0.0746   0.0746   split into its APB front end and five register
-                              groups, no change of logic
-hmp_carrier 0.4466   0.4475   trig pre-adds in the last NCO stage (timing)
-hmp_interp  0.1656   0.1641   folds registered a clock earlier, ten group
-                              registers instead of 17
-CFR stage   0.4550   0.4348   valid and mark delay lines replaced by two
-                              counters, one tap pre-adder per generator,
-                              44 tap bits registered, narrower Newton
-                              products
-hmp_dpd_act 1.2943   1.3025   gain trees registered in carry-save form
-                              (timing), ``max(4, s - 6)`` fraction bits
-hmp_guard   0.2507   0.2533   sample powers registered ahead of the pair
-                              power (timing), every adder bit accounted
-hmp_obs     0.1065   0.1026   gated DC estimate, counters sized to the
-                              capture, sequencer counts on gated clocks
-hmp_align   0.1633   0.1599   one 18-bit rounding unit shared by the filter
-                              and apply passes, gated holds, split in three
-hmp_gram    0.7188   0.7139   operand registers back, a power delay line per
-                              slot, one window sample per slot pair, write
-                              addresses from a table of row starts
-hmp_solve   0.2732   0.2519   result register back, addresses stepped by
-                              additions, gated holds, split in three
-hmp_lutgen  0.1194   0.0549   build point by point with one running gain
-                              total and the gain-bound squares on the array
-==========  =======  =======  ==============================================
+===========  =======  =======  ==============================================
+unit         before   after    change
+             (mm²)    (mm²)
+===========  =======  =======  ==============================================
+hmp_regs     0.0746   0.0746   split into its APB front end and five register
+                               groups, no change of logic
+hmp_carrier  0.4466   0.4475   trig pre-adds in the last NCO stage (timing)
+hmp_interp   0.1656   0.1641   folds registered a clock earlier, ten group
+                               registers instead of 17
+CFR stage    0.4550   0.4348   valid and mark delay lines replaced by two
+                               counters, one tap pre-adder per generator,
+                               44 tap bits registered, narrower Newton
+                               products
+hmp_dpd_act  1.2943   1.3025   gain trees registered in carry-save form
+                               (timing), ``max(4, s - 6)`` fraction bits
+hmp_guard    0.2507   0.2533   sample powers registered ahead of the pair
+                               power (timing), every adder bit accounted
+hmp_obs      0.1065   0.1026   gated DC estimate, counters sized to the
+                               capture, sequencer counts on gated clocks
+hmp_align    0.1633   0.1599   one 18-bit rounding unit shared by the filter
+                               and apply passes, gated holds, split in three
+hmp_gram     0.7188   0.7139   operand registers back, a power delay line per
+                               slot, one window sample per slot pair, write
+                               addresses from a table of row starts
+hmp_solve    0.2732   0.2519   result register back, addresses stepped by
+                               additions, gated holds, split in three
+hmp_lutgen   0.1194   0.0549   build point by point with one running gain
+                               total and the gain-bound squares on the array
+===========  =======  =======  ==============================================
 
 In ``make timing`` (whose synthesis step is that of ``make synth``) the
 design went from 5.700 to 5.692 mm² without synthesis buffers and from 6.354
@@ -1479,7 +1479,7 @@ the solve (0.282), the alignment (0.176), ``hmp_obs`` (0.132), the guard
 register whose removal the placed timing allows, and most of the remaining
 area is in the arithmetic that the specification fixes (see the contributor
 list below). The ABC area script of the flow was measured with ``make timing``
-once with it and once without on the same tree (the design before this round):
+once with it and once without on the same tree (the design before the audit):
 
 ==============================================  ============  ============
 figure                                          speed script  area script
@@ -1505,7 +1505,7 @@ the library cell that usually implements it, the gates of a product are
 given to the statement that takes the product, library cells kept by the
 wrappers (LUT latches, clock gates) keep their own area, and each unit's
 estimate is scaled to its mapped area. The twenty largest statements of the
-design after this round, at the typical corner (CFR per stage, so its rows
+design after the audit, at the typical corner (CFR per stage, so its rows
 count twice):
 
 ====  ===========  ======  ===========================================================
@@ -1537,11 +1537,11 @@ rank  unit         mm²     contents
 
 Together they hold about 2.1 mm² of the 4.39 mm² that ``make unit-area``
 gives for the whole design. The latch banks and the multipliers of the
-predistorter and the Gram array are fixed by the specified structure and the
-review of the plan (C1 and C5 of the design review). The channel filter delay
-line, the leading-one search of the Gram prescale and the saturation logic of
-the predistorter are the largest items that a narrower or shared structure
-could still reach.
+predistorter and the Gram array are fixed by the specified structure and by
+findings C1 and C5 of the design review. The channel filter delay line, the
+leading-one search of the Gram prescale and the saturation logic of the
+predistorter are the largest items that a narrower or shared structure could
+still reach.
 
 Layout
 ------

@@ -50,7 +50,7 @@ UNIT_INSTANCES = {
 REQUIRED_UNITS = list(UNIT_INSTANCES.values())
 REST = "rest"
 
-# a 16 by 16 product is the plan's unit of multiplier cost
+# multiplier cost in 16 by 16 product equivalents
 MULT_UNIT_BITS = 16 * 16
 
 # the flow's own limit on an inferred memory, kept for anything that can be written
