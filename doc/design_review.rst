@@ -387,11 +387,11 @@ reviewed for lines that the named structure changes cannot reach.
      - ``make synth`` and ``make timing``, both outside CI. No test covers
        the row.
 
-Review of the fourth area round and the LUT hold point
-------------------------------------------------------
+Review of the unit area lines and the LUT hold point
+----------------------------------------------------
 
-The plan for the fourth area round (a factored Gram basis, three-multiplier
-array lanes, a margin on the LUT hold point and new area lines) was reviewed
+The area changes behind the unit area lines (a factored Gram basis, three-multiplier
+array lanes, a margin on the LUT hold point and new area lines) were reviewed
 against the requirements, and its budgets were recomputed with an independent
 numerical model.
 
