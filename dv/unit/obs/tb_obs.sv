@@ -17,6 +17,9 @@ module tb_obs #(
   localparam int unsigned ANSWER_NEVER = 2;
   localparam int unsigned RUN_LIMIT = 200000;
   localparam logic [63:0] ALIGN_MARK = 64'h1234_5678_9ABC_DEF0;
+  // A phase unit must acknowledge an abort within 64 cycles, the cycle in which the abort rises
+  // included, so the latest acknowledge comes 63 cycles after it.
+  localparam int unsigned ACK_DELAY_LIMIT = 63;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -333,20 +336,24 @@ module tb_obs #(
             fail($sformatf("unit %0d started in phase %0d", unit, cfg.phase));
           unit_running[unit] <= 1'b1;
           unit_count[unit]   <= 0;
-        end else if (abort_seen[unit] && !unit_aborting[unit] && !unit_ack[unit]) begin
-          aborts_seen[unit]++;
-          unit_aborting[unit] <= 1'b1;
-          unit_abort_count[unit] <= 1;
-        end else if (unit_aborting[unit]) begin
-          if (!abort_seen[unit])
-            fail($sformatf("abort of unit %0d dropped before its acknowledge", unit));
-          if (unit_abort_count[unit] >= int'(ack_delay[unit])) begin
+        end else if (abort_seen[unit] && !unit_ack[unit]) begin
+          int abort_cycles;
+          abort_cycles = unit_aborting[unit] ? unit_abort_count[unit] + 1 : 1;
+          if (!unit_aborting[unit]) aborts_seen[unit]++;
+          unit_abort_count[unit] <= abort_cycles;
+
+          // acknowledge ack_delay cycles after the abort rises
+          if (abort_cycles >= int'(ack_delay[unit])) begin
             unit_ack[unit] <= 1'b1;
             unit_aborting[unit] <= 1'b0;
             unit_running[unit] <= 1'b0;
             unit_built[unit] <= 1'b0;
+          end else begin
+            unit_aborting[unit] <= 1'b1;
           end
-          unit_abort_count[unit] <= unit_abort_count[unit] + 1;
+        end else if (unit_aborting[unit]) begin
+          fail($sformatf("abort of unit %0d dropped before its acknowledge", unit));
+          unit_aborting[unit] <= 1'b0;
         end else if (unit_running[unit] && !unit_built[unit]) begin
           unit_count[unit] <= unit_count[unit] + 1;
           if (unit_count[unit] + 1 >= int'(latency[unit]) && answer[unit] != ANSWER_NEVER) begin
@@ -566,7 +573,7 @@ module tb_obs #(
       answer[unit] = ANSWER_DONE;
       latency[unit] = 20 + unit;
       answer_reason[unit] = REJECT_NONE;
-      ack_delay[unit] = 1 + next_random() % 64;
+      ack_delay[unit] = 1 + next_random() % ACK_DELAY_LIMIT;
     end
     latency[ALIGN] = WORDS + 8;
     latency[GRAM] = 10;
@@ -814,6 +821,8 @@ module tb_obs #(
       answer[ALIGN] = (index > 2) ? ANSWER_DONE : ANSWER_NEVER;
       answer[GRAM]  = (index > 3) ? ANSWER_DONE : ANSWER_NEVER;
       answer[SOLVE] = (index > 4) ? ANSWER_DONE : ANSWER_NEVER;
+      // the earliest and the latest acknowledge, in turn
+      if (index >= 2) ack_delay[index-2] = (index % 2 == 0) ? 1 : ACK_DELAY_LIMIT;
       // the wait case holds transmission off so the abort meets the wait
       if (index == 0) tdd_tx_on = 1'b0;
       pulse_adapt(1);
@@ -1137,13 +1146,13 @@ module tb_obs #(
     test_window();
     test_restart();
     test_capture_rejects();
+    test_dc_restart();
     test_unit_rejects();
     test_aborts();
     test_guard();
     test_build();
     test_settle();
     test_sequencer_corners();
-    test_dc_restart();
 
     if (errors == 0) begin
       $display("tb_obs CAPTURE_LEN=%0d: PASS", CAPTURE_LEN);
