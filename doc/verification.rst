@@ -494,6 +494,15 @@ min_adapt_coef_range               beyond ±128, at LAMBDA 14 and at LAMBDA 0
                                    the DAC stream on the identity bank
 =================================  ===========================================
 
+Planted one at a time in a copy of the source as deliberate test bugs outside
+the mutation table, seven one-line faults of the register file each make
+``adapt_lut_swap_in_build`` fail in the default build, and ``adapt_refusals``
+misses the three that act in one phase of a run only: LUT_SWAP let through in
+the BUILD phase (of a run and a BUILD, or of a run only), in the SWAP phase of
+a run only or in every phase of a run, a refused LUT_SWAP that still swaps (at
+every refusal, or in the BUILD phase of a run only), and a refused DPD_CTRL
+write that still loads ITER_COUNT and MU.
+
 Coverage
 --------
 
