@@ -1610,8 +1610,10 @@ derating, at the platform's 5 %.
 
 The pins of the units with SRAM macros keep off the bottom edge of the die,
 where the macro rows stand: a pin below a row can neither cross the macro,
-which blocks Metal2 to Metal4, nor pass along the halo under it, and the first
-global route of ``u_obs`` with such pins did not converge. In these units and
+which blocks Metal2 to Metal4, nor pass along the halo under it. The first
+global route of ``u_obs`` with such pins reported overflow in gcells of zero
+capacity over the capture macros, on nets of bottom-edge ports, and was
+stopped in its overflow iterations. In these units and
 in ``u_regs`` the flow places the pins after a placement of the cells without
 them, so each pin lies beside its cells. The other units place them in the
 floorplan, before any cell.
