@@ -1598,7 +1598,9 @@ included. In ``u_cfr1`` a TopMetal1 stripe falls 2 µm right of the second
 main-delay macro, inside the halo of its macro grid, so the 19 Metal1 rails
 beside that macro get no via to it (PDN-0110 warnings). Those rails reach the
 next stripe 75.6 µm further on. ``u_gram`` and ``u_cfr2`` use the same script and have not been
-run through the floorplan, and no unit has been placed or routed with it.
+run through the floorplan. ``u_obs`` at the default sizes and ``u_cfr1`` at
+the min sizes (two pulse-table and two main-delay macros) have been placed and
+routed with it, and the measured results document gives their figures.
 
 The global route derates the signal layers in ``syn/fastroute.tcl``: Metal2
 by 0.45, Metal3 by 0.25, and Metal4 and Metal5 by 0.10. At the platform's

@@ -1,0 +1,536 @@
+Measured results
+================
+
+The README holds the figures that meet or miss a target of the requirements.
+This document holds the figures behind them: area and timing by unit, the
+adaptation runs of every build, the unit layouts, the netlist test and the
+time of a CI run. Each figure names the make target or command that measured
+it.
+
+Area by unit
+------------
+
+Standard-cell area by unit from ``make synth``, without the synthesis buffers
+and delay cells that the floorplan step removes, against the unit area lines
+of the design document, with the area after placement and resize from
+``make timing``. The SRAM macros are listed apart in the design document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - area line (mm²)
+     - ``make synth`` (mm²)
+     - after placement (mm²)
+   * - ``hmp_regs``
+     - 0.08
+     - 0.076
+     - 0.088
+   * - ``hmp_carrier``
+     - 0.57
+     - 0.594
+     - 0.650
+   * - ``hmp_interp``
+     - 0.23
+     - 0.212
+     - 0.230
+   * - CFR, two stages
+     - 1.05
+     - 1.203
+     - 1.389
+   * - ``hmp_dpd_act``
+     - 1.47
+     - 1.566
+     - 1.718
+   * - ``hmp_guard``
+     - 0.20
+     - 0.329
+     - 0.360
+   * - ``hmp_obs``
+     - 0.08
+     - 0.130
+     - 0.151
+   * - ``hmp_gram``
+     - 0.80
+     - 1.008
+     - 1.135
+   * - ``hmp_solve``
+     - 0.18
+     - 0.285
+     - 0.316
+   * - ``hmp_align``
+     - 0.12
+     - 0.179
+     - 0.200
+   * - ``hmp_lutgen``
+     - 0.08
+     - 0.066
+     - 0.075
+   * - the rest (top level, reset tree, rounding)
+     -
+     - 0.001
+     - 0.018
+   * - total
+     - 4.86 (target 4.5)
+     - 5.650
+     - 6.330
+
+The split by cell class from the same ``make synth`` run, in mm². Buffers are
+those of synthesis, before the floorplan removes them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - flops
+     - latches
+     - clock gates
+     - multiplexers
+     - buffers
+     - logic
+   * - ``hmp_regs``
+     - 0.041
+     - 0.000
+     - 0.000
+     - 0.002
+     - 0.007
+     - 0.033
+   * - ``hmp_carrier``
+     - 0.195
+     - 0.000
+     - 0.000
+     - 0.009
+     - 0.528
+     - 0.389
+   * - ``hmp_interp``
+     - 0.059
+     - 0.000
+     - 0.000
+     - 0.007
+     - 0.021
+     - 0.146
+   * - CFR stage 1
+     - 0.153
+     - 0.000
+     - 0.000
+     - 0.016
+     - 0.161
+     - 0.439
+   * - CFR stage 2
+     - 0.153
+     - 0.000
+     - 0.000
+     - 0.016
+     - 0.151
+     - 0.426
+   * - ``hmp_dpd_act``
+     - 0.194
+     - 0.390
+     - 0.007
+     - 0.017
+     - 0.808
+     - 0.958
+   * - ``hmp_guard``
+     - 0.095
+     - 0.000
+     - 0.000
+     - 0.009
+     - 0.094
+     - 0.225
+   * - ``hmp_obs``
+     - 0.042
+     - 0.000
+     - 0.000
+     - 0.005
+     - 0.014
+     - 0.083
+   * - ``hmp_align``
+     - 0.073
+     - 0.000
+     - 0.000
+     - 0.025
+     - 0.017
+     - 0.081
+   * - ``hmp_gram``
+     - 0.196
+     - 0.000
+     - 0.000
+     - 0.049
+     - 0.671
+     - 0.763
+   * - ``hmp_solve``
+     - 0.105
+     - 0.000
+     - 0.001
+     - 0.035
+     - 0.030
+     - 0.144
+   * - ``hmp_lutgen``
+     - 0.034
+     - 0.000
+     - 0.000
+     - 0.001
+     - 0.006
+     - 0.031
+   * - total
+     - 1.340
+     - 0.390
+     - 0.010
+     - 0.191
+     - 2.508
+     - 3.718
+
+Timing by unit
+--------------
+
+Worst setup endpoint by unit after global placement and resize at the slow
+corner (``make timing``, 13.02 ns). The asynchronous group, the reset release
+at the LUT latches timed against the second closing edge of their gates,
+meets with +12.37 ns. Before placement, ``make synth`` gives -1.39 ns at the
+predistorter's LUT read and -1.35 ns in the Gram basis products, and every
+other unit meets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst slack (ns)
+     - failing endpoints
+     - path
+   * - CFR stage 2
+     - -4.10
+     - 120
+     - pulse-table write data register into the data pins of the four pulse-table macros
+   * - hmp_gram
+     - -3.00
+     - 55
+     - the array's product negate flag into the lane sums
+   * - hmp_dpd_act
+     - -2.49
+     - 220
+     - active LUT latches through the read multiplexer into the lookup register
+   * - CFR stage 1
+     - -1.05
+     - 7
+     - interpolator output register into the stage-1 power squares
+   * - hmp_guard
+     - -0.95
+     - 4
+     - stage data register into the sample power
+   * - hmp_carrier
+     - -0.40
+     - 2
+     - tag pipeline into the weighted gain product
+   * - hmp_solve
+     - +0.11
+     - 0
+     - 
+   * - hmp_obs (sequencer)
+     - +0.97
+     - 0
+     - 
+   * - hmp_align
+     - +1.23
+     - 0
+     - 
+   * - hmp_interp
+     - +1.76
+     - 0
+     - 
+   * - hmp_regs
+     - +1.90
+     - 0
+     - 
+   * - hmp_lutgen
+     - +5.57
+     - 0
+     - 
+
+
+Adaptation in every build
+-------------------------
+
+All runs are at 6 dB back-off on the default PA unless named, from
+``make test``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - ACLR adapted
+     - without predistortion
+     - double-precision model
+   * - ``adapt_one_carrier_seed111``, ``adapt_one_carrier_seed112`` (seeds 111 and 112)
+     - default
+     - -59.80 and -59.52 dBc
+     - -34.48 and -34.40 dBc
+     - -59.90 and -59.56 dBc
+   * - ``adapt_low_drive`` (composite at -13 dBFS, 6 iterations)
+     - default
+     - -59.61 dBc
+     - -34.56 dBc
+     - -59.61 dBc
+   * - ``adapt_very_low_drive`` (composite at -20 dBFS, 6 iterations)
+     - default
+     - -58.98 dBc
+     - -34.47 dBc
+     - -59.43 dBc
+   * - ``adapt_two_carrier`` (two 9 MHz carriers, 3 iterations in one run)
+     - default
+     - -58.77 dBc
+     - -31.48 dBc
+     - -58.81 dBc
+   * - ``adapt_gout_08`` (G_out 0.8, 6 iterations in one run)
+     - default
+     - -59.30 dBc
+     - -34.42 dBc
+     - -59.44 dBc
+   * - ``adapt_gout_pair`` (G_out 0.8 and, in a companion run on the same seed, 1.0)
+     - default
+     - -59.26 dBc at 0.8
+     - -34.72 dBc
+     - -59.77 dBc at 0.8
+   * - ``adapt_capture_offset`` (every capture moved by 0, 3 and 300 cycles, seed 115)
+     - default
+     - -60.31, -60.21 and -60.36 dBc
+     - -34.61 dBc
+     - -60.33, -60.28 and -60.25 dBc
+   * - ``adapt_pa_step`` (PA step in iteration 4 of 8)
+     - min
+     - -61.18 dBc
+     - -33.30 dBc
+     - -61.26 dBc
+   * - ``min_adapt_one_carrier`` (M 2, 16 entries, 1,024 capture)
+     - min
+     - -59.13 dBc
+     - -34.56 dBc
+     - -57.99 dBc
+   * - ``mid_adapt_one_carrier`` and its seeds 113 and 114 (M 3, 2,048 capture, 3 iterations)
+     - mid
+     - -59.06, -59.16 and -57.24 dBc
+     - -34.62, -34.39 and -34.61 dBc
+     - -58.83, -59.11 and -57.26 dBc
+   * - ``max_adapt_one_carrier`` (64 entries, 8 generators, 2 iterations)
+     - max
+     - -56.19 dBc
+     - -34.77 dBc
+     - -56.27 dBc
+
+
+OBS_CTRL.DC_SHIFT resets to 16. At a value of 12 the DC estimate frozen for a
+capture followed the transmit signal's content near DC and missed the bench
+offset by up to 64 LSB, which left ``adapt_capture_offset`` 2.14 and 3.21 dB
+from its models and ``adapt_one_carrier_seed112`` 1.64 dB (``hmp_sim
+--dc-shift 12`` on those tests' commands).
+
+The LUT hold margin comes from ``make hold-sweep`` (double-precision model,
+default, min and mid builds, both PA models, -10, -13 and -20 dBFS, seeds 11
+to 15, captures moved by 3, 150 and 400 cycles). Every margin from 1/4 to 1
+ends within 0.02 dB of the model without a hold, and margins of 3/8 and more
+make the fixed-point build reject with LUT_OVERFLOW or GAIN_BOUND in 100 to
+564 of 600 runs at -13 and -20 dBFS, so the margin is 1/4, the smallest the
+specification allows.
+
+Fixed-LUT linearization
+-----------------------
+
+The harness fits a predistorter of the specified structure offline, in double
+precision, from its own PA model, quantizes it to the 14-bit LUT format,
+loads it over APB and swaps it in, which exercises the actuator on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PA model, 6 dB back-off, one 18 MHz carrier
+     - ACLR without predistortion
+     - ACLR with the fixed LUT
+     - double-precision actuator
+     - measured by
+   * - default
+     - -34.60 dBc
+     - -64.28 dBc
+     - -65.04 dBc
+     - ``make test`` (test ``one_carrier_pa``)
+   * - strong
+     - -33.37 dBc
+     - -69.91 dBc
+     - -71.42 dBc
+     - ``make test`` (test ``one_carrier_pa_strong``)
+
+
+Unit layouts
+------------
+
+Each unit is laid out by ``make pnr UNIT=...`` as it sits in ``hmp_top``,
+from ``syn/layout.mk`` and ``syn/constraint.sdc``, and the report script
+times the routed design at both corners with the parasitics that the flow
+extracted. The README gives slack, violations and wall time. The table below
+adds the die, core and areas from the same reports, the power that the flow
+reports at each corner, and how many data output bits stay unknown after
+reset in ``make pnr-gate`` (only control outputs must be known).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - build
+     - die (µm, mm²)
+     - core (µm)
+     - standard cells, area
+     - macros, area
+     - power slow / fast (mW)
+     - unknown data bits after reset
+   * - ``u_lutgen``
+     - default
+     - 434.7 x 434.7, 0.189
+     - 394.1 x 389.3
+     - 6,058, 0.088 mm²
+     - 0, 0.000 mm²
+     - 5.62 / 8.59
+     - 10 of 520
+   * - ``u_regs``
+     - default
+     - 618.6 x 618.6, 0.383
+     - 578.4 x 574.6
+     - 8,759, 0.117 mm²
+     - 0, 0.000 mm²
+     - 4.47 / 6.88
+     - 257 of 756
+   * - ``u_align``
+     - default
+     - 700.3 x 700.3, 0.490
+     - 660.0 x 653.9
+     - 16,259, 0.233 mm²
+     - 0, 0.000 mm²
+     - 5.64 / 8.61
+     - 64 of 662
+   * - ``u_solve``
+     - default
+     - 873.4 x 873.4, 0.763
+     - 832.8 x 827.8
+     - 26,020, 0.360 mm²
+     - 0, 0.000 mm²
+     - 18.20 / 27.80
+     - 242 of 538
+   * - ``u_obs``
+     - default
+     - 2087.2 x 1268.3, 2.647
+     - 2046.7 x 1224.7
+     - 15,109, 0.194 mm²
+     - 2, 0.983 mm²
+     - 27.40 / 43.00
+     - 256 of 592
+   * - ``u_cfr1``
+     - min
+     - 1478.7 x 1478.7, 2.187
+     - 1438.6 x 1432.6
+     - 40,891, 0.510 mm²
+     - 4, 0.379 mm²
+     - 75.10 / 116.00
+     - 0 of 96
+   * - ``u_guard``
+     - default
+     - 1009.4 x 1009.4, 1.019
+     - 969.1 x 963.9
+     - 31,356, 0.386 mm²
+     - 0, 0.000 mm²
+     - 18.00 / 27.60
+     - 0 of 992
+   * - ``u_interp``
+     - default
+     - 771.0 x 771.0, 0.594
+     - 730.6 x 725.8
+     - 19,462, 0.247 mm²
+     - 0, 0.000 mm²
+     - 23.90 / 36.60
+     - 0 of 64
+
+``u_cfr1`` ran at the min sizes (two pulse generators, so two pulse-table
+macros, and the two main-delay macros). Its failing setup path at the slow
+corner runs from ``u_cpg.g_gen[1].u_gen.word_pipe[1]`` to
+``product_common_q[0][20]`` (-1.259 ns), and its failing hold paths end on the
+data and address pins of the main-delay and pulse-table macros (-0.119 ns
+from ``u_cpg.write_pointer[1]`` at the slow corner, -0.094 ns from
+``u_cpg.table_complete`` at the fast corner).
+
+The detailed router started from far fewer violations with the current
+configuration: ``u_regs`` from 6,528 instead of 26,448 in the run before its
+pins were placed after the cells (that run was stopped in its third
+iteration), and ``u_lutgen`` with 2,941 on 6,058 cells. ``u_carrier`` at the
+min sizes began detailed routing with 44,274 instances and 24,235 violations
+after the first iteration.
+
+Netlist test
+------------
+
+``make netlist-test`` replays one harness run on the synthesized netlist of
+the whole design from ``make synth`` (728,861 cells, the SRAM macros as the
+kit's simulation models, the IHP cell models without timing) in Icarus. The
+run is ``one_carrier`` at 6 dB back-off with CFR at 8.0 dB, seed 11 and a
+fixed LUT loaded over APB. The harness first runs the RTL against the model
+and writes every port of every cycle, and the netlist then starts from
+unknown state and is compared on every control output and ``prdata`` in
+every cycle and on the DAC word whenever ``dac_valid`` is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cycles replayed, of the trace
+     - 7,000 of 21,059
+   * - cycles compared after reset
+     - 6,995
+   * - DAC pairs compared
+     - 6,796
+   * - mismatches
+     - 0
+   * - control outputs unknown after reset
+     - none, from the first cycle
+   * - Icarus time for the replay
+     - 8 minutes 8 seconds
+   * - the whole target, with the harness build and the reference run
+     - 17 minutes 38 seconds on the loaded machine
+
+The reset check of each unit netlist (``make pnr-gate``) is given with the
+unit layouts above.
+
+CI run
+------
+
+``.ci/run`` installs its packages, then runs each target of the test command
+with ``make -j4``. The run of main recorded in the README, on a clean clone
+with an empty HOME and four unit layouts running beside it on the same
+8-core machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - time (s)
+     - what it holds
+   * - ``make lint``
+     - 18
+     - Verilator and slang on the four shipped builds
+   * - ``make coverage``
+     - 1,720
+     - the four harness builds, the model, signal and adaptation checks and
+       the unit testbenches side by side, then the 98 top-level tests (the
+       longest, ``adapt_one_carrier``, 420 s, started first from the times in
+       ``dv/tests/cases/durations.txt``) and the coverage figures
+   * - ``make elab``
+     - 11
+     - Yosys elaboration of the whole design
+   * - ``make formal``
+     - 42
+     - 12 proofs
+   * - ``make mutants-all``
+     - 514
+     - 112 rows on six at once: 92 killed, 18 proved equivalent, 2 waived
+   * - total
+     - 2,325
+     -
+
+The CI run of the landing before took 1,667 s with ``.ci/run`` alone on its
+machine.

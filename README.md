@@ -126,9 +126,9 @@ build/sim/min/hmp_sim --scenario pa_step --adapt 8 --params lut=16,mem=2,cpg=2
 
 Each figure names the make target or command that measured it, and the
 targets are the requirements' figures. The `make test` figures come from the
-whole suite in the CI run below. The measured results document
-(`doc/results.rst`) gives area and timing by unit, the adaptation runs of
-every build and the full layout figures.
+whole suite in the CI run below. The Measured results document gives area
+and timing by unit, the adaptation runs of every build and the full layout
+figures.
 
 | quantity | target | measured | measured by |
 |---|---|---|---|
@@ -148,13 +148,13 @@ every build and the full layout figures.
 | latency from a carrier slot to the DAC pair | constant | 193 cycles in every mode, printed by `hmp_sim`; the bypass latency is checked by the actuator testbench case `bypass_latency` | `make test` |
 | bit-exact match with the reference model at every stream point | every sample | every sample of every test | `make test` |
 | synthesized whole-design netlist against the reference run, every control output and `prdata` of every cycle and the DAC word with `dac_valid`, from unknown state in Icarus | no difference, every control output known after reset | no difference over the first 7,000 of the 21,059 cycles of the trace (6,995 cycles and 6,796 DAC pairs compared: reset, the LUT, pulse-table and carrier setup, the commit and the first carrier samples through both CFR stages with stage-1 pulses), every control output known from the first cycle after reset; on the `make synth` netlist of main, 8 minutes in Icarus | `make netlist-test` |
+| unit layouts: every net routed, no router DRC or antenna violation, no negative setup or hold slack at the slow and fast corners at 13.02 ns | every unit | met by `u_regs`, `u_interp`, `u_obs`, `u_align`, `u_solve`, `u_guard` and `u_lutgen`; `u_cfr1` at the min sizes routes with no violation but misses setup by 1.259 ns and hold by 0.119 ns; `u_carrier`, `u_dpd_act` and `u_gram` are not laid out | `make pnr` |
 
 Layout by unit (`make pnr UNIT=...`, the stock OpenROAD flow on IHP SG13G2).
 The whole design is 728,861 cells after synthesis (`make synth`), about
 460,000 once the floorplan step has removed the synthesis buffers, far past
 the 40,000 at which the requirements allow a layout unit by unit, so each
-unit is laid out
-as it sits in `hmp_top`, from the one configuration and constraint file in
+unit is laid out as it sits in `hmp_top`, from the one configuration and constraint file in
 `syn/`, timed after routing with extracted parasitics at the slow and fast
 corners at 13.02 ns, with separate minimum and maximum delays on every port.
 A unit whose layout does not finish in about four hours here is laid out at
@@ -162,14 +162,44 @@ the sizes of the min build (`PNR_CONFIG=min`). `u_cfr1` stands for the
 identical `u_cfr2`. `make pnr-gate` runs each routed netlist from unknown
 state in Icarus.
 
-LAYOUT_TABLE
+| unit | build | die (µm) | standard cells | utilization | macros | setup slack, slow / fast (ns) | hold slack, slow / fast (ns) | unrouted nets, DRC, antenna | reset check | wall time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `u_lutgen` | default | 434.7 x 434.7 | 6,058 | 57.1 % | 0 | +3.615 / +4.714 | +0.260 / +0.185 | 0, 0, 0 | pass | 20 min |
+| `u_align` | default | 700.3 x 700.3 | 16,259 | 53.9 % | 0 | +1.496 / +6.135 | +0.412 / +0.182 | 0, 0, 0 | pass | 55 min |
+| `u_solve` | default | 873.4 x 873.4 | 26,020 | 52.2 % | 0 | +0.649 / +5.748 | +0.403 / +0.165 | 0, 0, 0 | pass | 1 h 44 min |
+| `u_regs` | default | 618.6 x 618.6 | 8,759 | 35.3 % | 0 | +2.557 / +4.121 | +0.478 / +0.202 | 0, 0, 0 | pass | 23 min |
+| `u_obs` | default | 2,087.2 x 1,268.3 | 15,109 | 47.0 % | 2 | +0.168 / +4.413 | +0.389 / +0.196 | 0, 0, 0 | pass | 1 h 25 min |
+| `u_cfr1` | min | 1,478.7 x 1,478.7 | 40,891 | 43.1 % | 4 | -1.259 / +5.680 | -0.119 / -0.094 | 0, 0, 0 | pass | 2 h 26 min |
+| `u_guard` | default | 1,009.4 x 1,009.4 | 31,356 | 41.3 % | 0 | +1.774 / +4.581 | +0.373 / +0.166 | 0, 0, 0 | pass | 2 h 35 min |
+| `u_interp` | default | 771.0 x 771.0 | 19,462 | 46.7 % | 0 | +3.608 / +7.013 | +0.380 / +0.186 | 0, 0, 0 | pass | 3 h 3 min |
+| `u_carrier` | min | not finished (Known issues) | | | | | | | | |
+| `u_dpd_act`, `u_gram` | | not laid out (Known issues) | | | | | | | | |
 
-CI_PARAGRAPH
+Every figure comes from `make pnr UNIT=... [PNR_CONFIG=min]` and its report
+(`syn/pnr_report.py`), the reset check from `make pnr-gate` on the routed
+netlist (every control output known from the first cycle after reset).
+Utilization is the final standard-cell and macro area over the core area,
+and the core is sized for 45 % of the synthesized area (25 % in `u_regs`).
+The wall times were taken on the shared 8-core machine with up to four
+layouts and a CI run beside them.
+`u_interp` was routed on the same RTL before the routing-layer derating and
+the pin placement of the current configuration (design document, Layout).
+
+`.ci/run` (`make lint test elab coverage formal mutants-all`) passed on a
+clean clone of main with an empty HOME in 2,325 s (38.8 minutes) on an
+8-core machine that ran four unit layouts beside it: `make lint` 18 s,
+`make coverage` 1,720 s (the harness builds, model checks and unit
+testbenches side by side, then the 98 top-level tests, none known to fail,
+and the coverage figures, which meet their targets), `make elab` 11 s,
+`make formal` 42 s (12 proofs) and `make mutants-all` 514 s (112 rows: 92
+killed, 18 proved equivalent, 2 waived). The CI run of the landing before
+this one took 1,667 s (27.8 minutes) on the CI machine.
 
 ## Known issues
 
 Release 1.0 is not declared: standard-cell area and setup timing miss their
-targets, and RELEASE_LAYOUT_GAP.
+targets, the CFR stage layout misses timing, and three units (`u_carrier`,
+`u_dpd_act` and `u_gram`) are not laid out.
 
 | issue | reason |
 |---|---|
@@ -179,13 +209,13 @@ targets, and RELEASE_LAYOUT_GAP.
 | Two saturations have no test, Verilator cannot count a branch that returns, and two points are not covered. | `make coverage` passes: every module has at least 95 % of its lines and 90 % of its branches and every cover bin is hit, with the exclusions and their reasons listed in the verification document. No test saturates the scaled basis of `hmp_gram_basis` or a filtered or normalized sample of `hmp_align`, which needs an aligned observation of 2^15 or more. Verilator 5.052 leaves the counter out of the then-branch of an `if` that returns from a function. The then-arm of `left_overflow` in `hmp_solve_path` (a left shift of 80 bits or more) is neither hit nor excluded, because its reachability is not shown. The loop that delays the Horner value in `hmp_lutgen` runs no step since the array has four stages, so its body (line 285) is counted and never hit (34 of 35 lines). |
 | Not every formal property is proved. | The done or reject of the solve has no proved bound (only its abort acknowledge is bounded), because no elapsed-time function of its nested row, column and inner-product loops has been written. The latch array check is bounded at 24 cycles because the induction step of the two-phase clock model does not advance the clock, and the proofs run at the smallest parameters except the peak allocator, which is proved at NUM_CPG 2, 4 and 8. |
 | Hold and the fast corner are not timed on the whole design. | `make synth` and `make timing` report setup at the slow corner only, before clock-tree synthesis. Hold and the fast corner are timed after routing in each unit layout (`make pnr`). |
-| Some cases have no test. | The position of the swap-grant boundary against a guard trip is found by bisection in `min_adapt_guard_trip_grant` but not checked against a stated cycle, the capture replay after a guard trip is not compared, and the sequencer and alignment states carry no named-state assertions (verification document). |
+| Some cases have no test. | The position of the swap-grant boundary against a guard trip is found by bisection in `min_adapt_guard_trip_grant` but not checked against a stated cycle, the capture replay after a guard trip is not compared, the sequencer and alignment states carry no named-state assertions (verification document), and `adapt_lut_swap_in_build` aims its LUT_SWAP writes at the BUILD phase, so a write in the SWAP phase of the run happens only by chance (one of 216 at its seed). |
 | Two checkers count the 64-cycle abort bound one cycle looser than the rest. | The specification stops a running phase within 64 cycles of an ABORT. `hmp_adapt_seq_chk` and `hmp_gram_chk` accept an acknowledge 64 cycles after the abort rises, while the formal assumption and the alignment, solve and build checkers require it by 63. Every unit acknowledges within the stricter bound in the tests and proofs. |
 | Very low captures can reject with COEF_RANGE. | At low drive the high-order coefficients are barely observable and relative loading does not regularize them; a capture of about 800 LSB rms gave cross-term coefficients near ±2000 in the solve testbench. The -13 and -20 dBFS tests pass. |
 | The latch arrays clear in reset through their reset pins. | The LUT latches take the unit reset on their reset pin, an asynchronous clear inside the latch wrapper, because a tied-off pin costs a tie cell per latch after placement. Its release is timed against the second closing edge of the latch gates (a multicycle exception in `syn/constraint.sdc`, with assertions that no gate opens before it). The specification still calls the LUT contents unknown after reset. |
 | The Gram window is not compared after a run. | The solve factors the matrix in place, so the harness checks the coefficients instead; the Gram words are checked bit-exactly in the `hmp_gram` unit testbench. |
 | `hmp_align` (688 non-blank lines), `hmp_dpd_act` (636), `hmp_regs` (619) and `hmp_gram` (606) are at or past the 600-line split guideline. | What `hmp_align` and `hmp_regs` keep is their pass control and decode, most of it declarations and instance connections. `hmp_dpd_act` and `hmp_gram` were not split. |
 | Some test code still repeats itself. | The formal wrappers share their interface instances and unit hookup with the unit testbenches through includes, the unit benches share one C++ base, and the harness scenarios share their counter reads, run folders and reject checks (`duplicates --repo dv` lists 230 pairs, and a shared include is not read by it). Left: the sequencer proof wrapper beside its mutant miters, which must stay self-contained, port lists of the same shape in the unit testbenches, the openings of the adaptation scenarios and the bench loops, which each use their own members and messages, and two identical blocks of phase bins in one cover group. |
-LAYOUT_KNOWN
+| The CFR stage layout misses setup and hold at the slow corner, and hold at the fast corner. | `make pnr UNIT=u_cfr1 PNR_CONFIG=min`, the first attempt, at the min sizes because the default stage holds 0.6 mm² of logic and six macros: every net is routed with no DRC or antenna violation, but setup fails by 1.259 ns at the slow corner (-8.88 ns in total) from the pulse generator's word pipeline into its common product register, a path that meets after placement in `make timing`, and hold fails by 0.119 ns at the slow corner and 0.094 ns at the fast one (-0.60 and -0.46 ns in total) on register paths into the pulse-table and main-delay macros, left after the flow's hold repair. A second attempt was not made. |
+| Three units are not laid out. | `u_carrier` has run twice. At the default sizes (50,588 placed instances) the run was lost in detailed routing. At the min sizes it is hardly smaller (79,668 synthesized cells against 86,627 at the default, 44,274 placed instances). That run ended its first two detailed-routing iterations with 24,235 and 11,052 violations in three hours, part of it at the lowest priority so that the units that could still finish had the machine, and it was still routing when these figures were taken, so it cannot finish in about four hours. `u_dpd_act` (119,445 synthesized cells at the min sizes) and `u_gram` (171,056) are three to four times the largest unit routed here (`u_cfr1` at the min sizes, 44,847 synthesized cells, 2 h 26 min), so they were not started. A layout of these units split into blocks of their own is not built. |
 | The netlist test replays the start of its run only. | `make netlist-test` replays the first 7,000 of the 21,059 cycles of its trace, because Icarus runs the 728,861 cells at 1 to 3 cycles a second once carrier samples flow, so the whole trace would take one to two and a half hours. The part replayed holds reset, the setup, the commit and 958 carrier DAC pairs with the first stage-1 pulse. Stage 2 cuts no pulse in it, and the histograms and the final counter and interrupt reads at the end of the trace are not replayed. A Verilator build of the netlist did not finish compiling in an hour. No routed netlist of the whole design exists. |
-CI_KNOWN
