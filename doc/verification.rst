@@ -1072,15 +1072,22 @@ their request.
 The test takes its port widths from the build (``PNR_CONFIG``), and a port
 width that differs from the netlist fails its compile. Results on this
 release's RTL, on the flow's synthesis of each unit (``1_2_yosys.v`` of
-``make pnr`` or ``make pnr-synth``) and on the routed ``u_interp``
-(``6_final.v``, laid out at the default sizes):
+``make pnr`` or ``make pnr-synth``) and on the routed netlist (``6_final.v``)
+of every unit laid out:
 
 ==========  =======  ==========  =========  ========================================
 unit        build    netlist     cells      result, unknown data bits after reset
 ==========  =======  ==========  =========  ========================================
 u_regs      min      synthesis   5,068      pass, 257 of 708
 u_carrier   min      synthesis   79,668     pass, 0 of 32
+u_regs      default  routed      8,759      pass, 257 of 756
 u_interp    default  routed      19,462     pass, 0 of 64
+u_cfr1      min      routed      40,891     pass, 0 of 96
+u_guard     default  routed      31,356     pass, 0 of 992
+u_obs       default  routed      15,109     pass, 256 of 592
+u_align     default  routed      16,259     pass, 64 of 662
+u_solve     default  routed      26,020     pass, 242 of 538
+u_lutgen    default  routed      6,058      pass, 10 of 520
 u_cfr1      min      synthesis   44,843     pass, 0 of 96
 u_dpd_act   min      synthesis   119,445    pass, 0 of 160
 u_guard     default  synthesis   34,609     pass, 0 of 992
@@ -1101,9 +1108,9 @@ count is the standard cells without fill and antenna cells. The unknown data
 bits are the RAM read data of the capture and Gram macros, the window
 payloads of ``hmp_regs``, and data registers of the adaptation units that
 have no reset (array operands and results, RAM addresses and write data).
-The default-size netlists of ``u_regs``, ``u_carrier``, ``u_cfr1``,
-``u_dpd_act`` and ``u_gram`` have not been run on this RTL, and no routed
-netlist other than that of ``u_interp`` has run. Before the testbenches took
+The default-size synthesized netlists of ``u_carrier``, ``u_cfr1``,
+``u_dpd_act`` and ``u_gram`` have not been run on this RTL, and neither have
+routed netlists of those units, which are not laid out. Before the testbenches took
 the build's carrier count, the ``u_carrier`` and ``u_regs`` tests compiled
 against their min netlists with Icarus padding or pruning the carrier
 configuration ports and passed. The target now fails on that.
