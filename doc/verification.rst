@@ -1109,8 +1109,8 @@ bits are the RAM read data of the capture and Gram macros, the window
 payloads of ``hmp_regs``, and data registers of the adaptation units that
 have no reset (array operands and results, RAM addresses and write data).
 The default-size synthesized netlists of ``u_carrier``, ``u_cfr1``,
-``u_dpd_act`` and ``u_gram`` have not been run on this RTL, and neither have
-routed netlists of those units, which are not laid out. Before the testbenches took
+``u_dpd_act`` and ``u_gram`` have not been run on this RTL, and
+``u_carrier``, ``u_dpd_act`` and ``u_gram`` have no routed netlist. Before the testbenches took
 the build's carrier count, the ``u_carrier`` and ``u_regs`` tests compiled
 against their min netlists with Icarus padding or pruning the carrier
 configuration ports and passed. The target now fails on that.
