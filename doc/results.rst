@@ -12,8 +12,8 @@ Area by unit
 
 Standard-cell area by unit from ``make synth``, without the synthesis buffers
 and delay cells that the floorplan step removes, against the unit area lines
-of the design document, with the area after placement and resize from
-``make timing``. The SRAM macros are listed apart in the design document.
+of the design document, with the area after placement and resize from the
+same ``make timing`` run as the timing below. The SRAM macros are listed apart in the design document.
 
 .. list-table::
    :header-rows: 1
@@ -184,7 +184,8 @@ Timing by unit
 --------------
 
 Worst setup endpoint by unit after global placement and resize at the slow
-corner (``make timing``, 13.02 ns). The asynchronous group, the reset release
+corner (``make timing``, 13.02 ns), on the RTL before the OBS_CTRL.DC_SHIFT
+reset value changed from 12 to 16, the only RTL change since. The asynchronous group, the reset release
 at the LUT latches timed against the second closing edge of their gates,
 meets with +12.37 ns. Before placement, ``make synth`` gives -1.39 ns at the
 predistorter's LUT read and -1.35 ns in the Gram basis products, and every
