@@ -14,3 +14,5 @@ hmp_ram_1p.sv
 hmp_ram_2p.sv
 hmp_clock_gate.sv
 hmp_reset_sync.sv
+hmp_keep_reg.sv
+hmp_reset_leaves.sv

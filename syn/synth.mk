@@ -1,12 +1,15 @@
 FLOW_HOME ?= /opt/orfs/flow
-SYN_BUILD := $(CURDIR)/$(BUILD)/syn
+# SYN_CONFIG=max synthesizes and times the max build's sizes (make timing SYN_CONFIG=max)
+SYN_CONFIG ?= default
+SYN_BUILD := $(CURDIR)/$(BUILD)/syn$(if $(filter-out default,$(SYN_CONFIG)),-$(SYN_CONFIG))
 SYN_CORES := $(shell jobs=$(JOBS); echo $$(( jobs < 4 ? jobs : 4 )))
 
 # rtl/hmp.f with its nested lists expanded, one path per word
 HMP_RTL_FILES := $(shell awk '/^-F/ {while ((getline entry < ("rtl/" $$2)) > 0) if (entry != "") print "$(CURDIR)/rtl/" entry; next} NF {print "$(CURDIR)/rtl/" $$0}' $(RTL_LIST))
 
 SYN_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  HMP_ROOT=$(CURDIR) HMP_RTL_FILES="$(HMP_RTL_FILES)" WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES)
+  HMP_ROOT=$(CURDIR) HMP_RTL_FILES="$(HMP_RTL_FILES)" WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES) \
+  VERILOG_TOP_PARAMS="$(subst =, ,$(PARAMS_$(SYN_CONFIG)))"
 
 SYN_RESULTS = $(SYN_BUILD)/results/ihp-sg13g2/hampstead/base
 HMP_RTL ?= rtl
@@ -15,6 +18,7 @@ HMP_RTL ?= rtl
 
 # the flow rebuilds on source changes only, so a new config or constraint starts afresh
 $(SYN_BUILD)/config.stamp: syn/config.mk syn/constraint.sdc
+	@test -n "$(filter $(SYN_CONFIG),$(CONFIGS))" || { echo "SYN_CONFIG must be one of $(CONFIGS)"; exit 1; }
 	@mkdir -p $(SYN_BUILD)
 	$(SYN_MAKE) clean_synth
 	touch $@

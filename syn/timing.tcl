@@ -11,11 +11,11 @@ set stage $::env(HMP_TIMING_STAGE)
 if { $stage eq "synth" } {
   load_design 1_synth.odb 1_synth.sdc
 
-  # Each reset tree register reaches a whole unit through one unbuffered net before
+  # Each reset tree register reaches its part of a unit through one unbuffered net before
   # placement, so its paths are cut here and timed after resize has buffered them.
-  set reset_tree [get_cells -quiet u_reset_sync*]
+  set reset_tree [concat [get_cells -quiet u_reset_sync*] [get_cells -quiet -hierarchical *u_reset_leaves*]]
   if { [llength $reset_tree] == 0 } {
-    puts "warning: no reset tree cells u_reset_sync*, reset paths stay in the synthesis timing"
+    puts "warning: no reset tree cells, reset paths stay in the synthesis timing"
   } else {
     set_false_path -from $reset_tree
   }
