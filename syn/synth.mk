@@ -1,7 +1,9 @@
 FLOW_HOME ?= /opt/orfs/flow
-# SYN_CONFIG=max synthesizes and times the max build's sizes (make timing SYN_CONFIG=max)
+# SYN_CONFIG=max synthesizes and times the max build's sizes (make timing SYN_CONFIG=max),
+# and ABC_AREA=1 maps with the flow's ABC area script, each in a work folder of its own
 SYN_CONFIG ?= default
-SYN_BUILD := $(CURDIR)/$(BUILD)/syn$(if $(filter-out default,$(SYN_CONFIG)),-$(SYN_CONFIG))
+ABC_AREA ?= 0
+SYN_BUILD := $(CURDIR)/$(BUILD)/syn$(if $(filter-out default,$(SYN_CONFIG)),-$(SYN_CONFIG))$(if $(filter 1,$(ABC_AREA)),-abc-area)
 SYN_CORES := $(shell jobs=$(JOBS); echo $$(( jobs < 4 ? jobs : 4 )))
 
 # rtl/hmp.f with its nested lists expanded, one path per word
