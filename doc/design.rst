@@ -37,11 +37,12 @@ unit             cycles     main contents
 ===============  =========  ===================================================
 hmp_carrier      10         cadence, channel filter, NCO, mixer, gains, sum
 hmp_interp       5          five polyphase outputs of I, then of Q, rate buffer
-CFR stage (x2)   79         peak pipeline and scale unit, main delay, pulse sum
+CFR stage (x2)   81         input, peak pipeline and scale unit, main delay,
+                            pulse sum
 hmp_dpd_act      12         input, index (5), lookup, interpolation (2),
                             products, gain
 hmp_guard        8          power measurement, gain, rounding
-total            193        carrier slot to the DAC pair
+total            197        carrier slot to the DAC pair
 ===============  =========  ===================================================
 
 The total is measured by ``hmp_sim`` and printed with every run.
@@ -202,13 +203,15 @@ CFR stages
 Each stage is ``hmp_cfr_stage``, holding ``hmp_cfr_peak`` and ``hmp_cfr_cpg``.
 The peak unit squares both lanes, qualifies local maxima across the lane and
 clock boundaries and passes at most one peak per clock to the scale unit
-(``hmp_cfr_scale``). The input of a stage is a registered unit output, so the
-powers are formed in the first clock. They are squared from the raw input and
-not zeroed when the input is not valid, because every use of a power is
-qualified by its own valid, and this keeps the upstream valid with its fan-out
-to every data bit off the squarers. The scale unit seeds the inverse square
-root from a 24-entry table of 9-bit values, refines it with one Newton step
-and forms the clip value and the pulse amplitude, one peak per clock. The seed
+(``hmp_cfr_scale``). The peak unit registers its input before the squarers,
+because the output register of the unit in front of it is placed far away
+(-1.05 ns after placement in ``make timing`` for the interpolator output
+register into the stage-1 squares). The powers are formed in the next clock.
+They are squared from the raw input and not zeroed when the input is not
+valid, because every use of a power is qualified by its own valid, and this
+keeps the valid with its fan-out to every data bit off the squarers. The
+scale unit seeds the inverse square root from a 24-entry table of 9-bit
+values, refines it with one Newton step and forms the clip value and the pulse amplitude, one peak per clock. The seed
 index is the top five bits of the 14-bit mantissa ``m``, so the first Newton
 product multiplies only the nine low bits of ``m`` by the seed square and adds
 the index times the seed square, both constant tables derived from the seed
@@ -219,11 +222,13 @@ are 9 by 18 and 9 by 13 bits, and ``y1`` is the one that the specification
 defines for every mantissa. The seed leaves an error of about 3 %, which the
 Newton step brings to 1.3e-3, far below what the 10-bit pulse amplitude
 resolves. The allocator gives the peak to the lowest-numbered free generator,
-or replaces the sample by its clip value when none is free. A peak reaches the
-allocation register 10 clocks after it enters the stage. The scale unit takes
-6 of them, because its Newton step and its clip value each hold one product
-and a short add in one clock, and the normalization shares a clock with the
-seed lookup. The allocation needs only the peak flag, so it is decided from
+or replaces the sample by its clip value when none is free. Each generator has
+a busy count and a registered free flag, which is set when the count is about
+to reach zero, so the search for the lowest free generator starts from
+registers. A peak reaches the allocation register 11 clocks after it enters
+the stage. The scale unit takes 6 of them, because its Newton step and its
+clip value each hold one product and a short add in one clock, and the
+normalization shares a clock with the seed lookup. The allocation needs only the peak flag, so it is decided from
 the scale unit's fifth stage. The generator start, the start lane and a copy of
 the commit marker (the start mark) are registered one clock ahead of their
 pair, and the table bank flips on the start mark, so a peak in the marked pair
@@ -231,7 +236,7 @@ starts on the new table. The clip decision is registered with the start and
 selects the clip value at the allocation register, so that register is not
 behind the search for a free generator.
 
-``hmp_cfr_cpg`` holds the main delay (67 words of a 256-word two-port RAM
+``hmp_cfr_cpg`` holds the main delay (68 words of a 256-word two-port RAM
 built from two 256x32 macros), the generators and the pulse sum. Each
 generator (``hmp_cfr_gen``) owns a 256x64 single-port RAM with the active and
 shadow banks of its copy of the pulse table, reads one word (two taps) per
@@ -243,28 +248,39 @@ a table word (44 of 64) are registered in the generator, and a window read
 takes the macro output of its copy into one 32-bit register in
 ``hmp_cfr_cpg``. The register file drives the window address, data and
 direction from its first access cycle, the cycle before it raises the request,
-and holds them until the acknowledge. ``hmp_cfr_cpg`` takes them into
-registers in every cycle without a request, so the macro pins are driven from
-registers on the CFR side and the access takes no extra cycle.
+and holds them until the acknowledge. Every generator takes them, with the
+shadow bank, into its own register copy (``hmp_keep_reg``) in every cycle, so
+the address, data and write enable pins of each macro are driven from a
+register beside it and the access takes no extra cycle. A single register for
+all copies of a stage missed timing by 4.10 ns after placement. The grants
+come from ``hmp_cfr_cpg``, which keeps the request, the pending copies and the
+acknowledge.
 
 The amplitude ``c' = a + jb`` of a new pulse arrives with its pair, one clock
-after the start. ``hmp_cfr_cpg`` rounds it to 10 bits once and forms ``a + b``
-and ``b - a`` in that clock, and the generator takes the three values into its
-gain registers at its end, when the last product of the previous pulse has been
-formed. For the tap ``h' = x + jy`` a generator forms three products per lane
-from one tap pre-adder, ``a (x + y)``, ``y (a + b)`` and ``x (b - a)``, in the
-clock after the table word is registered, and registers them. In the next clock
-it subtracts them into the two components of ``-c' h'``, ``b y - a x`` and
-``-(a y + b x)``, and registers those. The tap select, pre-add, 10 by 12
-product and 22-bit subtract in one clock missed timing by 5.85 ns after
-placement in ``make timing``, so the product register splits them. A generator
-takes four clocks from its start to its terms, and the earlier start keeps the
-stage at 79 cycles. Every product and term is exact, so the main term (with the
-rounding constant folded in) and the NUM_CPG terms of a component are summed in
-one carry-save tree with a single carry-propagate adder and registered once.
-The sum carries the 4 fractional bits of the products, which the final rounding
-needs to be exact, and is rounded and saturated into the output register. The
-sum takes the same two clocks for every NUM_CPG. Only the lane that is not the
+after the start. ``hmp_cfr_cpg`` rounds it to 10 bits once, forms ``a + b``
+and ``b - a`` and registers the three values, and the generator takes them
+into its gain registers two clocks after the start, when the last product of
+the previous pulse has been formed. For the tap ``h' = x + jy`` a generator
+selects the two taps of the clock from the registered table word and the
+holding register and registers them. In the next clock it forms three
+products per lane from one tap pre-adder, ``a (x + y)``, ``y (a + b)`` and
+``x (b - a)``, and registers them. In the clock after that it subtracts them
+into the two components of ``-c' h'``, ``b y - a x`` and ``-(a y + b x)``, and
+registers those. The tap select and the products in one clock missed timing
+by 1.26 ns in the placed ``u_cfr1`` layout, and the pre-add, 10 by 12 product
+and 22-bit subtract in one clock by 5.85 ns in ``make timing``, so each has a
+clock of its own. A generator takes five clocks from its start to its terms,
+and the main delay is one word longer to match. The gain registers have no
+reset, so outside a pulse the terms are forced to zero, and a netlist
+simulation carries no unknown gain into the pulse sum.
+
+Every product and term is exact, so every partial sum is exact too. The main
+term (with the rounding constant folded in) and the NUM_CPG terms of a
+component are added in groups of at most three operands and registered, and
+in the next clock the (at most three) group sums are added, rounded and
+saturated into the output register. The sums carry the 4 fractional bits of
+the products, which the final rounding needs to be exact. The sum takes the
+same two clocks for every NUM_CPG. Only the lane that is not the
 peak candidate travels beside the scale unit, and the main-path pair is rebuilt
 at the allocation register. A stage has ``10 + 6 NUM_CPG`` multipliers, 34 in
 the default build.
@@ -275,6 +291,16 @@ previous one has left the predistorter, so ``hmp_cfr_cpg`` counts the cycles
 since the first valid and since the marker in two 7-bit counters instead.
 Assertions in the stage checkers hold both conditions and compare the output
 valid and mark with full delay lines.
+
+The stage registers its ``rst_n`` in ``hmp_reset_leaves`` and runs every
+register from one of its leaves: one for the peak unit with the scale unit,
+one for the window control, table tracking, main delay and output register of
+``hmp_cfr_cpg``, and one for each generator, placed beside its macro. A stage
+therefore enters and leaves reset one cycle after its ``rst_n``. Control state
+is reset. The input data, the main-delay data, the generator data pipeline
+from the table word to the terms, the gain registers and the pulse sums are
+not, because nothing reads them before they are written or their use is
+qualified by a reset flag, so no reset passes through the gain clock gates.
 
 Predistorter
 ------------
@@ -1253,7 +1279,7 @@ maps to ``sg13g2_lgcp_1`` when ``HMP_IHP_CELLS`` is defined.
 memory               owner           organisation (default build)           macros
 ===================  ==============  =====================================  ==========
 pulse table copies   hmp_cfr_cpg     per generator, 2 banks of 128 x 64     8 x 1P 256x64
-CFR main delay       hmp_cfr_cpg     per stage, 67 of 256 x 64              4 x 2P 256x32
+CFR main delay       hmp_cfr_cpg     per stage, 68 of 256 x 64              4 x 2P 256x32
 LUT banks            hmp_dpd_act     8 branches x 32 entries x 28 bits, 2   latches
 reference capture    hmp_obs         2,048 x 64, two samples a word         1P 2048x64
 observation capture  hmp_obs         2,048 x 64, two samples a word         1P 2048x64

@@ -256,7 +256,7 @@ from 0 to 4, with ``s[c] = 0`` before reset ended.
 The first DAC pair after reset (pair 0) holds samples 0 and 1 of this stream.
 From the first ``dac_valid`` on, ``dac_valid`` is high in every cycle, and the
 latency from a carrier slot to the DAC pair holding the samples of that
-composite sample is constant in every mode, 193 cycles in the default build.
+composite sample is constant in every mode, 197 cycles in the default build.
 ``hmp_sim`` prints it with every run.
 
 The composite is formed at 30.72 Msample/s, so the occupied bands of the
@@ -314,6 +314,10 @@ the input after hard clipping, the stage output is
 per component, the sum taken over every allocated peak *e* at sample ``n_e``
 with ``|n - n_e| <= 127``, using the table ``h'_e`` in force at sample
 ``n_e``. The complex products ``c' h'`` and their sum are exact.
+
+A pair leaves a stage 81 cycles after it enters it. A stage registers its
+reset input, so a stage on its own enters and leaves reset one cycle after its
+``rst_n`` falls and rises.
 
 Predistorter
 ~~~~~~~~~~~~

@@ -5,6 +5,7 @@ module hmp_cfr_cpg
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [NUM_CPG-1:0] gen_rst_n,
     hmp_cfr_pulse_if.cpg pulse,
     hmp_iq_if.source out,
     hmp_cfr_cfg_if.cpg cfg,
@@ -12,8 +13,6 @@ module hmp_cfr_cpg
 );
 
   localparam int unsigned WORD_WIDTH = 2 * IQ_WIDTH;
-  localparam int unsigned TABLE_WORDS = 2 * PULSE_WORDS;
-  localparam int unsigned TABLE_ADDR_WIDTH = $clog2(TABLE_WORDS);
   localparam int unsigned WORD_INDEX_WIDTH = $clog2(PULSE_WORDS);
   localparam int unsigned TAP_WIDTH = $clog2(PULSE_TAPS);
   localparam int unsigned AMPLITUDE_SHIFT = SAMPLE_WIDTH - PULSE_AMPLITUDE_WIDTH;
@@ -22,14 +21,18 @@ module hmp_cfr_cpg
 
   // main delay: pulse term m of the peak in pair j meets pair j - 64 + m. A pulse starts one clock
   // ahead of its pair.
-  localparam int unsigned GEN_LATENCY = 4;
+  localparam int unsigned GEN_LATENCY = 5;
   localparam int unsigned START_LEAD = 1;
   localparam int unsigned MAIN_DELAY = PULSE_WORDS / 2 + GEN_LATENCY - START_LEAD;
   localparam int unsigned DELAY_WORDS = 256;
   localparam int unsigned DELAY_ADDR_WIDTH = $clog2(DELAY_WORDS);
   localparam int unsigned READ_LAG = MAIN_DELAY - 2;
 
-  // one carry-save sum of the main term and every generator term, registered once, then rounded and saturated
+  // The main term and the generator terms are summed in groups of three, and the group sums are
+  // added, rounded and saturated into the output register.
+  localparam int unsigned OPERANDS = NUM_CPG + 1;
+  localparam int unsigned GROUP_SIZE = 3;
+  localparam int unsigned GROUPS = (OPERANDS + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int unsigned SUM_WIDTH = TERM_WIDTH + $clog2(NUM_CPG + 1) + 1;
   localparam int unsigned CHANNELS = 2 * LANES;
   localparam int unsigned OUT_SHIFT = PULSE_TAP_WIDTH + PULSE_AMPLITUDE_WIDTH - SAMPLE_WIDTH - 1;
@@ -51,13 +54,10 @@ module hmp_cfr_cpg
   logic request_busy;
   logic request_write;
   logic [TAP_WIDTH-1:0] request_tap;
-  logic [IQ_WIDTH-1:0] request_wdata;
   logic [NUM_CPG-1:0] pending;
   logic read_pending;
   logic accept;
-  logic access_write;
   logic [TAP_WIDTH-1:0] access_tap;
-  logic [IQ_WIDTH-1:0] access_wdata;
   logic [NUM_CPG-1:0] pending_now;
   logic [NUM_CPG-1:0] write_grant;
   logic read_now;
@@ -68,9 +68,7 @@ module hmp_cfr_cpg
   logic read_high;
 
   assign accept = pulse_win.req & ~request_busy & ~pulse_win.ack;
-  assign access_write = request_write;
   assign access_tap = request_tap;
-  assign access_wdata = request_wdata;
 
   always_comb begin
     pending_now = pending;
@@ -119,8 +117,7 @@ module hmp_cfr_cpg
   // they are taken in every cycle without a request and never reach a macro pin from the register file.
   always_ff @(posedge clk) begin
     if (!request_busy) begin
-      request_tap   <= pulse_win.addr[TAP_WIDTH-1:0];
-      request_wdata <= pulse_win.wdata;
+      request_tap <= pulse_win.addr[TAP_WIDTH-1:0];
     end
     if (read_grant != '0) begin
       read_source <= read_grant;
@@ -130,14 +127,16 @@ module hmp_cfr_cpg
 
   assign pulse_win.err = 1'b0;
 
-  // tap t sits in word (t + 1) / 2, even taps in the high half
-  logic [WORD_INDEX_WIDTH-1:0] access_word;
-  logic [TABLE_ADDR_WIDTH-1:0] access_addr;
-  logic [WORD_WIDTH-1:0] access_mask;
+  // Tap t sits in word (t + 1) / 2, even taps in the high half. Every generator registers the
+  // word, half, data and direction of the window, and the shadow bank of the next clock, in its own
+  // copy.
+  logic [TAP_WIDTH-1:0] window_tap;
+  logic [WORD_INDEX_WIDTH-1:0] window_word;
+  logic window_low;
 
-  assign access_word = WORD_INDEX_WIDTH'((TAP_WIDTH'(1) + access_tap) >> 1);
-  assign access_addr = {~active_bank, access_word};
-  assign access_mask = access_tap[0] ? {{IQ_WIDTH{1'b0}}, {IQ_WIDTH{1'b1}}} : {{IQ_WIDTH{1'b1}}, {IQ_WIDTH{1'b0}}};
+  assign window_tap  = pulse_win.addr[TAP_WIDTH-1:0];
+  assign window_word = WORD_INDEX_WIDTH'((TAP_WIDTH'(1) + window_tap) >> 1);
+  assign window_low  = window_tap[0];
 
   // Table tracking and the bank flip take the start mark, one clock ahead of the marked pair like a pulse
   // start, so a peak in the marked pair starts on the new bank.
@@ -180,8 +179,9 @@ module hmp_cfr_cpg
     end
   end
 
-  // Amplitude rounded once for all generators. It arrives with the pair, one clock after the start, and
-  // goes straight to the gain registers of the generators, which take it in that clock.
+  // Amplitude rounded once for all generators. It arrives with the pair, one clock after the start,
+  // and is registered here, so the gain registers of the generators take it two clocks after the
+  // start.
   localparam logic signed [PULSE_AMPLITUDE_WIDTH-1:0] AMPLITUDE_MAX = (1 << (PULSE_AMPLITUDE_WIDTH - 1)) - 1;
 
   function automatic logic signed [PULSE_AMPLITUDE_WIDTH-1:0] round_amplitude(sample_t value);
@@ -205,9 +205,11 @@ module hmp_cfr_cpg
   assign rounded_i = round_amplitude(pulse.amplitude.i);
   assign rounded_q = round_amplitude(pulse.amplitude.q);
 
-  assign amplitude_i = rounded_i;
-  assign amplitude_sum = GAIN_SUM_WIDTH'(rounded_i) + GAIN_SUM_WIDTH'(rounded_q);
-  assign amplitude_difference = GAIN_SUM_WIDTH'(rounded_q) - GAIN_SUM_WIDTH'(rounded_i);
+  always_ff @(posedge clk) begin
+    amplitude_i <= rounded_i;
+    amplitude_sum <= GAIN_SUM_WIDTH'(rounded_i) + GAIN_SUM_WIDTH'(rounded_q);
+    amplitude_difference <= GAIN_SUM_WIDTH'(rounded_q) - GAIN_SUM_WIDTH'(rounded_i);
+  end
 
   // generators
   logic [WORD_WIDTH-1:0] table_rdata[NUM_CPG];
@@ -217,19 +219,20 @@ module hmp_cfr_cpg
   for (genvar index = 0; index < NUM_CPG; index++) begin : g_gen
     hmp_cfr_gen u_gen (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(gen_rst_n[index]),
         .start(pulse.start[index]),
         .start_odd(pulse.odd),
         .start_bank(start_bank),
         .amplitude_i(amplitude_i),
         .amplitude_sum(amplitude_sum),
         .amplitude_difference(amplitude_difference),
+        .window_write(pulse_win.write),
+        .window_low(window_low),
+        .window_word(window_word),
+        .window_wdata(pulse_win.wdata),
+        .window_bank(~start_bank),
         .reading(reading[index]),
         .access(write_grant[index] | read_grant[index]),
-        .access_write(access_write),
-        .access_addr(access_addr),
-        .access_wdata({access_wdata, access_wdata}),
-        .access_mask(access_mask),
         .table_rdata(table_rdata[index]),
         .term_i(term_i[index]),
         .term_q(term_q[index])
@@ -327,29 +330,52 @@ module hmp_cfr_cpg
   assign sum_valid  = valid_age == AGE_WIDTH'(OUT_DELAY - 1);
   assign sum_mark   = mark_pending && (mark_age == AGE_WIDTH'(OUT_DELAY - 2));
 
-  // The products are exact, so their sum in SUM_WIDTH bits is exact too and forms one carry-save
-  // tree with a single carry-propagate adder.
-  logic signed [SUM_WIDTH-1:0] sum_q[CHANNELS];
+  // The products are exact, so every partial sum in SUM_WIDTH bits is exact too.
+  logic signed [SUM_WIDTH-1:0] group_sum[CHANNELS][GROUPS];
+  logic signed [SUM_WIDTH-1:0] total[CHANNELS];
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
     localparam int unsigned LANE = channel / 2;
     localparam bit IS_Q = (channel % 2) == 1;
 
     logic signed [SAMPLE_WIDTH-1:0] main_sample;
-    logic signed [SUM_WIDTH-1:0] total;
+    logic signed [SUM_WIDTH-1:0] operand[OPERANDS];
 
     assign main_sample = main_valid ?
         (IS_Q ? delay_word[LANE][IQ_WIDTH-1:SAMPLE_WIDTH] : delay_word[LANE][SAMPLE_WIDTH-1:0]) : '0;
 
+    // operand 0 is the main term with the rounding constant, then one per generator
     always_comb begin
-      total = (SUM_WIDTH'(main_sample) <<< OUT_SHIFT) | ROUND_HALF;
+      operand[0] = (SUM_WIDTH'(main_sample) <<< OUT_SHIFT) | ROUND_HALF;
       for (int index = 0; index < NUM_CPG; index++) begin
-        total = total + SUM_WIDTH'(IS_Q ? term_q[index][LANE] : term_i[index][LANE]);
+        operand[index+1] = SUM_WIDTH'(IS_Q ? term_q[index][LANE] : term_i[index][LANE]);
       end
     end
 
-    always_ff @(posedge clk) begin
-      sum_q[channel] <= total;
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group
+      localparam int unsigned FIRST = group * GROUP_SIZE;
+      localparam int unsigned LEFT = OPERANDS - FIRST;
+      localparam int unsigned COUNT = (LEFT < GROUP_SIZE) ? LEFT : GROUP_SIZE;
+
+      logic signed [SUM_WIDTH-1:0] partial;
+
+      always_comb begin
+        partial = '0;
+        for (int index = 0; index < COUNT; index++) begin
+          partial = partial + operand[FIRST+index];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        group_sum[channel][group] <= partial;
+      end
+    end
+
+    always_comb begin
+      total[channel] = '0;
+      for (int group = 0; group < GROUPS; group++) begin
+        total[channel] = total[channel] + group_sum[channel][group];
+      end
     end
   end
 
@@ -362,8 +388,8 @@ module hmp_cfr_cpg
       out.valid <= sum_valid;
       out.mark  <= sum_mark;
       for (int lane = 0; lane < LANES; lane++) begin
-        out.data[lane].i <= sum_valid ? saturate(64'(sum_q[2*lane] >>> OUT_SHIFT)) : '0;
-        out.data[lane].q <= sum_valid ? saturate(64'(sum_q[2*lane+1] >>> OUT_SHIFT)) : '0;
+        out.data[lane].i <= sum_valid ? saturate(64'(total[2*lane] >>> OUT_SHIFT)) : '0;
+        out.data[lane].q <= sum_valid ? saturate(64'(total[2*lane+1] >>> OUT_SHIFT)) : '0;
       end
     end
   end

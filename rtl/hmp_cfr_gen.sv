@@ -4,6 +4,7 @@ module hmp_cfr_gen
     localparam int unsigned WORD_WIDTH = 2 * IQ_WIDTH,
     localparam int unsigned TABLE_WORDS = 2 * PULSE_WORDS,
     localparam int unsigned TABLE_ADDR_WIDTH = $clog2(TABLE_WORDS),
+    localparam int unsigned INDEX_WIDTH = $clog2(PULSE_WORDS),
     localparam int unsigned GAIN_SUM_WIDTH = PULSE_AMPLITUDE_WIDTH + 1,
     localparam int unsigned PRODUCT_WIDTH = PULSE_TAP_WIDTH + PULSE_AMPLITUDE_WIDTH + 1,
     localparam int unsigned STORED_WIDTH = PRODUCT_WIDTH - 1
@@ -16,18 +17,21 @@ module hmp_cfr_gen
     input logic start_odd,
     input logic start_bank,
 
-    // rounded amplitude of the pulse, in the clock after its start
+    // rounded amplitude of the pulse, two clocks after its start
     input logic signed [PULSE_AMPLITUDE_WIDTH-1:0] amplitude_i,
     input logic signed [GAIN_SUM_WIDTH-1:0] amplitude_sum,
     input logic signed [GAIN_SUM_WIDTH-1:0] amplitude_difference,
 
+    // window request, one clock ahead of the access
+    input logic window_write,
+    input logic window_low,
+    input logic [INDEX_WIDTH-1:0] window_word,
+    input logic [IQ_WIDTH-1:0] window_wdata,
+    input logic window_bank,
+
     // table access in a clock without a pulse read
     output logic reading,
     input logic access,
-    input logic access_write,
-    input logic [TABLE_ADDR_WIDTH-1:0] access_addr,
-    input logic [WORD_WIDTH-1:0] access_wdata,
-    input logic [WORD_WIDTH-1:0] access_mask,
     output logic [WORD_WIDTH-1:0] table_rdata,
 
     // -(c h) per lane
@@ -35,7 +39,6 @@ module hmp_cfr_gen
     output logic signed [PRODUCT_WIDTH-1:0] term_q[LANES]
 );
 
-  localparam int unsigned INDEX_WIDTH = $clog2(PULSE_WORDS);
   localparam int unsigned TAP_WIDTH = PULSE_TAP_WIDTH;
   localparam int unsigned TAP_SUM_WIDTH = TAP_WIDTH + 1;
 
@@ -85,13 +88,35 @@ module hmp_cfr_gen
 
   assign reading = start | (state == STATE_READ);
 
+  // Each table copy keeps its own register of the window request, so no register drives the pins
+  // of every macro of the stage. The window holds the request steady from the clock before it rises.
+  localparam int unsigned REQUEST_WIDTH = 3 + INDEX_WIDTH + IQ_WIDTH;
+
+  logic access_write;
+  logic access_low;
+  logic access_bank;
+  logic [INDEX_WIDTH-1:0] access_word;
+  logic [IQ_WIDTH-1:0] access_wdata;
+
+  hmp_keep_reg #(
+      .WIDTH(REQUEST_WIDTH)
+  ) u_request (
+      .clk(clk),
+      .d  ({window_write, window_low, window_bank, window_word, window_wdata}),
+      .q  ({access_write, access_low, access_bank, access_word, access_wdata})
+  );
+
   // table copy, active and shadow banks
   logic ram_enable;
   logic ram_write;
   logic [TABLE_ADDR_WIDTH-1:0] ram_addr;
+  logic [WORD_WIDTH-1:0] ram_mask;
+  logic [IQ_WIDTH-1:0] low_mask;
 
   assign ram_enable = reading | access;
   assign ram_write  = access & access_write & ~reading;
+  assign low_mask   = {IQ_WIDTH{access_low}};
+  assign ram_mask   = {~low_mask, low_mask};
 
   always_comb begin
     if (start) begin
@@ -99,7 +124,7 @@ module hmp_cfr_gen
     end else if (state == STATE_READ) begin
       ram_addr = {bank, index};
     end else begin
-      ram_addr = access_addr;
+      ram_addr = {access_bank, access_word};
     end
   end
 
@@ -111,15 +136,17 @@ module hmp_cfr_gen
       .enable(ram_enable),
       .write(ram_write),
       .addr(ram_addr),
-      .wdata(access_wdata),
-      .wmask(access_mask),
+      .wdata({access_wdata, access_wdata}),
+      .wmask(ram_mask),
       .rdata(table_rdata)
   );
 
-  // read flags, aligned with the registered table word
+  // read flags, aligned with the registered table word, and the step flag on to the products
+  localparam int unsigned STEP_STAGES = 4;
+
   logic [1:0] word_pipe;
   logic [1:0] first_pipe;
-  logic [1:0] step_pipe;
+  logic [STEP_STAGES-1:0] step_pipe;
   logic [1:0] odd_pipe;
 
   always_ff @(posedge clk) begin
@@ -131,7 +158,7 @@ module hmp_cfr_gen
     end else begin
       word_pipe  <= {word_pipe[0], reading};
       first_pipe <= {first_pipe[0], start};
-      step_pipe  <= {step_pipe[0], reading | (state == STATE_RETIRE)};
+      step_pipe  <= {step_pipe[STEP_STAGES-2:0], reading | (state == STATE_RETIRE)};
       odd_pipe   <= {odd_pipe[0], start ? start_odd : odd};
     end
   end
@@ -162,6 +189,7 @@ module hmp_cfr_gen
   tap_t word_high;
   tap_t hold;
   tap_t [LANES-1:0] tap;
+  tap_t [LANES-1:0] tap_q;
 
   assign word_low  = (word_pipe[1] && !first_pipe[1]) ? table_low : '0;
   assign word_high = word_pipe[1] ? table_high : '0;
@@ -178,46 +206,37 @@ module hmp_cfr_gen
     end
   end
 
+  // the selected taps are registered, so the products start from a register
   always_ff @(posedge clk) begin
-    hold <= word_high;
+    hold  <= word_high;
+    tap_q <= tap;
   end
 
-  // amplitude of the pulse, taken once the last product of the previous pulse has been formed. It
-  // holds for the whole pulse, so it runs on a gated clock.
+  // Amplitude of the pulse, taken two clocks after the start, once the last product of the
+  // previous pulse has been formed. It holds for the whole pulse, so it runs on a gated clock.
   logic signed [PULSE_AMPLITUDE_WIDTH-1:0] gain_i;
   logic signed [GAIN_SUM_WIDTH-1:0] gain_sum;
   logic signed [GAIN_SUM_WIDTH-1:0] gain_difference;
-  logic gain_enable;
   logic gain_clk;
-
-  // The gains are cleared in reset, which opens the gate. An idle generator multiplies a zero tap, and
-  // with an unknown gain the gate-level products would be unknown although their value is zero.
-  assign gain_enable = first_pipe[0] | ~rst_n;
 
   hmp_clock_gate u_gain_gate (
       .clk(clk),
-      .enable(gain_enable),
+      .enable(first_pipe[1]),
       .gated_clk(gain_clk)
   );
 
   always_ff @(posedge gain_clk) begin
-    if (!rst_n) begin
-      gain_i <= '0;
-      gain_sum <= '0;
-      gain_difference <= '0;
-    end else begin
-      gain_i <= amplitude_i;
-      gain_sum <= amplitude_sum;
-      gain_difference <= amplitude_difference;
-    end
+    gain_i <= amplitude_i;
+    gain_sum <= amplitude_sum;
+    gain_difference <= amplitude_difference;
   end
 
   // Three products per lane from one tap pre-adder, with c = a + jb and h = x + jy:
   // common a (x + y), y (a + b) and x (b - a), so that y (a + b) - common = b y - a x and
   // -(common + x (b - a)) = -(a y + b x). Each product and term fits PRODUCT_WIDTH. The products are
-  // registered before the terms are formed, because the tap select, pre-add, product and subtract
-  // do not fit one clock after placement. A product is at most 511 by 2048 or 1024 by 1022, within
-  // 2^20, so it is registered one bit narrower than a term.
+  // registered before the terms are formed, because the pre-add, product and subtract do not fit one
+  // clock after placement. A product is at most 511 by 2048 or 1024 by 1022, within 2^20, so it is
+  // registered one bit narrower than a term.
   logic signed [TAP_SUM_WIDTH-1:0] tap_sum[LANES];
   logic signed [PRODUCT_WIDTH-1:0] product_common[LANES];
   logic signed [PRODUCT_WIDTH-1:0] product_i[LANES];
@@ -225,10 +244,10 @@ module hmp_cfr_gen
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      tap_sum[lane] = TAP_SUM_WIDTH'(tap[lane].i) + TAP_SUM_WIDTH'(tap[lane].q);
+      tap_sum[lane] = TAP_SUM_WIDTH'(tap_q[lane].i) + TAP_SUM_WIDTH'(tap_q[lane].q);
       product_common[lane] = PRODUCT_WIDTH'(gain_i * tap_sum[lane]);
-      product_i[lane] = PRODUCT_WIDTH'(tap[lane].q * gain_sum);
-      product_q[lane] = PRODUCT_WIDTH'(tap[lane].i * gain_difference);
+      product_i[lane] = PRODUCT_WIDTH'(tap_q[lane].q * gain_sum);
+      product_q[lane] = PRODUCT_WIDTH'(tap_q[lane].i * gain_difference);
     end
   end
 
@@ -244,10 +263,26 @@ module hmp_cfr_gen
     end
   end
 
+  // The gains have no reset, so in a netlist simulation an idle generator multiplies its zero
+  // tap by an unknown gain until its first pulse. The terms are forced to zero outside a pulse to
+  // keep that unknown out of the pulse sum.
+  logic term_active;
+  logic signed [PRODUCT_WIDTH-1:0] difference_i[LANES];
+  logic signed [PRODUCT_WIDTH-1:0] difference_q[LANES];
+
+  assign term_active = step_pipe[STEP_STAGES-1];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      difference_i[lane] = PRODUCT_WIDTH'(product_i_q[lane]) - PRODUCT_WIDTH'(product_common_q[lane]);
+      difference_q[lane] = -PRODUCT_WIDTH'(product_common_q[lane]) - PRODUCT_WIDTH'(product_q_q[lane]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      term_i[lane] <= PRODUCT_WIDTH'(product_i_q[lane]) - PRODUCT_WIDTH'(product_common_q[lane]);
-      term_q[lane] <= -PRODUCT_WIDTH'(product_common_q[lane]) - PRODUCT_WIDTH'(product_q_q[lane]);
+      term_i[lane] <= term_active ? difference_i[lane] : '0;
+      term_q[lane] <= term_active ? difference_q[lane] : '0;
     end
   end
 

@@ -18,12 +18,28 @@ module hmp_cfr_peak
   typedef iq_t [LANES-1:0] pair_t;
   typedef logic [POWER_BITS-1:0] power_t;
 
+  // input register
+  logic  valid_0;
+  logic  marked;
+  pair_t data_0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_0 <= 1'b0;
+      marked  <= 1'b0;
+    end else begin
+      valid_0 <= in.valid;
+      marked  <= in.valid & in.mark;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    data_0 <= in.data;
+  end
+
   // threshold in force, switched at the marker
   logic [THRESH_WIDTH-1:0] thresh_active;
   logic [THRESH_WIDTH-1:0] thresh_marked;
-  logic marked;
-
-  assign marked = in.valid & in.mark;
   assign thresh_marked = (cfg.enable && pulse.table_ready) ? cfg.thresh : THRESH_OFF;
 
   always_ff @(posedge clk) begin
@@ -35,7 +51,7 @@ module hmp_cfr_peak
   end
 
   // Input powers. The squares are taken of the raw input and not zeroed behind the valid, to keep the
-  // upstream valid off the squarer path. Every use of a power is qualified by its own valid.
+  // valid off the squarer path. Every use of a power is qualified by its own valid.
   logic valid_1;
   logic mark_1;
   pair_t data_1;
@@ -45,8 +61,8 @@ module hmp_cfr_peak
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      power_in[lane] = fold_square(sample_magnitude(in.data[lane].i)) +
-          fold_square(sample_magnitude(in.data[lane].q));
+      power_in[lane] = fold_square(sample_magnitude(data_0[lane].i)) +
+          fold_square(sample_magnitude(data_0[lane].q));
     end
   end
 
@@ -56,14 +72,14 @@ module hmp_cfr_peak
       mark_1   <= 1'b0;
       thresh_1 <= THRESH_OFF;
     end else begin
-      valid_1  <= in.valid;
+      valid_1  <= valid_0;
       mark_1   <= marked;
       thresh_1 <= marked ? thresh_marked : thresh_active;
     end
   end
 
   always_ff @(posedge clk) begin
-    data_1  <= in.valid ? in.data : '0;
+    data_1  <= valid_0 ? data_0 : '0;
     power_1 <= power_in;
   end
 
@@ -170,24 +186,22 @@ module hmp_cfr_peak
   // Allocation to the lowest-numbered free generator, one clock before the peak leaves the scale unit, so
   // the pulse starts a clock ahead of its pair. The count starts in the clock after the grant, so a
   // generator given pair j is busy through its retire pair j + 128 and free again for pair j + 129.
+  // The free flags are registered beside the counts, so the search starts from a register.
   logic [BUSY_WIDTH-1:0] busy_count[NUM_CPG];
   logic [NUM_CPG-1:0] free;
   logic [NUM_CPG-1:0] grant;
   logic overflow;
 
-  always_comb begin
-    grant = '0;
-    for (int unsigned index = 0; index < NUM_CPG; index++) begin
-      free[index] = (busy_count[index] == '0);
+  function automatic logic [NUM_CPG-1:0] lowest_one(logic [NUM_CPG-1:0] flags);
+    logic found;
+    found = 1'b0;
+    for (int index = 0; index < NUM_CPG; index++) begin
+      lowest_one[index] = flags[index] & ~found;
+      found = found | flags[index];
     end
-    for (int index = NUM_CPG - 1; index >= 0; index--) begin
-      if (free[index]) begin
-        grant = '0;
-        grant[index] = early_peak;
-      end
-    end
-  end
+  endfunction
 
+  assign grant = early_peak ? lowest_one(free) : '0;
   assign overflow = early_peak && (free == '0);
 
   always_ff @(posedge clk) begin
@@ -195,6 +209,7 @@ module hmp_cfr_peak
       for (int unsigned index = 0; index < NUM_CPG; index++) begin
         busy_count[index] <= '0;
       end
+      free <= '1;
     end else begin
       for (int unsigned index = 0; index < NUM_CPG; index++) begin
         if (grant[index]) begin
@@ -202,6 +217,7 @@ module hmp_cfr_peak
         end else if (busy_count[index] != '0) begin
           busy_count[index] <= busy_count[index] - 1'b1;
         end
+        free[index] <= !grant[index] && (busy_count[index][BUSY_WIDTH-1:1] == '0);
       end
     end
   end

@@ -15,10 +15,26 @@ module hmp_cfr_stage
     $error("hmp_cfr_stage: NUM_CPG must be 2 to 8");
   end
 
+  // reset leaves: the peak unit, the main delay and output, then one per generator
+  localparam int unsigned LEAF_PEAK = 0;
+  localparam int unsigned LEAF_MAIN = 1;
+  localparam int unsigned LEAF_GEN = 2;
+  localparam int unsigned LEAVES = LEAF_GEN + NUM_CPG;
+
+  logic [LEAVES-1:0] leaf_rst_n;
+
+  hmp_reset_leaves #(
+      .LEAVES(LEAVES)
+  ) u_reset_leaves (
+      .clk(clk),
+      .rst_n(rst_n),
+      .leaf_rst_n(leaf_rst_n)
+  );
+
   // a local copy of the configuration gives the units their own modports
   hmp_cfr_cfg_if unit_cfg (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(leaf_rst_n[LEAF_MAIN])
   );
 
   assign unit_cfg.enable = cfg.enable;
@@ -31,14 +47,14 @@ module hmp_cfr_stage
       .NUM_CPG(NUM_CPG)
   ) pulse (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(leaf_rst_n[LEAF_MAIN])
   );
 
   hmp_cfr_peak #(
       .NUM_CPG(NUM_CPG)
   ) u_peak (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(leaf_rst_n[LEAF_PEAK]),
       .in(in),
       .cfg(unit_cfg.peak),
       .pulse(pulse.peak)
@@ -48,7 +64,8 @@ module hmp_cfr_stage
       .NUM_CPG(NUM_CPG)
   ) u_cpg (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(leaf_rst_n[LEAF_MAIN]),
+      .gen_rst_n(leaf_rst_n[LEAVES-1:LEAF_GEN]),
       .pulse(pulse.cpg),
       .out(out),
       .cfg(unit_cfg.cpg),

@@ -25,7 +25,15 @@ module hmp_cfr_cpg_chk #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The reset leaves start unknown like every other flop, so nothing is checked before the first
+  // reset.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= reset_seen || !rst_n;
+  end
+
+  default disable iff (!rst_n || !reset_seen);
 
   // copies that took the current write, kept apart from the design
   logic [NUM_CPG-1:0] taken;
@@ -117,7 +125,7 @@ bind hmp_cfr_cpg hmp_cfr_cpg_chk #(
     .accept(accept),
     .reading(reading),
     .write_grant(write_grant),
-    .access_write(access_write),
+    .access_write(request_write),
     .read_grant(read_grant),
     .in_valid(pulse.valid),
     .in_marked(marked),

@@ -10,7 +10,15 @@ module hmp_cfr_gen_chk (
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The reset leaves start unknown like every other flop, so nothing is checked before the first
+  // reset.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= reset_seen || !rst_n;
+  end
+
+  default disable iff (!rst_n || !reset_seen);
 
   // a pulse only starts on an idle generator, never in a read or retire clock
   a_start_when_idle :

@@ -15,7 +15,15 @@ module hmp_cfr_peak_chk #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The reset leaves start unknown like every other flop, so nothing is checked before the first
+  // reset.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= reset_seen || !rst_n;
+  end
+
+  default disable iff (!rst_n || !reset_seen);
 
   // qualification
   a_one_peak_per_pair :

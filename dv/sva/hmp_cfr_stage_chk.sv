@@ -1,5 +1,5 @@
 module hmp_cfr_stage_chk #(
-    parameter int unsigned LATENCY = 79
+    parameter int unsigned LATENCY = 81
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,7 +12,15 @@ module hmp_cfr_stage_chk #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The reset leaves start unknown like every other flop, so nothing is checked before the first
+  // reset.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= reset_seen || !rst_n;
+  end
+
+  default disable iff (!rst_n || !reset_seen);
 
   // input valid and mark, delayed by the stage latency
   logic [LATENCY-1:0] valid_line;
@@ -38,7 +46,7 @@ endmodule
 
 bind hmp_cfr_stage hmp_cfr_stage_chk u_stage_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(leaf_rst_n[LEAF_MAIN]),
     .in_valid(in.valid),
     .in_mark(in.mark),
     .out_valid(out.valid),

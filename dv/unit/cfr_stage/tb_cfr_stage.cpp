@@ -111,16 +111,22 @@ class Bench : public tb::BenchBase<Vtb_cfr_stage> {
 
   bool commit_window_open() const { return pending_mark >= 0 || marks_in_flight > 0; }
 
-  // reset held for `cycles`, then a new epoch starts with cycle 0
+  // Reset held for `cycles`, then a new epoch starts with cycle 0. The stage registers rst_n in its reset
+  // leaves, so it enters and leaves reset one cycle after rst_n falls and rises. A window request in
+  // flight is held through the first cycle of a low rst_n, as the register file holds it, and the
+  // cycle after rst_n rises still belongs to the reset.
   void reset(int cycles) {
     in_reset = true;
     reset_cycles = 0;
-    window_busy = false;
-    window_setup = false;
-    window_queue.clear();
     for (int k = 0; k < cycles; ++k) {
       step();
+      window_busy = false;
+      window_setup = false;
+      window_queue.clear();
     }
+    releasing = true;
+    step();
+    releasing = false;
     in_reset = false;
     new_epoch();
   }
@@ -158,7 +164,7 @@ class Bench : public tb::BenchBase<Vtb_cfr_stage> {
     }
 
     // drive inputs
-    top->rst_n = in_reset ? 0 : 1;
+    top->rst_n = (in_reset && !releasing) ? 0 : 1;
     top->cfg_enable = drive_enable;
     top->cfg_thresh = drive_thresh;
     if (!in_reset) {
@@ -184,11 +190,12 @@ class Bench : public tb::BenchBase<Vtb_cfr_stage> {
     check_assertions(tb::epoch_place(in_reset, epoch_cycle) + ", simulation time " + std::to_string(context->time()));
 
     if (in_reset) {
-      // the first reset cycle still shows the registers of the traffic before it
-      if (++reset_cycles > 1 && out_valid) {
+      // the first two reset cycles still show the registers of the traffic before it, because the stage
+      // enters reset one cycle after rst_n falls
+      if (++reset_cycles > 2 && out_valid) {
         fail("out.valid high during reset");
       }
-      if (ack) {
+      if (reset_cycles > 1 && ack) {
         fail("window ack during reset");
       }
       return;
@@ -545,6 +552,7 @@ class Bench : public tb::BenchBase<Vtb_cfr_stage> {
   hmp::Params params;
 
   bool in_reset = false;
+  bool releasing = false;
   int reset_cycles = 0;
   uint64_t test_cycles = 0;
   uint64_t epoch_cycle = 0;
