@@ -576,6 +576,12 @@ total                                                        44,486
 The total is the same for every capture of a length. ``make unit-align``
 measures 44,486 cycles at 4,096 samples and 10,694 cycles for 1,024 samples.
 
+The divider holds its partial remainder already shifted for the next step, and
+a dividend load stores the dividend unshifted, so the first step compares
+without a shift and no first-step flag sits in front of the 49-bit subtractor.
+A division must start with or after its dividend load, as every fit and gain
+step does.
+
 The shared adder takes its operation from a register that is decoded from the
 pass step one clock ahead, so the step counter drives only that register and
 not the 48-bit operand multiplexers. Every result of the adder therefore
@@ -633,7 +639,9 @@ complex lanes of four 18 by 18 multipliers and runs four stages
 of them, the four products, their two 37-bit sums, and the 48-bit
 accumulators. The products are registered before the sums because a product
 and its sum in one clock missed the clock by 3.1 ns after placement
-(``make timing``).
+(``make timing``). Every lane takes its own registered copy of the two negate
+flags of the sum stage (``hmp_keep_reg``), because one flag register that drove
+the sums of all four lanes missed the clock by 3.00 ns after placement.
 The accumulators hold between issues on a clock gated by the issue, so they
 need no enable multiplexer. The operands come from
 the unit whose phase runs (``cfg.phase``), and the owner code travels with the

@@ -31,8 +31,8 @@ module hmp_adapt_mac
   product_t product[MAC_LANES][4];
   logic product_enable_q;
   logic [MAC_LANES-1:0] product_clear_q;
-  logic product_negate_im_q;
-  logic product_negate_re_q;
+  logic [MAC_LANES-1:0] product_negate_im_q;
+  logic [MAC_LANES-1:0] product_negate_re_q;
   product_t product_q[MAC_LANES][4];
 
   // sum stage
@@ -67,8 +67,6 @@ module hmp_adapt_mac
     operand_negate_re_q <= (mac.op == MAC_MUL);
     operand_negate_im_q <= (mac.op == MAC_MUL_CONJ);
     product_clear_q <= operand_clear_q;
-    product_negate_re_q <= operand_negate_re_q;
-    product_negate_im_q <= operand_negate_im_q;
     sum_clear_q <= product_clear_q;
   end
 
@@ -110,14 +108,24 @@ module hmp_adapt_mac
       end
     end
 
+    // Every lane takes its own copy of the negate flags, because one flag register spread
+    // over the four lanes of sum adders misses the clock after placement.
+    hmp_keep_reg #(
+        .WIDTH(2)
+    ) u_negate (
+        .clk(clk),
+        .d  ({operand_negate_im_q, operand_negate_re_q}),
+        .q  ({product_negate_im_q[lane], product_negate_re_q[lane]})
+    );
+
     // real and imaginary sums
     always_ff @(posedge clk) begin
-      if (product_negate_re_q) begin
+      if (product_negate_re_q[lane]) begin
         sum_re_q[lane] <= SUM_WIDTH'(product_q[lane][0]) - SUM_WIDTH'(product_q[lane][1]);
       end else begin
         sum_re_q[lane] <= SUM_WIDTH'(product_q[lane][0]) + SUM_WIDTH'(product_q[lane][1]);
       end
-      if (product_negate_im_q) begin
+      if (product_negate_im_q[lane]) begin
         sum_im_q[lane] <= SUM_WIDTH'(product_q[lane][3]) - SUM_WIDTH'(product_q[lane][2]);
       end else begin
         sum_im_q[lane] <= SUM_WIDTH'(product_q[lane][3]) + SUM_WIDTH'(product_q[lane][2]);

@@ -18,35 +18,33 @@ module hmp_align_divider #(
 
   localparam int unsigned COUNT_WIDTH = $clog2(QUOTIENT_WIDTH + 1);
 
-  logic [WIDTH:0] remainder;
   logic [WIDTH-1:0] divisor_held;
   logic [COUNT_WIDTH-1:0] count;
   logic busy;
-  logic first;
 
-  // the first step compares without a shift, so its bit flags an overflowing quotient
+  // The partial remainder is held already shifted for the next step, and a load stores the
+  // dividend unshifted, so the first step compares without a shift and no first-step flag
+  // sits in front of the subtractor. A start must follow its dividend load.
   logic [WIDTH:0] shifted;
   logic [WIDTH+1:0] difference;
+  logic [WIDTH-1:0] remainder;
   logic take;
 
-  assign shifted = first ? remainder : {remainder[WIDTH-1:0], 1'b0};
   assign difference = {1'b0, shifted} - {2'b00, divisor_held};
   assign take = ~difference[WIDTH+1];
+  assign remainder = take ? difference[WIDTH-1:0] : shifted[WIDTH-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy  <= 1'b0;
       done  <= 1'b0;
       count <= '0;
-      first <= 1'b0;
     end else begin
       done <= 1'b0;
       if (start) begin
         busy  <= 1'b1;
         count <= COUNT_WIDTH'(QUOTIENT_WIDTH);
-        first <= 1'b1;
       end else if (busy) begin
-        first <= 1'b0;
         count <= count - 1'b1;
         if (count == COUNT_WIDTH'(1)) begin
           busy <= 1'b0;
@@ -58,9 +56,9 @@ module hmp_align_divider #(
 
   always_ff @(posedge clk) begin
     if (dividend_load) begin
-      remainder <= {1'b0, dividend};
+      shifted <= {1'b0, dividend};
     end else if (busy) begin
-      remainder <= take ? difference[WIDTH:0] : shifted;
+      shifted <= {remainder, 1'b0};
     end
     if (divisor_load) begin
       divisor_held <= divisor;

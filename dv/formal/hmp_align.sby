@@ -10,7 +10,7 @@ read_slang -F rtl/common.f rtl/hmp_align_farrow_pkg.sv rtl/hmp_align_divider.sv 
 prep -top hmp_align_fv
 select -set gated w:*_clk %co1:+[CLK] t:$dff %i
 cutpoint @gated
-cutpoint c:*u_align.u_fit.u_divider.remainder* c:*u_align.u_fit.u_divider.divisor_held* c:*u_align.u_fit.u_divider.quotient*
+cutpoint c:*u_align.u_fit.u_divider.shifted* c:*u_align.u_fit.u_divider.divisor_held* c:*u_align.u_fit.u_divider.quotient*
 cutpoint c:*u_align.u_fit.mu* c:*u_align.first_half* c:*u_align.obs_ram.wdata*
 
 [files]
