@@ -467,10 +467,10 @@ Observation and sequencer
 ``hmp_obs`` holds the capture RAMs, the observation front end and the
 adaptation sequencer (``hmp_adapt_seq``). The capture is controlled at port
 timing: a span counter runs from the first reference pair, the reference pair
-of a cycle is written into its RAM in the same cycle, and the observation pair
-enters a three-stage pipeline. The first stage registers the raw pair, the
-second subtracts the rounded DC estimate and saturates, and the third writes
-the RAM and forms ``I^2 + Q^2`` of both lanes from folded squares of the
+of a cycle is registered beside its RAM and written in the next cycle, and the
+observation pair enters a three-stage pipeline. The first stage registers the
+raw pair, the second subtracts the rounded DC estimate and saturates, and the
+third registers the RAM write beside the macro and forms ``I^2 + Q^2`` of both lanes from folded squares of the
 13-bit magnitudes. The fourth stage adds both powers into a sum of
 ``27 + log2(CAPTURE_LEN)`` bits (39 at the default length) and keeps the peak.
 The saturation count has ``log2(CAPTURE_LEN) + 1`` bits, enough for a capture
@@ -504,16 +504,24 @@ A discarded capture, an abort and a guard trip flush the take flags of the
 pipeline in the cycle they are seen, so no sample of a dead capture reaches
 the statistics of the next one.
 
-The RAM ports are multiplexed by ``cfg.phase``: the capture in CAPTURE, the
+The RAM ports are multiplexed by phase: the capture in CAPTURE, the
 alignment in ALIGN, the accumulation in ACCUM and the capture window in IDLE,
-SOLVE, BUILD and SWAP. Both macro outputs are registered once and broadcast to
-every port, so read data follows a read by two cycles for every owner. The
+SOLVE, BUILD and SWAP. Each macro has its own source register (``hmp_keep_reg``),
+decoded from the sequencer's next phase, so it changes on the same clock as
+``cfg.phase``. The capture writes (enable, address and data) are registered
+beside the macros as well, so the macro pins see registers and the source
+multiplexer only, and no phase decode reaches them. A capture write therefore
+reaches its RAM one clock after it is decided. A write that would land after
+its capture phase has ended, by an abort, a discard or a reject, is dropped,
+because that capture is void. Both macro outputs are registered once and
+broadcast to every port, so read data follows a read by two cycles for every
+owner. The
 window issues one read, answers two cycles later with the selected half word
 and refuses a write or a request outside its phases in the next cycle.
 
 The sequencer is one state machine (idle, init, wait, capture, unit phase,
-swap, abort) with a separate phase register for ADAPT_STATUS.PHASE and the RAM
-multiplexers. A command that arrives while ``hmp_gram`` still sets the
+swap, abort) with a separate phase register for ADAPT_STATUS.PHASE. Its next
+value is also an output, from which the RAM source registers are decoded. A command that arrives while ``hmp_gram`` still sets the
 coefficient vectors after reset waits in init with the phase idle, because
 ``hmp_gram`` writes the vectors only in the idle phase. Start, abort and grant are registered outputs. In a unit phase
 an abort or a guard trip raises the unit's abort, and the state then waits
@@ -532,6 +540,12 @@ registers run on gated clocks (open in reset), which replaces an enable
 multiplexer per flop. The guard's unity status, a compare on the guard gain,
 is registered in the sequencer before it reaches the settle counter and the
 state, so the wait sees it one cycle late.
+
+The unit's resets come from ``u_reset_leaves``, one leaf for the capture,
+statistics and window logic and one for the sequencer, so the unit leaves
+reset one cycle after its ``rst_n`` rises. Every register that had a reset
+keeps it, because each is control state or a statistic that can be read at any
+time.
 
 Alignment
 ---------

@@ -31,6 +31,7 @@ module hmp_adapt_seq (
     output logic adapt_busy,
     output logic build_busy,
     output hmp_pkg::phase_e phase,
+    output hmp_pkg::phase_e next_phase,
     output logic [7:0] iteration,
     output logic adapt_done,
     output logic adapt_reject,
@@ -490,6 +491,7 @@ module hmp_adapt_seq (
   assign adapt_busy = (state_q != SEQ_IDLE) && !build_mode_q;
   assign build_busy = (state_q != SEQ_IDLE) && build_mode_q;
   assign phase = phase_q;
+  assign next_phase = phase_next;
   assign iteration = iteration_q;
   assign adapt_done = done_q;
   assign adapt_reject = reject_q;

@@ -37,6 +37,10 @@ module hmp_obs #(
   localparam int unsigned SAT_FIELD_WIDTH = 16;
   localparam int unsigned DRAIN_CYCLES = 3;
   localparam int unsigned WINDOW_WHICH_BIT = 12;
+  localparam int unsigned LEAF_CAPTURE = 0;
+  localparam int unsigned LEAF_SEQUENCER = 1;
+  localparam int unsigned LEAVES = 2;
+  localparam int unsigned SOURCES = 4;
   localparam logic signed [OBS_WIDTH-1:0] OBS_MAX = OBS_WIDTH'((1 << (OBS_WIDTH - 1)) - 1);
   localparam logic signed [OBS_WIDTH-1:0] OBS_MIN = -OBS_MAX;
   localparam logic [SPAN_WIDTH-1:0] LAST_WORD = SPAN_WIDTH'(WORDS - 1);
@@ -48,6 +52,15 @@ module hmp_obs #(
     CAP_DRAIN,
     CAP_HOLD
   } cap_state_e;
+
+  typedef enum logic [1:0] {
+    SOURCE_CAPTURE,
+    SOURCE_ALIGN,
+    SOURCE_GRAM,
+    SOURCE_WINDOW
+  } source_e;
+
+  typedef logic [SOURCES-1:0] source_t;
 
   typedef logic signed [OBS_WIDTH-1:0] obs_sample_t;
   typedef logic signed [DC_WIDTH-1:0] dc_t;
@@ -72,7 +85,12 @@ module hmp_obs #(
     return total;
   endfunction
 
+  // reset tree
+  logic [LEAVES-1:0] leaf_rst_n;
+  logic capture_rst_n;
+
   // sequencer
+  phase_e next_phase;
   logic capture_arm;
   logic capture_active;
   logic capture_discard_q;
@@ -121,6 +139,17 @@ module hmp_obs #(
   logic sat_clk;
   logic dc_clk;
 
+  // capture writes and ram sources, registered next to the macros
+  source_t source_next;
+  source_t ref_source_q;
+  source_t obs_source_q;
+  logic ref_capture_write_q;
+  logic [WORD_WIDTH-1:0] ref_capture_addr_q;
+  logic [CAP_DATA_WIDTH-1:0] ref_capture_data_q;
+  logic obs_capture_write_q;
+  logic [WORD_WIDTH-1:0] obs_capture_addr_q;
+  logic [CAP_DATA_WIDTH-1:0] obs_capture_data_q;
+
   // capture rams
   logic ref_enable;
   logic ref_write;
@@ -137,7 +166,7 @@ module hmp_obs #(
   logic [CAP_DATA_WIDTH-1:0] capture_obs_wdata;
 
   // window
-  logic window_owner;
+  logic window_owner_q;
   logic window_issue;
   logic window_which;
   logic [WORD_WIDTH-1:0] window_word;
@@ -147,9 +176,19 @@ module hmp_obs #(
   logic window_half_q;
   logic [CAP_DATA_WIDTH-1:0] window_word_data;
 
-  hmp_adapt_seq u_seq (
+  hmp_reset_leaves #(
+      .LEAVES(LEAVES)
+  ) u_reset_leaves (
       .clk(clk),
       .rst_n(rst_n),
+      .leaf_rst_n(leaf_rst_n)
+  );
+
+  assign capture_rst_n = leaf_rst_n[LEAF_CAPTURE];
+
+  hmp_adapt_seq u_seq (
+      .clk(clk),
+      .rst_n(leaf_rst_n[LEAF_SEQUENCER]),
       .adapt_start(cfg.adapt_start),
       .build_start(cfg.build_start),
       .abort(cfg.abort),
@@ -172,6 +211,7 @@ module hmp_obs #(
       .adapt_busy(cfg.adapt_busy),
       .build_busy(cfg.build_busy),
       .phase(cfg.phase),
+      .next_phase(next_phase),
       .iteration(cfg.iteration),
       .adapt_done(cfg.adapt_done),
       .adapt_reject(cfg.adapt_reject),
@@ -193,7 +233,7 @@ module hmp_obs #(
   assign flush = abandon || !capture_arm;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!capture_rst_n) begin
       cap_state_q <= CAP_IDLE;
       span_q <= '0;
       drain_q <= '0;
@@ -237,7 +277,7 @@ module hmp_obs #(
 
   // raw observation pair
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!capture_rst_n) begin
       raw_valid_q  <= 1'b0;
       raw_frozen_q <= 1'b0;
       raw_take_q   <= 1'b0;
@@ -258,7 +298,7 @@ module hmp_obs #(
   // leave the old estimate in place.
   hmp_clock_gate u_dc_gate (
       .clk(clk),
-      .enable(!rst_n || !cfg.dc_enable || (raw_valid_q && !raw_frozen_q)),
+      .enable(!capture_rst_n || !cfg.dc_enable || (raw_valid_q && !raw_frozen_q)),
       .gated_clk(dc_clk)
   );
 
@@ -273,7 +313,7 @@ module hmp_obs #(
     assign dc_round[part] = (OBS_WIDTH + 1)'((dc_wide + DC_HALF) >>> DC_FRAC);
 
     always_ff @(posedge dc_clk) begin
-      if (!rst_n || !cfg.dc_enable) begin
+      if (!capture_rst_n || !cfg.dc_enable) begin
         dc_q[part] <= '0;
       end else begin
         dc_q[part] <= DC_WIDTH'(dc_wide + step);
@@ -283,7 +323,7 @@ module hmp_obs #(
 
   // corrected pair and saturation flags
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!capture_rst_n) begin
       corr_take_q <= 1'b0;
     end else begin
       corr_take_q <= raw_take_q && !flush;
@@ -315,7 +355,7 @@ module hmp_obs #(
 
   // sample powers
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!capture_rst_n) begin
       power_take_q <= 1'b0;
     end else begin
       power_take_q <= corr_take_q && !flush;
@@ -336,18 +376,18 @@ module hmp_obs #(
   // the statistics hold from the end of one capture to the start of the next
   hmp_clock_gate u_power_gate (
       .clk(clk),
-      .enable(!rst_n || capture_first || power_take_q),
+      .enable(!capture_rst_n || capture_first || power_take_q),
       .gated_clk(power_clk)
   );
 
   hmp_clock_gate u_sat_gate (
       .clk(clk),
-      .enable(!rst_n || capture_first || corr_take_q),
+      .enable(!capture_rst_n || capture_first || corr_take_q),
       .gated_clk(sat_clk)
   );
 
   always_ff @(posedge power_clk) begin
-    if (!rst_n || capture_first) begin
+    if (!capture_rst_n || capture_first) begin
       power_sum_q <= '0;
       peak_q <= '0;
     end else begin
@@ -359,7 +399,7 @@ module hmp_obs #(
   end
 
   always_ff @(posedge sat_clk) begin
-    if (!rst_n || capture_first) begin
+    if (!capture_rst_n || capture_first) begin
       sat_count_q <= '0;
     end else begin
       sat_count_q <= sat_count_q + SAT_COUNT_WIDTH'(corr_sat_q[0]) + SAT_COUNT_WIDTH'(corr_sat_q[1]);
@@ -391,8 +431,61 @@ module hmp_obs #(
     end
   end
 
-  // ram ownership follows the phase
-  assign window_owner = cfg.phase inside {PHASE_IDLE, PHASE_SOLVE, PHASE_BUILD, PHASE_SWAP};
+  // ram sources follow the phase
+  always_comb begin
+    source_next = '0;
+    if (capture_rst_n) begin
+      unique case (next_phase)
+        PHASE_CAPTURE: source_next[SOURCE_CAPTURE] = 1'b1;
+        PHASE_ALIGN: source_next[SOURCE_ALIGN] = 1'b1;
+        PHASE_ACCUM: source_next[SOURCE_GRAM] = 1'b1;
+        PHASE_WAIT: begin
+        end
+        default: source_next[SOURCE_WINDOW] = 1'b1;
+      endcase
+    end else begin
+      source_next[SOURCE_WINDOW] = 1'b1;
+    end
+  end
+
+  // The sources are decoded from the next phase into one register per macro, and the capture
+  // writes are registered, so the macro pins see registers and a multiplexer only. A capture
+  // write that lands after its phase has ended is dropped, and its capture is void by then.
+  hmp_keep_reg #(
+      .WIDTH($bits(source_t))
+  ) u_ref_source (
+      .clk(clk),
+      .d  (source_next),
+      .q  (ref_source_q)
+  );
+
+  hmp_keep_reg #(
+      .WIDTH($bits(source_t))
+  ) u_obs_source (
+      .clk(clk),
+      .d  (source_next),
+      .q  (obs_source_q)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!capture_rst_n) begin
+      window_owner_q <= 1'b1;
+      ref_capture_write_q <= 1'b0;
+      obs_capture_write_q <= 1'b0;
+    end else begin
+      window_owner_q <= source_next[SOURCE_WINDOW];
+      ref_capture_write_q <= ref_take;
+      obs_capture_write_q <= corr_take_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ref_capture_addr_q <= span_q[WORD_WIDTH-1:0];
+    ref_capture_data_q <= ref_in.data;
+    obs_capture_addr_q <= corr_addr_q;
+    obs_capture_data_q <= capture_obs_wdata;
+  end
+
   assign window_which = cap_win.addr[WINDOW_WHICH_BIT];
   assign window_word  = cap_win.addr[WORD_WIDTH:1];
 
@@ -400,49 +493,56 @@ module hmp_obs #(
     ref_enable = 1'b0;
     ref_write  = 1'b0;
     ref_addr   = '0;
-    ref_wdata  = ref_in.data;
+    ref_wdata  = ref_capture_data_q;
+    if (ref_source_q[SOURCE_CAPTURE]) begin
+      ref_enable = ref_capture_write_q;
+      ref_write  = 1'b1;
+      ref_addr   = ref_capture_addr_q;
+    end
+    if (ref_source_q[SOURCE_ALIGN]) begin
+      ref_enable = align_ref_ram.enable;
+      ref_write  = align_ref_ram.write;
+      ref_addr   = align_ref_ram.addr[WORD_WIDTH-1:0];
+      ref_wdata  = align_ref_ram.wdata;
+    end
+    if (ref_source_q[SOURCE_GRAM]) begin
+      ref_enable = gram_ref_ram.enable;
+      ref_write  = gram_ref_ram.write;
+      ref_addr   = gram_ref_ram.addr[WORD_WIDTH-1:0];
+      ref_wdata  = gram_ref_ram.wdata;
+    end
+    if (ref_source_q[SOURCE_WINDOW]) begin
+      ref_enable = window_issue && !window_which;
+      ref_addr   = window_word;
+    end
+  end
+
+  always_comb begin
     obs_enable = 1'b0;
     obs_write  = 1'b0;
     obs_addr   = '0;
-    obs_wdata  = capture_obs_wdata;
-    unique case (cfg.phase)
-      PHASE_CAPTURE: begin
-        ref_enable = ref_take;
-        ref_write  = 1'b1;
-        ref_addr   = span_q[WORD_WIDTH-1:0];
-        obs_enable = corr_take_q;
-        obs_write  = 1'b1;
-        obs_addr   = corr_addr_q;
-      end
-      PHASE_ALIGN: begin
-        ref_enable = align_ref_ram.enable;
-        ref_write  = align_ref_ram.write;
-        ref_addr   = align_ref_ram.addr[WORD_WIDTH-1:0];
-        ref_wdata  = align_ref_ram.wdata;
-        obs_enable = align_obs_ram.enable;
-        obs_write  = align_obs_ram.write;
-        obs_addr   = align_obs_ram.addr[WORD_WIDTH-1:0];
-        obs_wdata  = align_obs_ram.wdata;
-      end
-      PHASE_ACCUM: begin
-        ref_enable = gram_ref_ram.enable;
-        ref_write  = gram_ref_ram.write;
-        ref_addr   = gram_ref_ram.addr[WORD_WIDTH-1:0];
-        ref_wdata  = gram_ref_ram.wdata;
-        obs_enable = gram_obs_ram.enable;
-        obs_write  = gram_obs_ram.write;
-        obs_addr   = gram_obs_ram.addr[WORD_WIDTH-1:0];
-        obs_wdata  = gram_obs_ram.wdata;
-      end
-      PHASE_WAIT: begin
-      end
-      default: begin
-        ref_enable = window_issue && !window_which;
-        ref_addr   = window_word;
-        obs_enable = window_issue && window_which;
-        obs_addr   = window_word;
-      end
-    endcase
+    obs_wdata  = obs_capture_data_q;
+    if (obs_source_q[SOURCE_CAPTURE]) begin
+      obs_enable = obs_capture_write_q;
+      obs_write  = 1'b1;
+      obs_addr   = obs_capture_addr_q;
+    end
+    if (obs_source_q[SOURCE_ALIGN]) begin
+      obs_enable = align_obs_ram.enable;
+      obs_write  = align_obs_ram.write;
+      obs_addr   = align_obs_ram.addr[WORD_WIDTH-1:0];
+      obs_wdata  = align_obs_ram.wdata;
+    end
+    if (obs_source_q[SOURCE_GRAM]) begin
+      obs_enable = gram_obs_ram.enable;
+      obs_write  = gram_obs_ram.write;
+      obs_addr   = gram_obs_ram.addr[WORD_WIDTH-1:0];
+      obs_wdata  = gram_obs_ram.wdata;
+    end
+    if (obs_source_q[SOURCE_WINDOW]) begin
+      obs_enable = window_issue && window_which;
+      obs_addr   = window_word;
+    end
   end
 
   hmp_ram_1p #(
@@ -483,18 +583,18 @@ module hmp_obs #(
   assign gram_obs_ram.rdata = obs_rdata_q;
 
   // capture window, one read in flight and an answer two cycles after it
-  assign window_issue = cap_win.req && !cap_win.write && window_owner && (window_read_q == '0)
+  assign window_issue = cap_win.req && !cap_win.write && window_owner_q && (window_read_q == '0)
       && !window_error_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!capture_rst_n) begin
       window_read_q  <= '0;
       window_error_q <= 1'b0;
       window_which_q <= 1'b0;
       window_half_q  <= 1'b0;
     end else begin
       window_read_q <= {window_read_q[0], window_issue};
-      window_error_q <= cap_win.req && (cap_win.write || !window_owner) && (window_read_q == '0)
+      window_error_q <= cap_win.req && (cap_win.write || !window_owner_q) && (window_read_q == '0)
           && !window_error_q;
       if (window_issue) begin
         window_which_q <= window_which;

@@ -25,6 +25,10 @@ module tb_obs #(
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
+  // the unit leaves reset one cycle after its rst_n rises
+  logic unit_rst_n = 1'b0;
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   // interfaces around the unit
   hmp_iq_if ref_in (
       .clk  (clk),
@@ -196,7 +200,7 @@ module tb_obs #(
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       ref_history[cycle%HISTORY] <= ref_in.data;
       obs_history[cycle%HISTORY] <= obs_data;
       if (cfg.capture_start) begin
