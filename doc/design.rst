@@ -672,15 +672,21 @@ step                 cycle   contents
 early read           0       observation word, every other clock
 magnitude            3-13    ``hmp_magnitude`` on the early sample
 normalization        14      ``u = r 2^(17 - L)``
-powers               15-17   ``rho_2``, ``rho_3``, ``rho_4``, one product each
-late read            13      the same word again, for ``y'``
-windows              17      ``y'`` of M samples, the powers of the row sample
-slot operands        18      window sample of each pair, power of each slot
-slot products        19      ``y' rho_k`` and the shift ``t_k`` of each slot
-basis                20      rounding by ``t_k`` and saturation
-reference read       17      ``v`` for the cross-vector lanes
-issue                20      array operands, result visible at 24
+powers               15-20   ``rho_2``, ``rho_3``, ``rho_4``, a product and its
+                             rounding in two stages each
+late read            15      the same word again, for ``y'``, one clock in a delay
+windows              20      ``y'`` of M samples, the powers of the row sample
+slot operands        21      window sample of each pair, power of each slot
+slot products        22      ``y' rho_k`` and the shift ``t_k`` of each slot
+basis                23      rounding by ``t_k`` and saturation
+reference read       20      ``v`` for the cross-vector lanes
+issue                23      array operands, result visible at 27
 ===================  ======  ====================================================
+
+Each power takes a product stage and a rounding stage, so no stage of the basis
+holds more than one product of about 18 by 18 bits or a short add. Only the 18
+bits of a power product from its rounding bit upwards are registered, because
+the bits below cannot reach the rounded power.
 
 The early and late reads of a word fall on clocks of opposite parity, so one
 single-port RAM serves both and no sample is carried through the magnitude
@@ -692,7 +698,7 @@ power. The power of the row sample enters the slot's delay line at the depth
 of its sample, and the end of the line is the registered operand. No
 multiplexer sits between a register and a slot product, because a window
 multiplexer and an 18 by 18 product do not fit one clock after placement. The
-slot sources of a pass are loaded at stage 16, one clock ahead of the lanes,
+slot sources of a pass are loaded at stage 19, one clock ahead of the lanes,
 so that the power of the pass's first sample already enters with them. The
 lanes then take ``conj`` of a row slot times a column slot or the reference,
 with ``MAC_MUL_CONJ``. The five worst paths of ``make unit-timing UNIT=u_gram``
@@ -722,8 +728,14 @@ starts ``p N - p (p - 1) / 2 - p``, so no address is a product of signals.
 Because the window only ever holds samples of the current pass once rows
 issue, passes follow each other without draining the pipeline.
 
+The unit's resets come from ``u_reset_leaves``, one leaf for the phase
+control, prescales and windows, one for the scheduler and one for the array
+and the basis, so the unit leaves reset one cycle after its ``rst_n`` rises.
+Every register that had a reset keeps it, because each is control state or,
+like the prescales and the peak, can be read at any time.
+
 Before the passes, one pass streams the range through the magnitude alone to
-find ``R``. For eight clocks ``R`` is then forced into the normalization and
+find ``R``. For ten clocks ``R`` is then forced into the normalization and
 ``R + 1`` into the slot samples, so the slot products give
 ``(R + 1) rho_k(R)`` and with them ``E_k`` and ``t_k``. With no valid row the
 accumulation writes zero to words 0 to 559 instead.
@@ -731,8 +743,8 @@ accumulation writes zero to words 0 to 559 instead.
 =============================  =========  ===============
 build                          cycles     over the minimum
 =============================  =========  ===============
-M = 4, 4,096 samples           577,877    0.9 %
-M = 2, 1,024 samples           40,073     3.2 %
+M = 4, 4,096 samples           577,885    0.9 %
+M = 2, 1,024 samples           40,081     3.2 %
 =============================  =========  ===============
 
 The minimum is the number of entries times the valid rows over four, 572,880

@@ -788,7 +788,7 @@ hmp_align      The phase rules: an abort is acknowledged within 64 cycles, a don
                within the alignment bound below (10,693 cycles here).
 hmp_gram       The phase rules, and the array and the Gram RAM serve exactly the   k-induction, 12     51 s
                running phase's client. A start is answered within the
-               accumulation bound below (159,899 cycles here).
+               accumulation bound below (159,909 cycles here).
 hmp_solve      The phase rules. The induction helpers fix a group's result at      k-induction, 16     111 s
                ``RAM_READ_LATENCY + MAC_LATENCY + 6`` cycles after its last
                product (a pivot two cycles earlier) and equate the outstanding
@@ -836,7 +836,7 @@ unit          bound (cycles from the start)                        proof       d
 ============  ===================================================  ==========  ===========
 hmp_align     ``17 (W - 43) + 5 W + 160`` with                     10,693      44,485
               ``W = CAPTURE_LEN / 2``
-hmp_gram      ``2 (2^11 + 10) + 2 (2^11 + 1) P + 59`` with         159,899     577,895
+hmp_gram      ``2 (2^11 + 11) + 2 (2^11 + 1) P + 67`` with         159,909     577,905
               ``P = 7 M + 4 M (2 M - 1)`` passes and
               ``M = MEM_DEPTH``
 hmp_solve     not proved                                           none        none
@@ -852,11 +852,23 @@ end of the lag range comes earlier.
 
 The accumulation bound takes the longest window that any ``n_first`` and ``n_last`` give,
 every capture word of the 2^11-word address range, so it does not depend on ``CAPTURE_LEN``. A
-peak pass with ``n_last`` below ``n_first`` streams every word with ten padding words. The
-22-cycle drain after the peak pass and the 25-cycle drain and write-out after the last pass are
-included. The unit testbench measures 577,877 cycles in the default build with the whole
-capture as the window (``make unit-gram``). Below ``CAPTURE_LEN`` 4096 the assertion is looser
+peak pass with ``n_last`` below ``n_first`` streams every word with eleven padding words. The
+25-cycle drain after the peak pass, the ten prescale cycles and the 28-cycle drain and
+write-out after the last pass are included. The unit testbench measures 577,885 cycles in the
+default build with the whole capture as the window (``make unit-gram``). Below ``CAPTURE_LEN`` 4096 the assertion is looser
 by the words that lie outside the capture.
+
+The specification stops a running phase within 64 cycles of an ABORT. Counting the cycle in
+which a unit's abort rises as the first of them, the acknowledge must come at most 63 cycles
+after that cycle. The sequencer proof's assumption, the phase checks of the proofs, the bound
+checkers of the sequencer and of every phase unit, and the unit testbenches of the alignment,
+the accumulation and the observation all use this bound.
+
+The units take their resets from reset leaves and leave reset one cycle after their ``rst_n``
+rises. The alignment and accumulation proof wrappers delay their environment and checks by
+that cycle, the unit testbenches give their first command after it, and the array checker waits
+for a reset before it checks, because a leaf holds no known value before its first clock in
+reset.
 
 The solve bound is not proved. Its schedule is a nested loop over rows, columns and inner
 products in twenty states with waits for the pipeline drain, the exponent and the reciprocal

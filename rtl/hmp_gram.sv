@@ -37,8 +37,12 @@ module hmp_gram
   localparam int unsigned VECTOR_WORDS = VECTORS * VECTOR_STRIDE;
   localparam int unsigned GRAM_USED_WORDS = GRAM_VEC_BASE;
   localparam int unsigned SLICES = GRAM_DATA_WIDTH / 32;
-  localparam int unsigned SCALE_CYCLES = 8;
+  localparam int unsigned SCALE_CYCLES = 10;
   localparam int unsigned RHO_BITS = BASIS_WIDTH - 1;
+  localparam int unsigned LEAF_CONTROL = 0;
+  localparam int unsigned LEAF_SCHEDULE = 1;
+  localparam int unsigned LEAF_ARRAY = 2;
+  localparam int unsigned LEAVES = 3;
 
   typedef enum logic [2:0] {
     STATE_IDLE,
@@ -63,6 +67,11 @@ module hmp_gram
     WINDOW_DATA,
     WINDOW_ACK
   } window_e;
+
+  // reset tree
+  logic [LEAVES-1:0] leaf_rst_n;
+  logic control_rst_n;
+  logic array_rst_n;
 
   // phase control
   state_e state_q;
@@ -115,7 +124,7 @@ module hmp_gram
   // array
   hmp_mac_if array_bus (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(array_rst_n)
   );
   owner_e owner;
   owner_e owner_q[MAC_LATENCY];
@@ -152,6 +161,17 @@ module hmp_gram
     $error("hmp_gram: CAPTURE_LEN exceeds the capture address range");
   end
 
+  hmp_reset_leaves #(
+      .LEAVES(LEAVES)
+  ) u_reset_leaves (
+      .clk(clk),
+      .rst_n(rst_n),
+      .leaf_rst_n(leaf_rst_n)
+  );
+
+  assign control_rst_n = leaf_rst_n[LEAF_CONTROL];
+  assign array_rst_n = leaf_rst_n[LEAF_ARRAY];
+
   assign running = (state_q != STATE_IDLE);
 
   // phase handshake
@@ -160,7 +180,7 @@ module hmp_gram
       ((INDEX_WIDTH + 1)'(cfg.n_last) < (INDEX_WIDTH + 1)'(cfg.n_first) + (INDEX_WIDTH + 1)'(MEM_DEPTH));
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       state_q <= STATE_IDLE;
       scale_count_q <= '0;
       zero_addr_q <= '0;
@@ -211,7 +231,7 @@ module hmp_gram
 
   // one acknowledge per abort, also when idle
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       abort_ack_q  <= 1'b0;
       abort_seen_q <= 1'b0;
     end else begin
@@ -239,7 +259,7 @@ module hmp_gram
       .SLOTS(SLOTS)
   ) u_sched (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(leaf_rst_n[LEAF_SCHEDULE]),
       .start(stream_start && !flush),
       .accumulate(state_q == STATE_SCALE),
       .flush(flush),
@@ -271,7 +291,7 @@ module hmp_gram
       .SHIFT_WIDTH(SHIFT_WIDTH)
   ) u_basis (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(array_rst_n),
       .early_arrival(early_arrival),
       .late_arrival(late_arrival),
       .ram_word(obs_ram.rdata),
@@ -290,7 +310,7 @@ module hmp_gram
 
   // peak magnitude of the aligned range, then the prescales
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       peak_q <= '0;
       norm_shift_q <= '0;
       shift_q <= '0;
@@ -360,7 +380,7 @@ module hmp_gram
 
   // accumulators are written out over four cycles after the last row of a pass
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!control_rst_n || flush) begin
       write_active_q <= 1'b0;
       write_lane_q   <= '0;
     end else if (write_start) begin
@@ -453,13 +473,13 @@ module hmp_gram
 
   hmp_adapt_mac u_mac (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(array_rst_n),
       .mac  (array_bus)
   );
 
   // results go to every client, the valid only to the one that issued
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!array_rst_n) begin
       for (int stage = 0; stage < MAC_LATENCY; stage++) begin
         owner_q[stage] <= OWNER_NONE;
       end
@@ -485,7 +505,7 @@ module hmp_gram
   assign init_write = init_q && (cfg.phase == PHASE_IDLE) && !window_take && (window_q == WINDOW_IDLE);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       init_q <= 1'b1;
       init_index_q <= '0;
     end else if (init_write) begin
@@ -532,10 +552,10 @@ module hmp_gram
     window_error = window_error || (cfg.phase != PHASE_IDLE);
   end
 
-  assign window_take = (window_q == WINDOW_IDLE) && rst_n && (gram_win.req || coef_win.req);
+  assign window_take = (window_q == WINDOW_IDLE) && control_rst_n && (gram_win.req || coef_win.req);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       window_q <= WINDOW_IDLE;
       window_coef_q <= 1'b0;
       window_error_q <= 1'b0;

@@ -43,6 +43,7 @@ module hmp_gram_basis
   localparam logic signed [BASIS_WIDTH-1:0] BASIS_MAX = BASIS_WIDTH'((1 << (BASIS_WIDTH - 1)) - 1);
 
   typedef logic [RHO_WIDTH-1:0] rho_t;
+  typedef logic [RHO_WIDTH:0] rho_high_t;
   typedef logic signed [BASIS_WIDTH-1:0] basis_t;
   typedef logic signed [PRODUCT_WIDTH-1:0] product_t;
 
@@ -50,16 +51,20 @@ module hmp_gram_basis
   iq_t early_high_q;
   iq_t late_q;
   iq_t late_high_q;
+  iq_t late_delay_q;
   logic [SAMPLE_WIDTH-1:0] root;
   logic [RHO_WIDTH-1:0] root_scaled;
 
-  rho_t unit_q[4];
-  rho_t square_q[3];
-  rho_t cube_q[2];
+  rho_t unit_q[7];
+  rho_t square_q[5];
+  rho_t cube_q[3];
   rho_t fourth_q;
   logic [RHO_PRODUCT_WIDTH-1:0] square_full;
   logic [RHO_PRODUCT_WIDTH-1:0] cube_full;
   logic [RHO_PRODUCT_WIDTH-1:0] fourth_full;
+  rho_high_t square_high_q;
+  rho_high_t cube_high_q;
+  rho_high_t fourth_high_q;
 
   iq_t y_window[MEM_DEPTH];
   rho_t power_now[CHAIN_POWERS];
@@ -112,31 +117,49 @@ module hmp_gram_basis
 
   // normalized magnitude and its powers
   assign root_scaled = {1'b0, inject ? inject_peak : root} << norm_shift;
+
+  // Every power takes one stage for its product and the next for its rounding, so no stage
+  // holds a product and its rounding add together. The bits below the rounding bit cannot
+  // reach the rounded power, so they are not registered.
   assign square_full = unit_q[0] * unit_q[0];
-  assign cube_full = square_q[0] * unit_q[1];
-  assign fourth_full = cube_q[0] * unit_q[2];
+  assign cube_full = square_q[0] * unit_q[2];
+  assign fourth_full = cube_q[0] * unit_q[4];
+
+  logic unused_low;
+  assign unused_low = ^{
+    square_full[RHO_FRAC-2:0], cube_full[RHO_FRAC-2:0], fourth_full[RHO_FRAC-2:0]
+  };
 
   always_ff @(posedge clk) begin
     unit_q[0] <= root_scaled;
-    for (int stage = 1; stage < 4; stage++) begin
+    for (int stage = 1; stage < 7; stage++) begin
       unit_q[stage] <= unit_q[stage-1];
     end
-    square_q[0] <= rho_round(square_full);
-    square_q[1] <= square_q[0];
-    square_q[2] <= square_q[1];
-    cube_q[0] <= rho_round(cube_full);
-    cube_q[1] <= cube_q[0];
-    fourth_q <= rho_round(fourth_full);
+    square_high_q <= square_full[RHO_PRODUCT_WIDTH-1:RHO_FRAC-1];
+    square_q[0]   <= rho_round(square_high_q);
+    for (int stage = 1; stage < 5; stage++) begin
+      square_q[stage] <= square_q[stage-1];
+    end
+    cube_high_q <= cube_full[RHO_PRODUCT_WIDTH-1:RHO_FRAC-1];
+    cube_q[0]   <= rho_round(cube_high_q);
+    for (int stage = 1; stage < 3; stage++) begin
+      cube_q[stage] <= cube_q[stage-1];
+    end
+    fourth_high_q <= fourth_full[RHO_PRODUCT_WIDTH-1:RHO_FRAC-1];
+    fourth_q <= rho_round(fourth_high_q);
   end
 
   // powers of the row sample, and the sample window where entry d holds sample n - d
-  assign power_now[0] = unit_q[3];
-  assign power_now[1] = square_q[2];
-  assign power_now[2] = cube_q[1];
+  assign power_now[0] = unit_q[6];
+  assign power_now[1] = square_q[4];
+  assign power_now[2] = cube_q[2];
   assign power_now[3] = fourth_q;
 
+  // The late read keeps the parity opposite to the early reads, so the sample waits a clock to
+  // meet the powers.
   always_ff @(posedge clk) begin
-    y_window[0] <= late_q;
+    late_delay_q <= late_q;
+    y_window[0]  <= late_delay_q;
     for (int depth = 1; depth < MEM_DEPTH; depth++) begin
       y_window[depth] <= y_window[depth-1];
     end
@@ -224,8 +247,8 @@ module hmp_gram_basis
   end
 
   // the rounded power stays below 2^17 because both factors are below 2^17
-  function automatic rho_t rho_round(logic [RHO_PRODUCT_WIDTH-1:0] value);
-    return RHO_WIDTH'((value + (RHO_PRODUCT_WIDTH'(1) << (RHO_FRAC - 1))) >> RHO_FRAC);
+  function automatic rho_t rho_round(rho_high_t value);
+    return RHO_WIDTH'((value + rho_high_t'(1)) >> 1);
   endfunction
 
   function automatic basis_t basis_saturate(logic signed [ROUND_WIDTH-1:0] value);

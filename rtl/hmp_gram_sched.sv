@@ -53,19 +53,21 @@ module hmp_gram_sched
   localparam int unsigned SUB_WIDTH = 3;
   localparam int unsigned DIAG_SUBS = 7;
   localparam int unsigned BLOCK_SUBS = 4;
-  localparam int unsigned MIN_PASS_WORDS = 10;
+  // A pass must outlast the stage at which its lanes take the pass pattern, which moves on at
+  // the end of the pass's stream.
+  localparam int unsigned MIN_PASS_WORDS = 11;
   localparam int unsigned PAD_WIDTH = 4;
 
   // pipeline stages, in cycles after the sample slot
   localparam int unsigned STAGE_EARLY_ARRIVAL = RAM_READ_LATENCY;
   localparam int unsigned STAGE_PEAK = 13;
-  localparam int unsigned STAGE_LATE_READ = 13;
+  localparam int unsigned STAGE_LATE_READ = 15;
   localparam int unsigned STAGE_LATE_ARRIVAL = STAGE_LATE_READ + RAM_READ_LATENCY;
-  localparam int unsigned STAGE_SELECT = 16;
-  localparam int unsigned STAGE_CONFIG = 17;
-  localparam int unsigned STAGE_REF_READ = 17;
+  localparam int unsigned STAGE_SELECT = 19;
+  localparam int unsigned STAGE_CONFIG = 20;
+  localparam int unsigned STAGE_REF_READ = 20;
   localparam int unsigned STAGE_REF_ARRIVAL = STAGE_REF_READ + RAM_READ_LATENCY;
-  localparam int unsigned STAGE_ISSUE = 20;
+  localparam int unsigned STAGE_ISSUE = 23;
   localparam int unsigned STAGE_WRITE = STAGE_ISSUE + MAC_LATENCY;
   localparam int unsigned STAGES = STAGE_WRITE + 1;
 
@@ -438,7 +440,7 @@ module hmp_gram_sched
   assign pattern_now = pass_pattern(kind_q, sub_q);
 
   // The slot sources change one clock ahead of the lanes, because the first row of a pass
-  // takes the power of the pass's first sample, which enters a slot's delay line at stage 17.
+  // takes the power of the pass's first sample, which enters a slot's delay line at stage 20.
   always_ff @(posedge clk) begin
     if (load_scale) begin
       pair_sample_y_q <= '0;

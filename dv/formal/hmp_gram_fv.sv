@@ -74,22 +74,31 @@ module hmp_gram_fv #(
   localparam int unsigned PASSES = DIAG_SUBS * BRANCHES / 2 +
       BLOCK_SUBS * BRANCHES * (BRANCHES - 1) / 2;
   localparam int unsigned WORD_COUNT = 1 << CAP_ADDR_WIDTH;
-  localparam int unsigned MIN_PASS_WORDS = 10;
+  localparam int unsigned MIN_PASS_WORDS = 11;
   localparam int unsigned PASS_CYCLES = 2 * (WORD_COUNT + 1);
   localparam int unsigned PEAK_CYCLES = 2 * (WORD_COUNT + MIN_PASS_WORDS);
-  localparam int unsigned STAGES = 21 + MAC_LATENCY;
+  localparam int unsigned STAGES = 24 + MAC_LATENCY;
   localparam int unsigned PEAK_DRAIN = STAGES - 3;
   localparam int unsigned ACCUM_DRAIN = PEAK_DRAIN + MAC_LANES - 1;
-  localparam int unsigned SCALE_CYCLES = 8;
+  localparam int unsigned SCALE_CYCLES = 10;
   localparam int unsigned ACCUM_FIRST = 1 + PEAK_CYCLES + PEAK_DRAIN + 1 + SCALE_CYCLES;
   localparam int unsigned GRAM_CYCLES = ACCUM_FIRST + PASSES * PASS_CYCLES + ACCUM_DRAIN + 2;
+
+  // The unit leaves reset one cycle after rst_n rises, from its reset leaves, so its
+  // environment and checks follow that reset. The start value keeps a first reset from
+  // counting before the leaves have taken it.
+  logic unit_rst_n = 1'b1;
+
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
 
   hmp_phase_fv_chk #(
       .USES(4),
       .ANSWER_LIMIT(GRAM_CYCLES)
   ) u_phase_chk (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .phase(phase),
       .idle (u_gram.state_q == 3'd0),
       .uses ({u_gram.issue, own_ram_write, ref_ram.enable, obs_ram.enable})
@@ -181,7 +190,7 @@ module hmp_gram_fv #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !drain_wait) begin
+    if (!unit_rst_n || !drain_wait) begin
       stall_q <= '0;
     end else begin
       stall_q <= stall_q + 1'b1;

@@ -11,6 +11,16 @@ module hmp_adapt_mac_chk
 
   logic [MAC_LATENCY-1:0] issued_q;
 
+  // The array's reset is a leaf register, which holds no known value before the first edge
+  // in reset, so the checks start once a reset has been seen.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issued_q <= '0;
@@ -21,11 +31,11 @@ module hmp_adapt_mac_chk
 
   // a result appears exactly MAC_LATENCY cycles after its issue, and only then
   valid_after_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_valid == issued_q[MAC_LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) acc_valid == issued_q[MAC_LATENCY-1]);
 
   // accumulators hold between results
   acc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !acc_valid && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !acc_valid && !$past(
       !rst_n
   ) |-> $stable(
       acc_re

@@ -47,8 +47,8 @@ module hmp_gram_chk
   localparam int unsigned BRANCHES = 2 * MEM_DEPTH;
   localparam int unsigned PASSES = 7 * BRANCHES / 2 + 4 * BRANCHES * (BRANCHES - 1) / 2;
   localparam int unsigned WORD_COUNT = 1 << CAP_ADDR_WIDTH;
-  localparam int unsigned GRAM_CYCLES = 2 * (WORD_COUNT + 10) + PASSES * 2 * (WORD_COUNT + 1) +
-      51 + 2 * MAC_LATENCY;
+  localparam int unsigned GRAM_CYCLES = 2 * (WORD_COUNT + 11) + PASSES * 2 * (WORD_COUNT + 1) +
+      59 + 2 * MAC_LATENCY;
 
   logic active_q;
   logic [7:0] abort_wait_q;
@@ -102,7 +102,7 @@ module hmp_gram_chk
   abort_ack_requested :
   assert property (@(posedge clk) disable iff (!rst_n) abort_ack |-> abort);
   abort_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_wait_q <= 8'(ABORT_LIMIT));
+  assert property (@(posedge clk) disable iff (!rst_n) abort_wait_q < 8'(ABORT_LIMIT));
   idle_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
       abort_ack && active_q |=> !issue && !obs_enable && !ref_enable && !accumulation_write);

@@ -39,7 +39,8 @@ constexpr int kMacWidth = 18;
 constexpr int kAccWidth = 48;
 constexpr int kMacLatency = 4;
 constexpr int kWindowLimit = 8;
-constexpr int kAbortLimit = 64;
+// the latest abort acknowledge, 63 cycles after the cycle in which the abort rises
+constexpr int kAbortLimit = 63;
 constexpr int kBasisMax = 131071;
 constexpr uint64_t kDefaultBudget = 600000;
 
