@@ -643,6 +643,13 @@ Abort. An abort clears the RAM and array requests and every pending write on
 the clock it is seen and answers in the next clock, so no RAM or array access
 follows the acknowledge.
 
+Reset. The unit's resets come from ``u_reset_leaves``, one leaf each for the
+pass control, the search, the fit with its divider and the Farrow taps, so the
+unit leaves reset one cycle after its ``rst_n`` rises. The output positions of
+the filter and apply passes (the pending word, the apply word and the output
+sample) carry no reset, because the taps and gain steps set them before their
+passes read them.
+
 Accumulation and the arithmetic array
 -------------------------------------
 

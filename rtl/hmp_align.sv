@@ -42,6 +42,11 @@ module hmp_align
   localparam int unsigned SEARCH_REF_FIRST = ALIGN_MAX_LAG / 2 - MAC_LANES;
   localparam int unsigned FILTER_READS = WORDS + TAP_PAIRS;
   localparam int unsigned HORNER_UPDATE = MAC_LATENCY + 1;
+  localparam int unsigned LEAF_CONTROL = 0;
+  localparam int unsigned LEAF_SEARCH = 1;
+  localparam int unsigned LEAF_FIT = 2;
+  localparam int unsigned LEAF_FARROW = 3;
+  localparam int unsigned LEAVES = 4;
   localparam int unsigned TAP_ROUND = HORNER_UPDATE + FARROW_TAPS + 1;
   localparam int unsigned PIPE_DEPTH = RAM_READ_LATENCY + 1;
 
@@ -73,6 +78,10 @@ module hmp_align
     STATE_GAIN,
     STATE_APPLY
   } state_e;
+
+  // reset tree
+  logic [LEAVES-1:0] leaf_rst_n;
+  logic control_rst_n;
 
   state_e state;
   logic [STEP_WIDTH-1:0] step;
@@ -193,13 +202,23 @@ module hmp_align
   logic quiet;
   logic abort_now;
 
+  hmp_reset_leaves #(
+      .LEAVES(LEAVES)
+  ) u_reset_leaves (
+      .clk(clk),
+      .rst_n(rst_n),
+      .leaf_rst_n(leaf_rst_n)
+  );
+
+  assign control_rst_n = leaf_rst_n[LEAF_CONTROL];
+
   assign abort_now = phase.abort & ~acked;
   assign quiet = ~(|obs_slot_pipe) & ~(|ref_slot_pipe) & ~(|issue_pipe) & ~mac.enable &
       ~hold_valid & ~shifted & ~ref_ready & ~pending;
 
   // phase control
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       state <= STATE_IDLE;
       step <= '0;
       pass <= '0;
@@ -372,7 +391,7 @@ module hmp_align
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || abort_now) begin
+    if (!control_rst_n || abort_now) begin
       obs_ram.enable <= 1'b0;
       obs_ram.write  <= 1'b0;
       obs_ram.addr   <= '0;
@@ -406,7 +425,7 @@ module hmp_align
       .WINDOW_ENVS(WINDOW_ENVS)
   ) u_search (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(leaf_rst_n[LEAF_SEARCH]),
       .searching(state == STATE_SEARCH),
       .scanning(state == STATE_SCAN),
       .pass(pass),
@@ -428,7 +447,7 @@ module hmp_align
   assign cfg.align_delay = delay;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || abort_now) begin
+    if (!control_rst_n || abort_now) begin
       ref_ready <= 1'b0;
     end else begin
       ref_ready <= ref_arrive && state == STATE_SEARCH;
@@ -452,7 +471,7 @@ module hmp_align
       .GAIN_IM_LOAD(GAIN_IM_LOAD)
   ) u_fit (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(leaf_rst_n[LEAF_FIT]),
       .fitting(state == STATE_FIT),
       .tapping(state == STATE_TAPS),
       .gaining(state == STATE_GAIN),
@@ -484,7 +503,7 @@ module hmp_align
       .TAP_CENTRE(TAP_CENTRE)
   ) u_farrow (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(leaf_rst_n[LEAF_FARROW]),
       .flush(abort_now),
       .fitting(state == STATE_FIT),
       .tapping(state == STATE_TAPS),
@@ -514,7 +533,7 @@ module hmp_align
 
   // array operations
   always_ff @(posedge clk) begin
-    if (!rst_n || abort_now) begin
+    if (!control_rst_n || abort_now) begin
       mac.enable <= 1'b0;
       mac.op <= MAC_MUL;
       mac.clear <= '0;
@@ -636,7 +655,7 @@ module hmp_align
 
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       read_word <= '0;
     end else if (state == STATE_TAPS) begin
       read_word <= first_word;
@@ -690,7 +709,7 @@ module hmp_align
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || abort_now) begin
+    if (!control_rst_n || abort_now) begin
       pending <= 1'b0;
     end else if (pair_ready) begin
       pending <= !write_now;
@@ -706,26 +725,21 @@ module hmp_align
     end
   end
 
+  // output positions, set by the taps and gain steps before their passes read them
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pending_word <= '0;
-      out_sample   <= '0;
-      apply_word   <= '0;
-    end else begin
-      if (pair_ready) begin
-        pending_word <= pair_word;
-      end
-      if (state == STATE_GAIN) begin
-        apply_word <= '0;
-      end else if (state == STATE_APPLY && result_valid) begin
-        apply_word <= apply_word + 1'b1;
-      end
-      if (state == STATE_TAPS) begin
-        out_sample <= descending ? position_t'(CAPTURE_LEN - 1) + position_t'(phase_skip) :
-            -position_t'(phase_skip);
-      end else if (state == STATE_FILTER && result_valid) begin
-        out_sample <= descending ? out_sample - 1'b1 : out_sample + 1'b1;
-      end
+    if (pair_ready) begin
+      pending_word <= pair_word;
+    end
+    if (state == STATE_GAIN) begin
+      apply_word <= '0;
+    end else if (state == STATE_APPLY && result_valid) begin
+      apply_word <= apply_word + 1'b1;
+    end
+    if (state == STATE_TAPS) begin
+      out_sample <= descending ? position_t'(CAPTURE_LEN - 1) + position_t'(phase_skip) :
+          -position_t'(phase_skip);
+    end else if (state == STATE_FILTER && result_valid) begin
+      out_sample <= descending ? out_sample - 1'b1 : out_sample + 1'b1;
     end
   end
 

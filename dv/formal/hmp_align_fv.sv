@@ -49,13 +49,22 @@ module hmp_align_fv #(
   localparam int unsigned APPLY_FIRST = GAIN_FIRST + GAIN_END + 1 + 2 * DIVIDE_WAIT;
   localparam int unsigned ALIGN_CYCLES = APPLY_FIRST + 2 * WORDS + QUIET_WAIT + 1;
 
+  // The unit leaves reset one cycle after rst_n rises, from its reset leaves, so its
+  // environment and checks follow that reset. The start value keeps a first reset from
+  // counting before the leaves have taken it.
+  logic unit_rst_n = 1'b1;
+
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
   // handshake, and the array and RAM used only while started
   hmp_phase_fv_chk #(
       .USES(3),
       .ANSWER_LIMIT(ALIGN_CYCLES)
   ) u_phase_chk (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .phase(phase),
       .idle (u_align.state == 4'd0),
       .uses ({mac.enable, ref_ram.enable, obs_ram.enable})
@@ -84,7 +93,7 @@ module hmp_align_fv #(
 
   // cycles already spent at the present wait
   always_ff @(posedge clk) begin
-    if (!rst_n || !(divide_wait || quiet_wait)) begin
+    if (!unit_rst_n || !(divide_wait || quiet_wait)) begin
       stall_q <= '0;
     end else begin
       stall_q <= stall_q + 1'b1;

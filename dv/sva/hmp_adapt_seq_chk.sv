@@ -86,7 +86,7 @@ module hmp_adapt_seq_chk (
     assert property (@(posedge clk) disable iff (!rst_n) abort[unit] && !abort_ack[unit] |=> abort[unit]);
     assert property (@(posedge clk) disable iff (!rst_n) abort_ack[unit] |-> abort[unit]);
     assert property (@(posedge clk) disable iff (!rst_n) abort_ack[unit] |=> !abort[unit]);
-    assert property (@(posedge clk) disable iff (!rst_n) abort_wait[unit] <= 7'(ABORT_LIMIT));
+    assert property (@(posedge clk) disable iff (!rst_n) abort_wait[unit] < 7'(ABORT_LIMIT));
     assert property (@(posedge clk) disable iff (!rst_n) !(start[unit] && abort[unit]));
 
     // a running unit owns its resources under its own phase

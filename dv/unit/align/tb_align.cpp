@@ -37,7 +37,8 @@ constexpr int kReadLatency = 2;
 constexpr int kMaxLag = 64;
 constexpr int kPhaseAlign = 3;
 constexpr int kRejectAlignRange = 4;
-constexpr int kAbortLimit = 64;
+// the latest abort acknowledge, 63 cycles after the cycle in which the abort rises
+constexpr int kAbortLimit = 63;
 
 // the specification's alignment budget for the default capture, scaled with the capture length
 constexpr uint64_t kCycleBudget = 60000ull * kLen / 4096;
@@ -491,7 +492,7 @@ struct Bench : tb::BenchBase<Vtb_align> {
     }
     if (ack) {
       expect(aborting, "abort acknowledge without an abort");
-      expect(cycle - abort_cycle <= kAbortLimit, "abort acknowledge later than 64 cycles");
+      expect(cycle - abort_cycle <= kAbortLimit, "abort acknowledge more than 63 cycles after the abort");
       saw_ack = true;
       aborting = false;
       running = false;
@@ -513,6 +514,8 @@ struct Bench : tb::BenchBase<Vtb_align> {
     }
     top->rst_n = 1;
     top->eval();
+    // the unit leaves reset one cycle after its rst_n rises
+    clock();
   }
 
   void run(uint64_t cycles) {
