@@ -493,10 +493,10 @@ Observation and sequencer
 ``hmp_obs`` holds the capture RAMs, the observation front end and the
 adaptation sequencer (``hmp_adapt_seq``). The capture is controlled at port
 timing: a span counter runs from the first reference pair, the reference pair
-of a cycle is written into its RAM in the same cycle, and the observation pair
-enters a three-stage pipeline. The first stage registers the raw pair, the
-second subtracts the rounded DC estimate and saturates, and the third writes
-the RAM and forms ``I^2 + Q^2`` of both lanes from folded squares of the
+of a cycle is registered beside its RAM and written in the next cycle, and the
+observation pair enters a three-stage pipeline. The first stage registers the
+raw pair, the second subtracts the rounded DC estimate and saturates, and the
+third registers the RAM write beside the macro and forms ``I^2 + Q^2`` of both lanes from folded squares of the
 13-bit magnitudes. The fourth stage adds both powers into a sum of
 ``27 + log2(CAPTURE_LEN)`` bits (39 at the default length) and keeps the peak.
 The saturation count has ``log2(CAPTURE_LEN) + 1`` bits, enough for a capture
@@ -530,16 +530,24 @@ A discarded capture, an abort and a guard trip flush the take flags of the
 pipeline in the cycle they are seen, so no sample of a dead capture reaches
 the statistics of the next one.
 
-The RAM ports are multiplexed by ``cfg.phase``: the capture in CAPTURE, the
+The RAM ports are multiplexed by phase: the capture in CAPTURE, the
 alignment in ALIGN, the accumulation in ACCUM and the capture window in IDLE,
-SOLVE, BUILD and SWAP. Both macro outputs are registered once and broadcast to
-every port, so read data follows a read by two cycles for every owner. The
+SOLVE, BUILD and SWAP. Each macro has its own source register (``hmp_keep_reg``),
+decoded from the sequencer's next phase, so it changes on the same clock as
+``cfg.phase``. The capture writes (enable, address and data) are registered
+beside the macros as well, so the macro pins see registers and the source
+multiplexer only, and no phase decode reaches them. A capture write therefore
+reaches its RAM one clock after it is decided. A write that would land after
+its capture phase has ended, by an abort, a discard or a reject, is dropped,
+because that capture is void. Both macro outputs are registered once and
+broadcast to every port, so read data follows a read by two cycles for every
+owner. The
 window issues one read, answers two cycles later with the selected half word
 and refuses a write or a request outside its phases in the next cycle.
 
 The sequencer is one state machine (idle, init, wait, capture, unit phase,
-swap, abort) with a separate phase register for ADAPT_STATUS.PHASE and the RAM
-multiplexers. A command that arrives while ``hmp_gram`` still sets the
+swap, abort) with a separate phase register for ADAPT_STATUS.PHASE. Its next
+value is also an output, from which the RAM source registers are decoded. A command that arrives while ``hmp_gram`` still sets the
 coefficient vectors after reset waits in init with the phase idle, because
 ``hmp_gram`` writes the vectors only in the idle phase. Start, abort and grant are registered outputs. In a unit phase
 an abort or a guard trip raises the unit's abort, and the state then waits
@@ -558,6 +566,12 @@ registers run on gated clocks (open in reset), which replaces an enable
 multiplexer per flop. The guard's unity status, a compare on the guard gain,
 is registered in the sequencer before it reaches the settle counter and the
 state, so the wait sees it one cycle late.
+
+The unit's resets come from ``u_reset_leaves``, one leaf for the capture,
+statistics and window logic and one for the sequencer, so the unit leaves
+reset one cycle after its ``rst_n`` rises. Every register that had a reset
+keeps it, because each is control state or a statistic that can be read at any
+time.
 
 Alignment
 ---------
@@ -601,6 +615,12 @@ total                                                        44,486
 
 The total is the same for every capture of a length. ``make unit-align``
 measures 44,486 cycles at 4,096 samples and 10,694 cycles for 1,024 samples.
+
+The divider holds its partial remainder already shifted for the next step, and
+a dividend load stores the dividend unshifted, so the first step compares
+without a shift and no first-step flag sits in front of the 49-bit subtractor.
+A division must start with or after its dividend load, as every fit and gain
+step does.
 
 The shared adder takes its operation from a register that is decoded from the
 pass step one clock ahead, so the step counter drives only that register and
@@ -649,6 +669,13 @@ Abort. An abort clears the RAM and array requests and every pending write on
 the clock it is seen and answers in the next clock, so no RAM or array access
 follows the acknowledge.
 
+Reset. The unit's resets come from ``u_reset_leaves``, one leaf each for the
+pass control, the search, the fit with its divider and the Farrow taps, so the
+unit leaves reset one cycle after its ``rst_n`` rises. The output positions of
+the filter and apply passes (the pending word, the apply word and the output
+sample) carry no reset, because the taps and gain steps set them before their
+passes read them.
+
 Accumulation and the arithmetic array
 -------------------------------------
 
@@ -659,7 +686,9 @@ complex lanes of four 18 by 18 multipliers and runs four stages
 of them, the four products, their two 37-bit sums, and the 48-bit
 accumulators. The products are registered before the sums because a product
 and its sum in one clock missed the clock by 3.1 ns after placement
-(``make timing``).
+(``make timing``). Every lane takes its own registered copy of the two negate
+flags of the sum stage (``hmp_keep_reg``), because one flag register that drove
+the sums of all four lanes missed the clock by 3.00 ns after placement.
 The accumulators hold between issues on a clock gated by the issue, so they
 need no enable multiplexer. The operands come from
 the unit whose phase runs (``cfg.phase``), and the owner code travels with the
@@ -676,15 +705,21 @@ step                 cycle   contents
 early read           0       observation word, every other clock
 magnitude            3-13    ``hmp_magnitude`` on the early sample
 normalization        14      ``u = r 2^(17 - L)``
-powers               15-17   ``rho_2``, ``rho_3``, ``rho_4``, one product each
-late read            13      the same word again, for ``y'``
-windows              17      ``y'`` of M samples, the powers of the row sample
-slot operands        18      window sample of each pair, power of each slot
-slot products        19      ``y' rho_k`` and the shift ``t_k`` of each slot
-basis                20      rounding by ``t_k`` and saturation
-reference read       17      ``v`` for the cross-vector lanes
-issue                20      array operands, result visible at 24
+powers               15-20   ``rho_2``, ``rho_3``, ``rho_4``, a product and its
+                             rounding in two stages each
+late read            15      the same word again, for ``y'``, one clock in a delay
+windows              20      ``y'`` of M samples, the powers of the row sample
+slot operands        21      window sample of each pair, power of each slot
+slot products        22      ``y' rho_k`` and the shift ``t_k`` of each slot
+basis                23      rounding by ``t_k`` and saturation
+reference read       20      ``v`` for the cross-vector lanes
+issue                23      array operands, result visible at 27
 ===================  ======  ====================================================
+
+Each power takes a product stage and a rounding stage, so no stage of the basis
+holds more than one product of about 18 by 18 bits or a short add. Only the 18
+bits of a power product from its rounding bit upwards are registered, because
+the bits below cannot reach the rounded power.
 
 The early and late reads of a word fall on clocks of opposite parity, so one
 single-port RAM serves both and no sample is carried through the magnitude
@@ -696,7 +731,7 @@ power. The power of the row sample enters the slot's delay line at the depth
 of its sample, and the end of the line is the registered operand. No
 multiplexer sits between a register and a slot product, because a window
 multiplexer and an 18 by 18 product do not fit one clock after placement. The
-slot sources of a pass are loaded at stage 16, one clock ahead of the lanes,
+slot sources of a pass are loaded at stage 19, one clock ahead of the lanes,
 so that the power of the pass's first sample already enters with them. The
 lanes then take ``conj`` of a row slot times a column slot or the reference,
 with ``MAC_MUL_CONJ``. The five worst paths of ``make unit-timing UNIT=u_gram``
@@ -726,8 +761,14 @@ starts ``p N - p (p - 1) / 2 - p``, so no address is a product of signals.
 Because the window only ever holds samples of the current pass once rows
 issue, passes follow each other without draining the pipeline.
 
+The unit's resets come from ``u_reset_leaves``, one leaf for the phase
+control, prescales and windows, one for the scheduler and one for the array
+and the basis, so the unit leaves reset one cycle after its ``rst_n`` rises.
+Every register that had a reset keeps it, because each is control state or,
+like the prescales and the peak, can be read at any time.
+
 Before the passes, one pass streams the range through the magnitude alone to
-find ``R``. For eight clocks ``R`` is then forced into the normalization and
+find ``R``. For ten clocks ``R`` is then forced into the normalization and
 ``R + 1`` into the slot samples, so the slot products give
 ``(R + 1) rho_k(R)`` and with them ``E_k`` and ``t_k``. With no valid row the
 accumulation writes zero to words 0 to 559 instead.
@@ -735,8 +776,8 @@ accumulation writes zero to words 0 to 559 instead.
 =============================  =========  ===============
 build                          cycles     over the minimum
 =============================  =========  ===============
-M = 4, 4,096 samples           577,877    0.9 %
-M = 2, 1,024 samples           40,073     3.2 %
+M = 4, 4,096 samples           577,885    0.9 %
+M = 2, 1,024 samples           40,081     3.2 %
 =============================  =========  ===============
 
 The minimum is the number of entries times the valid rows over four, 572,880
