@@ -2,8 +2,8 @@ Hampstead-DFE design
 ====================
 
 Hampstead-DFE is a single-clock transmit front end. Every register runs on
-``clk`` at 76.8 MHz and is reset synchronously by the reset register of its
-unit. The transmit path is a fixed-latency stream without backpressure: two
+``clk`` at 76.8 MHz and is reset synchronously by one of the reset leaves of
+its unit. The transmit path is a fixed-latency stream without backpressure: two
 carriers enter at 30.72 Msample/s, are filtered, mixed, scaled and summed,
 then interpolated by five to 153.6 Msample/s and carried two samples per clock
 through two CFR stages, the predistorter and the guard to the DAC port. The
@@ -100,7 +100,23 @@ so only the pre-add of the filtered sample sits in the stage of a product.
 Two gain multipliers are shared by the carriers.
 Frequency words, phases and gains are clocked through gates that open when
 they change and in reset. New enables and frequency words apply at the
-marked slot, and new gains when the marker reaches the gain stage.
+marked slot, and new gains when the marker reaches the gain stage. The gain
+of each product is selected from the tag one stage ahead and registered, so
+the tag decode and the carrier select no longer sit in front of the gain
+multipliers (the path failed by 0.40 ns after placement). The new gain is
+then read from the committed value one clock before the marked sample reaches
+the products, which gives the same result because the register file refuses
+writes to committed registers from the arming of a commit until COMMIT_DONE.
+The carrier checker asserts that the committed gains hold in that clock.
+
+The unit has one reset leaf for its control state, the phases, the gains and
+the output (about 230 loads), and one for each section of 16 delay-line samples (512 reset loads),
+six sections with two carriers and three with one. The delay lines keep their
+reset. The filter reads every tap from the first slot after reset and the
+specification counts carrier samples before reset as zero, so the line must
+read zero, and a reset costs no area in this library where a valid mask per
+tap would. ``tready`` is gated by the control leaf, so it is low in every
+cycle of the unit's reset.
 
 Areas from ``make unit-area UNIT=u_carrier`` (typical-corner library, no
 buffers, so they compare with each other and not with ``make synth``), after
@@ -166,6 +182,10 @@ history flops. Each half of the rate buffer holds its samples for five
 clocks, and its I and Q fields are written through clock gates of their own.
 A ten-entry rate buffer emits one pair per clock. After priming its occupancy
 repeats the pattern 5, 3, 6, 4, 2, which a bound assertion checks.
+
+One reset leaf serves the unit's 444 reset loads, most of them the input
+history, which keeps its reset because the specification counts composite
+samples before reset as zero.
 
 The elaborated netlist held 6,597 adder result bits in ``hmp_interp`` outside
 the constant products and 5,046 inside them. Of the 6,597, 4,510 were
@@ -399,9 +419,11 @@ Guard
 
 The guard measures the power of each pair six clocks ahead of its gain stage,
 so a trip decided on a pair changes the gain from the next pair on. The four
-squares of a pair are taken from the first stage register and registered as
-two sample powers, and the pair power and the peak comparisons follow in the
-next clock, so no clock holds a square and a further add. Each square
+squares of a pair are taken from the first stage register and registered one
+per component. The sample powers, the pair power and the peak comparisons
+follow in the next clock, so no clock holds a square and a further add (the
+sum of the two squares in the square stage failed by 0.95 ns after
+placement). Each square
 is taken of the ones' complement of a negative component with ``2c + 1`` added
 as a row, as in the index unit, so no negation carry chain precedes the
 squares. The window sum is split into a 32-bit and a 20-bit part with a
@@ -413,7 +435,11 @@ of the sum is registered.
 A RELEASE marks the pairs that are already between the guard input and the
 gain stage. They keep ramping down, and the last of them sets the gain of the
 first new pair one step above its own, so the ramp turns without a step.
-``pa_mute`` is set only while tripped. The gain is split at bit 8, and each
+``pa_mute`` is set only while tripped. GUARD_STATUS.RAMPING and UNITY are
+registered from the next gain and trip state, so they read exactly as if
+decoded from the current ones while the register file reads a register
+instead of the gain comparisons (that read path failed by 0.75 ns after
+placement). The gain is split at bit 8, and each
 component is registered as two partial products: the sample times the upper 7
 gain bits with the rounding constant 2^5 added (22 bits), and the sample times
 the lower 8 gain bits shifted right by 8 (16 bits). The dropped low bits never
@@ -425,6 +451,14 @@ unchanged. Because the gain never exceeds unity, the 22-bit sum cannot
 overflow, the rounded product lies within the magnitude of the input, and only
 -32768 needs the symmetric clamp. The result equals ``floor((z g + 2^13) /
 2^14)`` for every 16-bit sample and every gain from 0 to 16384.
+
+The guard has three reset leaves: one for the stream, the measurement, the
+trip state, the gain, the output and the event counters (about 340 loads),
+one for the histogram control and bins 0 to 15, and one for bins 16 to 31
+(about 450 and 384 loads). The stage data, the squares and the partial
+products carry no reset, because nothing reads them before the valid that
+follows them. The DAC port and ``pa_mute`` are gated by the stream leaf, so
+they hold their reset values in every cycle of the unit's reset.
 
 The histogram has 32 bins of 24 bits and counts both lanes of a pair in one
 clock. Its source multiplexer and the component magnitudes take one clock, the
@@ -977,6 +1011,14 @@ multiplexer, the refusals and the interrupt events, and connects the unit
 interfaces. The split changes no register, wait state or cycle at a port,
 and ``make unit-area UNIT=u_regs`` gives 74,596 µm² (828 flops) after it.
 
+The register file has three reset leaves: one for ``hmp_regs_apb``, the
+decode-level registers and ``hmp_regs_guard``, one for ``hmp_regs_commit`` and
+``hmp_regs_status``, and one for ``hmp_regs_adapt``. ``pready``, ``prdata`` and
+``irq`` are gated by their own sub-block's leaf, so they hold their reset
+values in every cycle of the unit's reset. The guard status read takes the
+registered RAMPING and UNITY flags of the guard, so the read path from the
+guard is one register and the and-or of the read multiplexer.
+
 The adaptation registers, the restart counter, CAPTURE_TS and the coefficient,
 capture and Gram windows sit in ``hmp_regs_adapt``, which decodes the offsets
 that ``hmp_regs`` does not map and returns its read data, refusals and window
@@ -1318,17 +1360,22 @@ capture
 =========================================================  ===========  ====================
 
 The reset and the APB inputs no longer reach the units. ``rst_n`` passes the
-two-stage synchronizer ``hmp_reset_sync`` in ``hmp_top``, whose last stage
-drives one reset register per unit (12 in all). The units' reset nets are the
-only nets with tens of thousands of loads, and each starts at its own register
-that placement puts beside its unit, so no path runs from the ``rst_n`` port
-to more than one flop. The synchronizer stages and the tree registers are
-library flops instantiated in the wrapper, because synthesis merges equivalent
+two-stage synchronizer ``hmp_reset_sync`` in ``hmp_top``, whose output goes to
+the reset input of every unit. Each unit registers it in one
+``hmp_reset_leaves`` (``u_reset_leaves``) at its top, with one leaf per
+sub-block, generator, lane group or pipeline section of roughly 300 to 800
+reset loads, and every register of the unit takes its reset from one of those
+leaves. The synchronized net therefore drives one flop per leaf, and a leaf
+drives only loads that sit together. With one leaf per unit, a leaf reached
+its loads through about 10 ns of buffers after placement (-2.29 ns into the
+carrier's delay line). The synchronizer stages and the leaves are library
+flops instantiated in their wrappers, because synthesis merges equivalent
 behavioural flops into one. Before placement, ``make synth`` cuts the paths
-from the tree registers, whose nets are not yet buffered. The APB inputs reach
+from the reset tree, whose nets are not yet buffered. The APB inputs reach
 only the request register with its read selects and, for ``psel``, its clock
 gate and the state register. Every output port comes from a register through
-at most the gate that holds it at its reset value during reset. The
+at most the gate, driven by a leaf of the unit behind the port, that holds it
+at its reset value during reset. The
 constraints give each port a minimum and a maximum delay of 0.2 ns and 30 % of
 the period.
 

@@ -78,10 +78,12 @@ every observation sample 14-bit I and Q, I in the low half.
 Reset
 -----
 
-``rst_n`` passes a two-stage synchronizer and then one register per unit, so
-every unit enters and leaves reset on the same cycle, three cycles after the
-port. The block is in reset in cycle *c* when ``rst_n`` is sampled low in cycle
-``c - 3``. When ``rst_n`` is sampled low in cycle *k* and high in cycle
+``rst_n`` passes a two-stage synchronizer, whose output is the reset input of
+every unit. Each unit registers that input once more in its own reset leaves
+and resets every register from them, so a unit enters and leaves reset one
+cycle after its reset input, and every unit enters and leaves reset on the
+same cycle, three cycles after the port. The block is in reset in cycle *c*
+when ``rst_n`` is sampled low in cycle ``c - 3``. When ``rst_n`` is sampled low in cycle *k* and high in cycle
 ``k + 1``, cycle ``k + 4`` is cycle 0, so the block leaves reset three cycles
 after ``rst_n`` is first sampled high. One cycle with ``rst_n`` sampled low is
 enough for a complete reset.

@@ -27,7 +27,10 @@ exits nonzero on any failed check or assertion.
 The checkers are bound modules in ``dv/sva`` with concurrent assertions on
 the handshakes, the rate buffer, the commit marker, one bank per clock, the
 generator allocation and the pulse-table writes. They are compiled into every
-simulation.
+simulation. The top-level checker asserts that every unit's reset input is
+``rst_n`` two cycles late and that every reset leaf of the carrier unit, the
+interpolator, the guard and the register file is ``rst_n`` three cycles late.
+A checker bound to a unit takes its reset from a leaf of that unit.
 
 ``dv/model`` also holds the signal models: a 64-QAM OFDM source, the CFR
 pulse routine, a generalized memory polynomial PA with compression and AM/PM
@@ -62,6 +65,13 @@ rules give. The observation testbench runs the sequencer with stand-in phase
 units, so it can place the phase answers, aborts and transmit edges on exact
 cycles, and ``tb_regs_adapt`` connects the register file to a stand-in of the
 adaptation units.
+
+A unit leaves reset one cycle after its reset input rises, because it
+registers that input in its own leaves. The guard and register file
+testbenches therefore count a cycle as reset from the cycle after ``rst_n``
+is driven low until the cycle after it is driven high, and expect the reset
+values at the ports only then. With random initial state the first clock is
+not checked, because the leaves hold no driven value before it.
 
 ==================  ==========================================================
 testbench           tests
@@ -809,7 +819,8 @@ hmp_cfr_peak   One start per clock to the lowest free generator, never within 12
                clipped and counted. Proved at NUM_CPG 2, 4 and 8.
 hmp_guard      The gain falls only on the ramp to mute, and ``pa_mute`` is         k-induction, 8      8 s
                asserted only at zero gain while tripped, with zero DAC words, or
-               in reset.
+               in reset. The registered RAMPING and UNITY flags equal their
+               decode from the gain and the trip state.
 =============  ==================================================================  ==================  =======
 
 The times are those of one ``make formal FORMAL_JOBS=2`` run, which took 2

@@ -22,11 +22,20 @@ module hmp_carrier
   localparam int unsigned GAIN_PRODUCT_WIDTH = 2 * SAMPLE_WIDTH;
   localparam int unsigned GAIN_SUM_WIDTH = GAIN_PRODUCT_WIDTH + 1;
 
+  // reset leaves, one for the control state and one per section of the delay line
+  localparam int unsigned LINE_LENGTH = (NUM_CARRIERS > 1) ? 2 * CHAN_TAPS - 1 : CHAN_TAPS;
+  localparam int unsigned LINE_SECTION = 16;
+  localparam int unsigned LINE_SECTIONS = (LINE_LENGTH + LINE_SECTION - 1) / LINE_SECTION;
+  localparam int unsigned LEAF_CONTROL = 0;
+  localparam int unsigned LEAF_LINE = 1;
+  localparam int unsigned RESET_LEAVES = LEAF_LINE + LINE_SECTIONS;
+
   // pipeline stages, counted in cycles after the filter engine reads a carrier;
   // the filter holds group, tree and result registers
   localparam int unsigned FIR_STAGE = 3;
   localparam int unsigned MIX_STAGE = FIR_STAGE;
   localparam int unsigned GAIN_STAGE = MIX_STAGE + 2;
+  localparam int unsigned SELECT_STAGE = GAIN_STAGE - 1;
   localparam int unsigned ACC_STAGE = GAIN_STAGE + 1;
   localparam int unsigned SUM_STAGE = ACC_STAGE + 1;
 
@@ -35,6 +44,10 @@ module hmp_carrier
     logic carrier;
     logic mark;
   } tag_t;
+
+  logic [RESET_LEAVES-1:0] leaf_rst_n;
+  logic control_rst_n;
+  logic [LINE_SECTIONS-1:0] line_rst_n;
 
   logic [CADENCE_WIDTH-1:0] cadence;
   logic [CADENCE_WIDTH-1:0] cadence_next;
@@ -75,17 +88,28 @@ module hmp_carrier
   logic signed [MIX_SUM_WIDTH-1:0] mix_q;
   iq_t mixed;
 
-  tag_t gain_tag;
+  tag_t select_tag;
   logic acc_carrier;
   tag_t sum_tag;
   logic signed [NUM_CARRIERS-1:0][SAMPLE_WIDTH-1:0] gain;
   logic signed [NUM_CARRIERS-1:0][SAMPLE_WIDTH-1:0] gain_now;
-  sample_t gain_selected;
-  logic gain_zero;
+  sample_t gain_selected_q;
+  logic gain_zero_q;
   logic signed [GAIN_PRODUCT_WIDTH-1:0] weighted_i;
   logic signed [GAIN_PRODUCT_WIDTH-1:0] weighted_q;
   logic signed [GAIN_SUM_WIDTH-1:0] acc_i;
   logic signed [GAIN_SUM_WIDTH-1:0] acc_q;
+
+  hmp_reset_leaves #(
+      .LEAVES(RESET_LEAVES)
+  ) u_reset_leaves (
+      .clk(clk),
+      .rst_n(rst_n),
+      .leaf_rst_n(leaf_rst_n)
+  );
+
+  assign control_rst_n = leaf_rst_n[LEAF_CONTROL];
+  assign line_rst_n = leaf_rst_n[LEAF_LINE+:LINE_SECTIONS];
 
   // cadence
   assign cadence_next = (cadence == CADENCE_WIDTH'(CADENCE - 1)) ? '0 : cadence + 1'b1;
@@ -93,7 +117,7 @@ module hmp_carrier
   assign slot_next = (cadence_next == CADENCE_WIDTH'(0)) || (cadence_next == CADENCE_WIDTH'(2));
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       cadence <= '0;
     end else begin
       cadence <= cadence_next;
@@ -105,7 +129,7 @@ module hmp_carrier
   assign enable_next = mark_next ? cfg.enable : enable;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       commit_pending <= 1'b0;
       mark_slot <= 1'b0;
       slot_mark <= 1'b0;
@@ -126,18 +150,18 @@ module hmp_carrier
   // through gates that also open in reset.
   hmp_clock_gate u_freq_gate (
       .clk(clk),
-      .enable(mark_next || !rst_n),
+      .enable(mark_next || !control_rst_n),
       .gated_clk(freq_clk)
   );
 
   hmp_clock_gate u_phase_gate (
       .clk(clk),
-      .enable(slot || !rst_n),
+      .enable(slot || !control_rst_n),
       .gated_clk(phase_clk)
   );
 
   always_ff @(posedge freq_clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       freq <= '0;
     end else begin
       freq <= cfg.freq;
@@ -149,7 +173,7 @@ module hmp_carrier
     assign accepted[q] = (tready[q] && s_axis_tvalid[q]) ? s_axis_tdata[q] : '0;
 
     always_ff @(posedge phase_clk) begin
-      if (!rst_n) begin
+      if (!control_rst_n) begin
         phase[q] <= '0;
       end else begin
         phase[q] <= phase[q] + freq[q];
@@ -157,7 +181,7 @@ module hmp_carrier
     end
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!control_rst_n) begin
         underflow[q] <= 1'b0;
       end else begin
         underflow[q] <= slot && tready[q] && !s_axis_tvalid[q];
@@ -167,12 +191,13 @@ module hmp_carrier
 
   assign cfg.underflow = underflow;
 
+  // tready is held low from the first cycle of reset
   if (NUM_CARRIERS > 1) begin : g_two_ready
-    assign s_axis_tready = tready;
+    assign s_axis_tready = control_rst_n ? tready : '0;
   end else begin : g_one_ready
     logic unused_carrier1;
 
-    assign s_axis_tready   = {1'b0, tready};
+    assign s_axis_tready   = {1'b0, tready[0] && control_rst_n};
     assign unused_carrier1 = ^{s_axis_tvalid[1], s_axis_tdata[1]};
   end
 
@@ -182,10 +207,9 @@ module hmp_carrier
 
   // The delay lines shift only when a sample enters, so they run on a gated clock
   // instead of holding through an enable multiplexer per flop. The gate also opens
-  // in reset to clear them.
+  // in reset to clear them. The lines keep their reset, because the filter reads
+  // every tap from the first slot and the carrier samples before reset count as zero.
   if (NUM_CARRIERS > 1) begin : g_two_engine
-    localparam int unsigned LINE_LENGTH = 2 * CHAN_TAPS - 1;
-
     iq_t line[LINE_LENGTH];
     iq_t line_in;
     iq_t second_held;
@@ -197,23 +221,34 @@ module hmp_carrier
     // engine reads them without a carrier multiplexer.
     hmp_clock_gate u_line_gate (
         .clk(clk),
-        .enable((cadence != CADENCE_WIDTH'(CADENCE - 1)) || !rst_n),
+        .enable((cadence != CADENCE_WIDTH'(CADENCE - 1)) || !control_rst_n),
         .gated_clk(line_clk)
     );
 
     assign line_in = slot ? accepted[0] : second_held;
 
     always_ff @(posedge line_clk) begin
-      if (!rst_n) begin
+      if (!line_rst_n[0]) begin
         second_held <= '0;
-        for (int k = 0; k < LINE_LENGTH; k++) begin
-          line[k] <= '0;
-        end
       end else begin
         second_held <= accepted[1];
-        line[0] <= line_in;
-        for (int k = 1; k < LINE_LENGTH; k++) begin
-          line[k] <= line[k-1];
+      end
+    end
+
+    for (genvar k = 0; k < LINE_LENGTH; k++) begin : g_line
+      iq_t line_next;
+
+      if (k == 0) begin : g_first
+        assign line_next = line_in;
+      end else begin : g_next
+        assign line_next = line[k-1];
+      end
+
+      always_ff @(posedge line_clk) begin
+        if (!line_rst_n[k/LINE_SECTION]) begin
+          line[k] <= '0;
+        end else begin
+          line[k] <= line_next;
         end
       end
     end
@@ -231,23 +266,28 @@ module hmp_carrier
         .filtered(filtered)
     );
   end else begin : g_one_engine
-    iq_t line[CHAN_TAPS];
+    iq_t line[LINE_LENGTH];
 
     hmp_clock_gate u_line_gate (
         .clk(clk),
-        .enable(slot || !rst_n),
+        .enable(slot || !control_rst_n),
         .gated_clk(line_clk)
     );
 
-    always_ff @(posedge line_clk) begin
-      if (!rst_n) begin
-        for (int k = 0; k < CHAN_TAPS; k++) begin
+    for (genvar k = 0; k < LINE_LENGTH; k++) begin : g_line
+      iq_t line_next;
+
+      if (k == 0) begin : g_first
+        assign line_next = accepted[0];
+      end else begin : g_next
+        assign line_next = line[k-1];
+      end
+
+      always_ff @(posedge line_clk) begin
+        if (!line_rst_n[k/LINE_SECTION]) begin
           line[k] <= '0;
-        end
-      end else begin
-        line[0] <= accepted[0];
-        for (int k = 1; k < CHAN_TAPS; k++) begin
-          line[k] <= line[k-1];
+        end else begin
+          line[k] <= line_next;
         end
       end
     end
@@ -262,7 +302,7 @@ module hmp_carrier
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       for (int k = 0; k < SUM_STAGE; k++) begin
         tag_pipe[k] <= '0;
       end
@@ -299,24 +339,28 @@ module hmp_carrier
     mixed.q <= saturate(64'(mix_q >>> TRIG_FRAC));
   end
 
-  // gains, switched by the mark as it passes
-  assign gain_tag = tag_pipe[GAIN_STAGE-1];
+  // Gains are switched by the mark as it passes, and the gain of each product is selected
+  // and registered a stage ahead of it. The committed gain read here is held from the
+  // arming of the commit until the mark has left the unit.
+  assign select_tag = tag_pipe[SELECT_STAGE-1];
   assign acc_carrier = tag_pipe[ACC_STAGE-1].carrier;
   assign sum_tag = tag_pipe[SUM_STAGE-1];
 
   for (genvar q = 0; q < NUM_CARRIERS; q++) begin : g_gain
+    logic gain_load;
     logic gain_clk;
 
-    assign gain_now[q] = gain_tag.mark ? cfg.gain[q] : gain[q];
+    assign gain_now[q] = select_tag.mark ? cfg.gain[q] : gain[q];
+    assign gain_load   = select_tag.valid && select_tag.mark && (select_tag.carrier == q[0]);
 
     hmp_clock_gate u_gain_gate (
         .clk(clk),
-        .enable((gain_tag.valid && gain_tag.mark && (gain_tag.carrier == q[0])) || !rst_n),
+        .enable(gain_load || !control_rst_n),
         .gated_clk(gain_clk)
     );
 
     always_ff @(posedge gain_clk) begin
-      if (!rst_n) begin
+      if (!control_rst_n) begin
         gain[q] <= SAMPLE_WIDTH'(UNITY_GAIN);
       end else begin
         gain[q] <= cfg.gain[q];
@@ -325,20 +369,25 @@ module hmp_carrier
   end
 
   if (NUM_CARRIERS > 1) begin : g_two_gain
-    assign gain_selected = gain_tag.carrier ? gain_now[1] : gain_now[0];
-    assign gain_zero = 1'b0;
+    always_ff @(posedge clk) begin
+      gain_selected_q <= select_tag.carrier ? gain_now[1] : gain_now[0];
+    end
+
+    assign gain_zero_q = 1'b0;
   end else begin : g_one_gain
-    assign gain_selected = gain_now[0];
-    assign gain_zero = gain_tag.carrier;
+    always_ff @(posedge clk) begin
+      gain_selected_q <= gain_now[0];
+      gain_zero_q <= select_tag.carrier;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (gain_zero) begin
+    if (gain_zero_q) begin
       weighted_i <= '0;
       weighted_q <= '0;
     end else begin
-      weighted_i <= gain_selected * mixed.i;
-      weighted_q <= gain_selected * mixed.q;
+      weighted_i <= gain_selected_q * mixed.i;
+      weighted_q <= gain_selected_q * mixed.q;
     end
   end
 
@@ -354,7 +403,7 @@ module hmp_carrier
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       out.valid <= 1'b0;
       out.mark  <= 1'b0;
       out.data  <= '0;

@@ -41,6 +41,13 @@ module hmp_guard (
   localparam int unsigned GUARD_PAIRS_WIDTH = $clog2(GUARD_LATENCY + 1);
   localparam int unsigned OFFSET_WIDTH = FLIGHT_WIDTH + GUARD_PAIRS_WIDTH + 2;
 
+  // reset leaves: stream, trip state and counters, then the histogram in two halves
+  localparam int unsigned LEAF_STREAM = 0;
+  localparam int unsigned LEAF_HIST = 1;
+  localparam int unsigned LEAF_BINS_HIGH = 2;
+  localparam int unsigned RESET_LEAVES = 3;
+  localparam int unsigned BINS_LOW = HIST_BINS / 2;
+
   typedef logic [SAMPLE_POWER_WIDTH-1:0] power_t;
 
   // |v|^2 from the ones' complement c of a negative v, (c + 1)^2 = c^2 + 2c + 1, so no
@@ -70,6 +77,10 @@ module hmp_guard (
     return count + COUNT_WIDTH'(room);
   endfunction
 
+  logic [RESET_LEAVES-1:0] leaf_rst_n;
+  logic stream_rst_n;
+  logic hist_rst_n;
+
   // window size
   logic [4:0] window_log2;
   logic [POSITION_WIDTH-1:0] last_position;
@@ -84,7 +95,8 @@ module hmp_guard (
   logic release_falling;
 
   // measurement
-  power_t [LANES-1:0] sample_power_q;
+  power_t [LANES-1:0][1:0] square_q;
+  power_t [LANES-1:0] sample_power;
   logic [PAIR_POWER_WIDTH-1:0] pair_sum;
   logic [PAIR_POWER_WIDTH-1:0] pair_power_q;
   logic [1:0] pair_peaks;
@@ -121,6 +133,9 @@ module hmp_guard (
   logic counted_trip;
   logic trip_q;
   logic [GAIN_WIDTH-1:0] gain_q;
+  logic [GAIN_WIDTH-1:0] gain_next;
+  logic ramping_q;
+  logic unity_q;
   logic [GAIN_WIDTH-1:0] gain_down;
   logic [GAIN_WIDTH:0] gain_up_sum;
   logic [GAIN_WIDTH-1:0] gain_up;
@@ -159,6 +174,17 @@ module hmp_guard (
   logic unused_marks;
   assign unused_marks = in.mark ^ cfr_out.mark;
 
+  hmp_reset_leaves #(
+      .LEAVES(RESET_LEAVES)
+  ) u_reset_leaves (
+      .clk(clk),
+      .rst_n(rst_n),
+      .leaf_rst_n(leaf_rst_n)
+  );
+
+  assign stream_rst_n = leaf_rst_n[LEAF_STREAM];
+  assign hist_rst_n   = leaf_rst_n[LEAF_HIST];
+
   // window size, clamped to 1 to 20
   always_comb begin
     window_log2 = cfg.window_log2;
@@ -176,7 +202,7 @@ module hmp_guard (
   assign flush = !cfg.enable || release_now;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!stream_rst_n) begin
       stage_valid_q <= '0;
       stage_tag_q   <= '0;
     end else begin
@@ -188,7 +214,7 @@ module hmp_guard (
   // The first pair after a release is the first with a raised gain. Pairs that entered up to
   // the release keep ramping down, so the gain turns at that pair without a step.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!stream_rst_n) begin
       before_release_q <= '0;
     end else if (release_now) begin
       before_release_q <= {stage_valid_q[DECISION_DEPTH-2:1], in.valid};
@@ -204,21 +230,22 @@ module hmp_guard (
     stage_data_q <= {stage_data_q[DECISION_DEPTH-1:1], in.data};
   end
 
-  // stage 2 sample powers
+  // stage 2 squares, one register per component so that the power sum waits a stage
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      sample_power_q[lane] <= sample_square(stage_data_q[1][lane].i) +
-          sample_square(stage_data_q[1][lane].q);
+      square_q[lane][0] <= sample_square(stage_data_q[1][lane].i);
+      square_q[lane][1] <= sample_square(stage_data_q[1][lane].q);
     end
   end
 
-  // stage 3 pair power and peaks
+  // stage 3 sample powers, pair power and peaks
   always_comb begin
     pair_sum   = '0;
     pair_peaks = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      pair_sum   = pair_sum + PAIR_POWER_WIDTH'(sample_power_q[lane]);
-      pair_peaks = pair_peaks + 2'(sample_power_q[lane] > power_t'(cfg.peak_limit));
+      sample_power[lane] = square_q[lane][0] + square_q[lane][1];
+      pair_sum = pair_sum + PAIR_POWER_WIDTH'(sample_power[lane]);
+      pair_peaks = pair_peaks + 2'(sample_power[lane] > power_t'(cfg.peak_limit));
     end
   end
 
@@ -233,7 +260,7 @@ module hmp_guard (
   assign sum_low_next = (window_first ? '0 : {1'b0, sum_low_q}) + (SUM_LOW_WIDTH + 1)'(pair_power_q);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!stream_rst_n || flush) begin
       position_q <= '0;
       window_start_q <= 1'b0;
       window_end_q <= 1'b0;
@@ -263,7 +290,7 @@ module hmp_guard (
       || (window_mean[MEAN_WIDTH-1:0] > MEAN_WIDTH'(cfg.power_limit));
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!stream_rst_n || flush) begin
       sum_high_q <= '0;
       power_over_q <= 1'b0;
       peak_exceeded_q <= 1'b0;
@@ -281,7 +308,7 @@ module hmp_guard (
 
   // stage 6 trip flags
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!stream_rst_n || flush) begin
       power_trip_q <= 1'b0;
       peak_trip_q  <= 1'b0;
     end else begin
@@ -306,7 +333,7 @@ module hmp_guard (
   assign tripped_next = release_now ? 1'b0 : (tripped_q || (|new_cause));
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!stream_rst_n) begin
       tripped_q <= 1'b0;
       cause_q <= '0;
       trip_q <= 1'b0;
@@ -326,15 +353,24 @@ module hmp_guard (
   assign gain_up_sum = (GAIN_WIDTH + 1)'(gain_q) + (GAIN_WIDTH + 1)'(cfg.ramp_step);
   assign gain_up = (gain_up_sum >= (GAIN_WIDTH + 1)'(GAIN_UNITY)) ? GAIN_UNITY : gain_up_sum[GAIN_WIDTH-1:0];
 
+  always_comb begin
+    gain_next = gain_q;
+    if (stage_valid_q[DECISION_DEPTH]) begin
+      gain_next = (tripped_next || release_falling) ? gain_down : gain_up;
+    end
+  end
+
+  // The status flags are registered from the next gain and trip state, so they read the
+  // same as flags decoded from the current ones and leave the register read path short.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!stream_rst_n) begin
       gain_q <= GAIN_UNITY;
-    end else if (stage_valid_q[DECISION_DEPTH]) begin
-      if (tripped_next || release_falling) begin
-        gain_q <= gain_down;
-      end else begin
-        gain_q <= gain_up;
-      end
+      ramping_q <= 1'b0;
+      unity_q <= 1'b1;
+    end else begin
+      gain_q <= gain_next;
+      ramping_q <= tripped_next ? gain_next != '0 : gain_next != GAIN_UNITY;
+      unity_q <= !tripped_next && gain_next == GAIN_UNITY;
     end
   end
 
@@ -383,7 +419,7 @@ module hmp_guard (
 
   // gain product
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!stream_rst_n) begin
       product_valid_q <= 1'b0;
       product_zero_q  <= 1'b0;
     end else begin
@@ -401,7 +437,7 @@ module hmp_guard (
 
   // output rounding and mute
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!stream_rst_n) begin
       dac_q <= '0;
       dac_valid_q <= 1'b0;
       pa_mute_q <= 1'b0;
@@ -419,15 +455,16 @@ module hmp_guard (
     end
   end
 
-  assign dac_data = dac_q;
-  assign dac_valid = dac_valid_q;
-  assign pa_mute = !rst_n || pa_mute_q;
+  // dac port at its reset values from the first cycle of reset
+  assign dac_data = stream_rst_n ? dac_q : '0;
+  assign dac_valid = dac_valid_q && stream_rst_n;
+  assign pa_mute = !stream_rst_n || pa_mute_q;
 
   assign cfg.tripped = tripped_q;
   assign cfg.cause = cause_q;
   assign cfg.muted = pa_mute_q;
-  assign cfg.ramping = tripped_q ? gain_q != '0 : gain_q != GAIN_UNITY;
-  assign cfg.unity = !tripped_q && gain_q == GAIN_UNITY;
+  assign cfg.ramping = ramping_q;
+  assign cfg.unity = unity_q;
   assign cfg.trip = trip_q;
 
   // histogram source and sample selection
@@ -438,7 +475,7 @@ module hmp_guard (
   // The pairs between the histogram source and the predistorter output are counted, not assumed
   // from the latency, so that the stamp stays right after reset and across gaps in the stream.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!stream_rst_n) begin
       act_pairs_q <= '0;
     end else if (cfr_out.valid != in.valid) begin
       act_pairs_q <= cfr_out.valid ? act_pairs_q + 1'b1 : act_pairs_q - 1'b1;
@@ -460,7 +497,7 @@ module hmp_guard (
   assign hist_index = cfg.sample_index + STAMP_WIDTH'(hist_offset);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!hist_rst_n) begin
       hist_busy_q <= 1'b0;
       hist_first_q <= 1'b0;
       hist_remaining_q <= '0;
@@ -512,14 +549,18 @@ module hmp_guard (
   end
 
   // bins count without an enable, a cycle without a counted pair adds zero
-  always_ff @(posedge clk) begin
-    if (!rst_n || cfg.hist_start) begin
-      bins_q <= '0;
-    end else begin
-      for (int bin = 0; bin < HIST_BINS; bin++) begin
-        logic [1:0] increment;
-        increment = hist_tag_q[3]
-            ? 2'(hist_bin_q[0] == BIN_WIDTH'(bin)) + 2'(hist_bin_q[1] == BIN_WIDTH'(bin)) : 2'd0;
+  for (genvar bin = 0; bin < HIST_BINS; bin++) begin : g_bin
+    localparam int unsigned LEAF = (bin < BINS_LOW) ? LEAF_HIST : LEAF_BINS_HIGH;
+
+    logic [1:0] increment;
+
+    assign increment = hist_tag_q[3]
+        ? 2'(hist_bin_q[0] == BIN_WIDTH'(bin)) + 2'(hist_bin_q[1] == BIN_WIDTH'(bin)) : 2'd0;
+
+    always_ff @(posedge clk) begin
+      if (!leaf_rst_n[LEAF] || cfg.hist_start) begin
+        bins_q[bin] <= '0;
+      end else begin
         bins_q[bin] <= bins_q[bin] + HIST_COUNT_WIDTH'(count_room(bins_q[bin], increment));
       end
     end
@@ -534,7 +575,7 @@ module hmp_guard (
   assign clip = {cfr2_cfg.clip, cfr1_cfg.clip};
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!stream_rst_n) begin
       trip_count_q <= '0;
       sat_count_q  <= '0;
       clip_count_q <= '0;

@@ -203,6 +203,7 @@ module hmp_interp
   // in.valid to the ring write of Q: history, group registers of I, then of Q
   localparam int unsigned PUSH_STAGE = 3;
 
+  logic unit_rst_n;
   logic history_clk;
   sample_t history[PARTS][TAPS];
   logic [PUSH_STAGE-1:0] valid_pipe;
@@ -223,18 +224,26 @@ module hmp_interp
   logic [OCCUPANCY_WIDTH-1:0] occupancy;
   logic pop;
 
+  hmp_reset_leaves #(
+      .LEAVES(1)
+  ) u_reset_leaves (
+      .clk(clk),
+      .rst_n(rst_n),
+      .leaf_rst_n(unit_rst_n)
+  );
+
   // The history shifts only on an input, so it runs on a gated clock instead of
   // holding through an enable multiplexer per flop, and in.valid drives the gate
   // rather than every flop. The gate also opens in reset to clear the history.
   hmp_clock_gate u_history_gate (
       .clk(clk),
-      .enable(in.valid || !rst_n),
+      .enable(in.valid || !unit_rst_n),
       .gated_clk(history_clk)
   );
 
   // history, s[c] first
   always_ff @(posedge history_clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       for (int part = 0; part < PARTS; part++) begin
         for (int k = 0; k < TAPS; k++) begin
           history[part][k] <= '0;
@@ -261,7 +270,7 @@ module hmp_interp
 
     (* keep *)
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!unit_rst_n) begin
         q_select_q <= 1'b0;
       end else begin
         q_select_q <= in.valid;
@@ -384,7 +393,7 @@ module hmp_interp
 
   // valid and mark alongside the arithmetic
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       valid_pipe <= '0;
       mark_pipe  <= '0;
     end else begin
@@ -436,7 +445,7 @@ module hmp_interp
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       write_half <= 1'b0;
       even_mark  <= 1'b0;
       read_pair  <= '0;
@@ -457,7 +466,7 @@ module hmp_interp
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       out.valid <= 1'b0;
       out.mark  <= 1'b0;
       out.data  <= '0;

@@ -46,9 +46,21 @@ module hmp_regs #(
   localparam int unsigned DPD_SETTINGS_LSB = 8;
   localparam int unsigned DPD_SETTINGS_WIDTH = 24;
 
+  // reset leaves: the APB front end with the settings, the commit with the status, and
+  // the adaptation registers
+  localparam int unsigned LEAF_APB = 0;
+  localparam int unsigned LEAF_STATUS = 1;
+  localparam int unsigned LEAF_ADAPT = 2;
+  localparam int unsigned RESET_LEAVES = 3;
+
   localparam logic [DATA_WIDTH-1:0] PARAMS_VALUE = {
     3'd0, 5'(CAPTURE_LOG2), 4'd0, 4'(NUM_CPG), 8'(LUT_ENTRIES), 4'(MEM_DEPTH), 4'(NUM_CARRIERS)
   };
+
+  logic [RESET_LEAVES-1:0] leaf_rst_n;
+  logic apb_rst_n;
+  logic status_rst_n;
+  logic adapt_rst_n;
 
   // registered request
   logic [APB_ADDR_WIDTH-1:0] addr_q;
@@ -158,13 +170,25 @@ module hmp_regs #(
   logic [DATA_WIDTH-1:0] adapt_win_rdata;
   logic dpd_ctrl_accept;
 
+  hmp_reset_leaves #(
+      .LEAVES(RESET_LEAVES)
+  ) u_reset_leaves (
+      .clk(clk),
+      .rst_n(rst_n),
+      .leaf_rst_n(leaf_rst_n)
+  );
+
+  assign apb_rst_n = leaf_rst_n[LEAF_APB];
+  assign status_rst_n = leaf_rst_n[LEAF_STATUS];
+  assign adapt_rst_n = leaf_rst_n[LEAF_ADAPT];
+
   // apb front end
   hmp_regs_apb #(
       .MEM_DEPTH  (MEM_DEPTH),
       .LUT_ENTRIES(LUT_ENTRIES)
   ) u_apb (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(apb_rst_n),
       .paddr(paddr),
       .psel(psel),
       .penable(penable),
@@ -448,7 +472,7 @@ module hmp_regs #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_commit (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(status_rst_n),
       .frame_strobe(frame_strobe),
       .reg_write(reg_write),
       .wdata(wdata_q),
@@ -486,7 +510,7 @@ module hmp_regs #(
 
   // predistorter controls
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!apb_rst_n) begin
       dpd_enable_q <= 1'b0;
     end else if (reg_write && sel_dpd_ctrl) begin
       dpd_enable_q <= wdata_q[DPD_ENABLE_BIT];
@@ -497,7 +521,7 @@ module hmp_regs #(
       .WIDTH(DPD_SETTINGS_WIDTH)
   ) u_dpd_settings (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(apb_rst_n),
       .write(reg_write && sel_dpd_ctrl && !adapt_active),
       .data (wdata_q[DPD_SETTINGS_LSB+:DPD_SETTINGS_WIDTH]),
       .value({mu_q, iter_count_q})
@@ -508,7 +532,7 @@ module hmp_regs #(
   // guard and histogram settings
   hmp_regs_guard u_guard (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(apb_rst_n),
       .reg_write(reg_write),
       .reg_accept(reg_accept),
       .wdata(wdata_q),
@@ -550,7 +574,7 @@ module hmp_regs #(
 
   // table errors hold until the next commit starts
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!apb_rst_n) begin
       table_error_q <= '0;
       table_error_status_q <= '0;
     end else begin
@@ -583,7 +607,7 @@ module hmp_regs #(
   // counters, stamps and interrupt status
   hmp_regs_status u_status (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(status_rst_n),
       .reg_write(reg_write),
       .reg_accept(reg_accept),
       .wdata(wdata_q),
@@ -617,7 +641,7 @@ module hmp_regs #(
       .CAPTURE_LEN(CAPTURE_LEN)
   ) u_adapt (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(adapt_rst_n),
       .paddr(addr_q),
       .reg_offset(reg_offset),
       .pwrite(write_q),

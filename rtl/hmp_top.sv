@@ -47,43 +47,21 @@ module hmp_top #(
 
   import hmp_pkg::*;
 
-  typedef enum int unsigned {
-    RESET_REGS,
-    RESET_CARRIER,
-    RESET_INTERP,
-    RESET_CFR1,
-    RESET_CFR2,
-    RESET_DPD_ACT,
-    RESET_GUARD,
-    RESET_OBS,
-    RESET_ALIGN,
-    RESET_GRAM,
-    RESET_SOLVE,
-    RESET_LUTGEN,
-    RESET_LEAVES
-  } reset_leaf_e;
-
   localparam int unsigned RESET_SYNC_STAGES = 2;
 
-  logic [RESET_LEAVES-1:0] unit_rst_n;
   logic block_rst_n;
   logic [1:0] carrier_tvalid;
-  logic [1:0] carrier_tready;
   logic [1:0][IQ_WIDTH-1:0] carrier_tdata;
-  logic [2*IQ_WIDTH-1:0] guard_dac_data;
-  logic guard_dac_valid;
 
-  // reset synchronizer and one registered reset per unit, all leaving reset together
+  // Every unit takes the synchronized reset on its port and registers its own leaves, so
+  // the block leaves reset one cycle after this net rises, every unit on the same cycle.
   hmp_reset_sync #(
-      .STAGES(RESET_SYNC_STAGES),
-      .LEAVES(RESET_LEAVES)
+      .STAGES(RESET_SYNC_STAGES)
   ) u_reset_sync (
       .clk(clk),
       .rst_n(rst_n),
-      .leaf_rst_n(unit_rst_n)
+      .synced_rst_n(block_rst_n)
   );
-
-  assign block_rst_n = unit_rst_n[RESET_REGS];
 
   hmp_iq_if #(.LANES(1)) composite (
       .clk(clk),
@@ -227,12 +205,6 @@ module hmp_top #(
   // carrier ports
   assign carrier_tvalid = {s1_axis_tvalid, s0_axis_tvalid};
   assign carrier_tdata = {s1_axis_tdata, s0_axis_tdata};
-  assign s0_axis_tready = carrier_tready[0] && unit_rst_n[RESET_CARRIER];
-  assign s1_axis_tready = carrier_tready[1] && unit_rst_n[RESET_CARRIER];
-
-  // dac port at its reset values from the first cycle of the unit's reset
-  assign dac_data = unit_rst_n[RESET_GUARD] ? guard_dac_data : '0;
-  assign dac_valid = guard_dac_valid && unit_rst_n[RESET_GUARD];
 
   hmp_regs #(
       .NUM_CARRIERS(NUM_CARRIERS),
@@ -242,7 +214,7 @@ module hmp_top #(
       .CAPTURE_LEN(CAPTURE_LEN)
   ) u_regs (
       .clk(clk),
-      .rst_n(unit_rst_n[RESET_REGS]),
+      .rst_n(block_rst_n),
       .paddr(paddr),
       .psel(psel),
       .penable(penable),
@@ -273,9 +245,9 @@ module hmp_top #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_carrier (
       .clk(clk),
-      .rst_n(unit_rst_n[RESET_CARRIER]),
+      .rst_n(block_rst_n),
       .s_axis_tvalid(carrier_tvalid),
-      .s_axis_tready(carrier_tready),
+      .s_axis_tready({s1_axis_tready, s0_axis_tready}),
       .s_axis_tdata(carrier_tdata),
       .cfg(car_cfg),
       .out(composite)
@@ -283,7 +255,7 @@ module hmp_top #(
 
   hmp_interp u_interp (
       .clk(clk),
-      .rst_n(unit_rst_n[RESET_INTERP]),
+      .rst_n(block_rst_n),
       .in(composite),
       .out(interp_out)
   );
@@ -292,7 +264,7 @@ module hmp_top #(
       .NUM_CPG(NUM_CPG)
   ) u_cfr1 (
       .clk(clk),
-      .rst_n(unit_rst_n[RESET_CFR1]),
+      .rst_n(block_rst_n),
       .in(interp_out),
       .out(cfr1_out),
       .cfg(cfr1_cfg),
@@ -303,7 +275,7 @@ module hmp_top #(
       .NUM_CPG(NUM_CPG)
   ) u_cfr2 (
       .clk(clk),
-      .rst_n(unit_rst_n[RESET_CFR2]),
+      .rst_n(block_rst_n),
       .in(cfr1_out),
       .out(cfr2_out),
       .cfg(cfr2_cfg),
@@ -315,7 +287,7 @@ module hmp_top #(
       .LUT_ENTRIES(LUT_ENTRIES)
   ) u_dpd_act (
       .clk(clk),
-      .rst_n(unit_rst_n[RESET_DPD_ACT]),
+      .rst_n(block_rst_n),
       .in(cfr2_out),
       .out(act_out),
       .ref_out(act_ref),
@@ -326,15 +298,15 @@ module hmp_top #(
 
   hmp_guard u_guard (
       .clk(clk),
-      .rst_n(unit_rst_n[RESET_GUARD]),
+      .rst_n(block_rst_n),
       .in(act_out),
       .cfr_out(cfr2_out),
       .cfg(guard_cfg),
       .cfr1_cfg(cfr1_cfg),
       .cfr2_cfg(cfr2_cfg),
       .dpd_cfg(dpd_cfg),
-      .dac_data(guard_dac_data),
-      .dac_valid(guard_dac_valid),
+      .dac_data(dac_data),
+      .dac_valid(dac_valid),
       .pa_mute(pa_mute)
   );
 
@@ -342,7 +314,7 @@ module hmp_top #(
       .CAPTURE_LEN(CAPTURE_LEN)
   ) u_obs (
       .clk(clk),
-      .rst_n(unit_rst_n[RESET_OBS]),
+      .rst_n(block_rst_n),
       .obs_data(obs_data),
       .obs_valid(obs_valid),
       .tdd_tx_on(tdd_tx_on),
@@ -363,7 +335,7 @@ module hmp_top #(
       .CAPTURE_LEN(CAPTURE_LEN)
   ) u_align (
       .clk(clk),
-      .rst_n(unit_rst_n[RESET_ALIGN]),
+      .rst_n(block_rst_n),
       .phase(align_phase),
       .cfg(adapt_cfg),
       .ref_ram(align_ref_ram),
@@ -376,7 +348,7 @@ module hmp_top #(
       .CAPTURE_LEN(CAPTURE_LEN)
   ) u_gram (
       .clk(clk),
-      .rst_n(unit_rst_n[RESET_GRAM]),
+      .rst_n(block_rst_n),
       .phase(gram_phase),
       .cfg(adapt_cfg),
       .ref_ram(gram_ref_ram),
@@ -394,7 +366,7 @@ module hmp_top #(
       .MEM_DEPTH(MEM_DEPTH)
   ) u_solve (
       .clk(clk),
-      .rst_n(unit_rst_n[RESET_SOLVE]),
+      .rst_n(block_rst_n),
       .phase(solve_phase),
       .cfg(adapt_cfg),
       .gram_ram(solve_gram_ram),
@@ -406,7 +378,7 @@ module hmp_top #(
       .LUT_ENTRIES(LUT_ENTRIES)
   ) u_lutgen (
       .clk(clk),
-      .rst_n(unit_rst_n[RESET_LUTGEN]),
+      .rst_n(block_rst_n),
       .phase(build_phase),
       .cfg(adapt_cfg),
       .gram_ram(lutgen_gram_ram),

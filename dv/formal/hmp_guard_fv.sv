@@ -42,12 +42,19 @@ module hmp_guard_fv (
   assign cfr_stream.data  = cfr_data;
   assign cfr_stream.mark  = 1'b0;
 
-  // checked from the first cycle after a reset
+  // Checked from the first cycle after a reset, which the unit takes from its leaves a cycle
+  // after rst_n. The leaves start free and differ only before the first clock, so a reset
+  // counts only once every leaf has been low.
+  logic leaves_rst_n;
+  logic unit_rst_n;
   logic check;
+
+  assign leaves_rst_n = |dut.leaf_rst_n;
+  assign unit_rst_n   = dut.stream_rst_n;
 
   hmp_fv_reset u_reset (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(leaves_rst_n),
       .check(check)
   );
 
@@ -70,7 +77,7 @@ module hmp_guard_fv (
 
   always_ff @(posedge clk) begin
     gain_q <= gain;
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       released_q <= '0;
     end else begin
       released_q <= {released_q[DECISION_DEPTH-2:0], cfg_release_mute && cfg.tripped};
@@ -94,6 +101,14 @@ module hmp_guard_fv (
   assert property (@(posedge clk) !check || !pa_mute || (dac_data == '0));
 
   mute_in_reset :
-  assert property (@(posedge clk) rst_n || pa_mute);
+  assert property (@(posedge clk) unit_rst_n || pa_mute);
+
+  // the registered status flags read as if decoded from the gain and trip state
+  unity_flag :
+  assert property (@(posedge clk) !check || (cfg.unity == (!cfg.tripped && (gain == UNITY))));
+
+  ramping_flag :
+  assert property (@(posedge clk) !check ||
+      (cfg.ramping == (cfg.tripped ? (gain != '0) : (gain != UNITY))));
 
 endmodule

@@ -122,12 +122,19 @@ module hmp_regs_fv #(
     assume (u_regs.u_apb.strobe_q == request_strobe_q);
   end
 
-  // checked from the first cycle after a reset
+  // Checked from the first cycle after a reset, which the unit takes from its leaves a cycle
+  // after rst_n. The leaves start free and differ only before the first clock, so a reset
+  // counts only once every leaf has been low.
+  logic leaves_rst_n;
+  logic unit_rst_n;
   logic check;
+
+  assign leaves_rst_n = |u_regs.leaf_rst_n;
+  assign unit_rst_n   = u_regs.status_rst_n;
 
   hmp_fv_reset u_reset (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(leaves_rst_n),
       .check(check)
   );
 
@@ -144,7 +151,7 @@ module hmp_regs_fv #(
   assign busy = armed_q || in_flight_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       armed_q <= 1'b0;
       in_flight_q <= 1'b0;
       frame_q <= 1'b0;

@@ -8,7 +8,9 @@ module hmp_carrier_chk #(
     input logic [NUM_CARRIERS-1:0] enable,
     input logic [NUM_CARRIERS-1:0] underflow,
     input logic out_valid,
-    input logic out_mark
+    input logic out_mark,
+    input logic select_mark,
+    input logic [NUM_CARRIERS-1:0][hmp_pkg::SAMPLE_WIDTH-1:0] gain
 );
 
   localparam int unsigned CADENCE = hmp_pkg::CADENCE;
@@ -73,17 +75,23 @@ module hmp_carrier_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       out_mark |-> (out_valid && (even_cadence || !started)));
 
+  // the committed gains are read a stage before the product and must hold across it
+  gain_held_at_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) select_mark |=> $stable(gain));
+
 endmodule
 
 bind hmp_carrier hmp_carrier_chk #(
     .NUM_CARRIERS(NUM_CARRIERS)
 ) u_carrier_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(control_rst_n),
     .tvalid(s_axis_tvalid[NUM_CARRIERS-1:0]),
     .tready(s_axis_tready),
     .enable(enable),
     .underflow(underflow),
     .out_valid(out.valid),
-    .out_mark(out.mark)
+    .out_mark(out.mark),
+    .select_mark(select_tag.valid && select_tag.mark),
+    .gain(cfg.gain)
 );

@@ -109,7 +109,7 @@ bind hmp_carrier hmp_carrier_cov #(
     .NUM_CARRIERS(NUM_CARRIERS)
 ) u_carrier_cov (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(control_rst_n),
     .enable(cfg.enable),
     .freq(cfg.freq),
     .underflow(cfg.underflow),

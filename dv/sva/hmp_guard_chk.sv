@@ -23,7 +23,9 @@ module hmp_guard_chk (
     input logic hist_start,
     input logic hist_busy,
     input logic [hmp_pkg::HIST_BINS-1:0][hmp_pkg::HIST_COUNT_WIDTH-1:0] hist_bins,
-    input logic [4:0] act_pairs
+    input logic [4:0] act_pairs,
+    input logic unity,
+    input logic ramping
 );
 
   logic [hmp_pkg::GAIN_FRAC:0] gain_previous_q;
@@ -110,11 +112,17 @@ module hmp_guard_chk (
   ) |-> tripped || released_q != '0);
   assert property (@(posedge clk) disable iff (!rst_n) pa_mute |-> gain == '0 && tripped);
 
+  // registered status flags match the gain and trip state they describe
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unity == (!tripped && gain == (hmp_pkg::GAIN_FRAC + 1)'(hmp_pkg::UNITY_GAIN)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ramping == (tripped ? gain != '0 : gain != (hmp_pkg::GAIN_FRAC + 1)'(hmp_pkg::UNITY_GAIN)));
+
 endmodule
 
 bind hmp_guard hmp_guard_chk u_guard_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(stream_rst_n),
     .gain(gain_q),
     .ramp_step(cfg.ramp_step),
     .gain_valid(stage_valid_q[DECISION_DEPTH]),
@@ -135,5 +143,7 @@ bind hmp_guard hmp_guard_chk u_guard_chk (
     .hist_start(cfg.hist_start),
     .hist_busy(hist_busy_q),
     .hist_bins(bins_q),
-    .act_pairs(5'(act_pairs_q))
+    .act_pairs(5'(act_pairs_q)),
+    .unity(cfg.unity),
+    .ramping(cfg.ramping)
 );

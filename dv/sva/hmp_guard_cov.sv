@@ -141,7 +141,7 @@ endmodule
 
 bind hmp_guard hmp_guard_cov u_guard_cov (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(stream_rst_n),
     .mute(cfg.mute),
     .release_mute(cfg.release_mute),
     .hist_source(cfg.hist_source),

@@ -71,7 +71,7 @@ bind hmp_interp hmp_interp_chk #(
     .OCCUPANCY_WIDTH(OCCUPANCY_WIDTH)
 ) u_interp_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .in_valid(in.valid),
     .push(push),
     .pop(pop),

@@ -69,7 +69,7 @@ endmodule
 
 bind hmp_regs hmp_regs_adapt_chk u_regs_adapt_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(adapt_rst_n),
     .active(adapt_active),
     .adapt_busy(adapt_cfg.adapt_busy),
     .adapt_start(adapt_cfg.adapt_start),

@@ -132,7 +132,7 @@ endmodule
 
 bind hmp_regs hmp_regs_chk u_regs_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(apb_rst_n),
     .psel(psel),
     .penable(penable),
     .pwrite(pwrite),

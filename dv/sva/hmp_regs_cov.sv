@@ -193,7 +193,7 @@ bind hmp_regs hmp_regs_cov #(
     .CAPTURE_LEN(CAPTURE_LEN)
 ) u_regs_cov (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(apb_rst_n),
     .paddr(paddr),
     .psel(psel),
     .penable(penable),

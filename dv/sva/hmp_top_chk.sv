@@ -1,12 +1,13 @@
 module hmp_top_chk #(
     parameter int unsigned MEM_DEPTH = 4,
-    parameter int unsigned RESET_LEAVES = 1,
-    parameter int unsigned RESET_DELAY = 3
+    parameter int unsigned UNITS = 1,
+    parameter int unsigned SYNC_DELAY = 2
 ) (
     input logic clk,
     input logic rst_n,
     input logic port_rst_n,
-    input logic [RESET_LEAVES-1:0] unit_rst_n,
+    input logic [UNITS-1:0] leaves_high,
+    input logic [UNITS-1:0] leaves_low,
     input logic build_start,
     input logic build_write,
     input logic window_write,
@@ -35,9 +36,23 @@ module hmp_top_chk #(
     return (32'(addr) >= CUR_FIRST) && (32'(addr) < CUR_FIRST + COEFS);
   endfunction
 
-  // every unit leaves and enters reset on the same cycle, a fixed delay after the port
-  assert property (@(posedge clk) unit_rst_n == '0 || unit_rst_n == '1);
-  assert property (@(posedge clk) unit_rst_n[0] == $past(port_rst_n, RESET_DELAY));
+  // The port history starts unknown, so each check waits until its depth is filled.
+  logic [SYNC_DELAY:0] port_history_q;
+  logic [SYNC_DELAY:0] history_filled_q = '0;
+
+  always_ff @(posedge clk) begin
+    port_history_q   <= {port_history_q[SYNC_DELAY-1:0], port_rst_n};
+    history_filled_q <= {history_filled_q[SYNC_DELAY-1:0], 1'b1};
+  end
+
+  // every unit port sees the synchronized reset, and every leaf of every unit leaves and
+  // enters reset one cycle after it
+  assert property (@(posedge clk) history_filled_q[SYNC_DELAY-1] |->
+                   rst_n == port_history_q[SYNC_DELAY-1]);
+  assert property (@(posedge clk) history_filled_q[SYNC_DELAY] && port_history_q[SYNC_DELAY] |->
+                   leaves_high == '1);
+  assert property (@(posedge clk) history_filled_q[SYNC_DELAY] && !port_history_q[SYNC_DELAY] |->
+                   leaves_low == '1);
 
   // a passing build not yet followed by a reject or abort, and its swap acknowledge
   always_ff @(posedge clk) begin
@@ -89,13 +104,18 @@ endmodule
 
 bind hmp_top hmp_top_chk #(
     .MEM_DEPTH(MEM_DEPTH),
-    .RESET_LEAVES(RESET_LEAVES),
-    .RESET_DELAY(RESET_SYNC_STAGES + 1)
+    .UNITS(4),
+    .SYNC_DELAY(RESET_SYNC_STAGES)
 ) u_top_chk (
     .clk(clk),
     .rst_n(block_rst_n),
     .port_rst_n(rst_n),
-    .unit_rst_n(unit_rst_n),
+    .leaves_high({
+      &u_regs.leaf_rst_n, &u_carrier.leaf_rst_n, &u_interp.unit_rst_n, &u_guard.leaf_rst_n
+    }),
+    .leaves_low({
+      ~|u_regs.leaf_rst_n, ~|u_carrier.leaf_rst_n, ~|u_interp.unit_rst_n, ~|u_guard.leaf_rst_n
+    }),
     .build_start(build_phase.start),
     .build_write(lut_build.write),
     .window_write(u_dpd_act.lut_write),

@@ -79,6 +79,10 @@ class Bench : public tb::BenchBase<Vtb_guard> {
     for (int k = 0; k < cycles; ++k) {
       step();
     }
+    // the unit leaves reset one cycle after its rst_n rises
+    port_released = true;
+    step();
+    port_released = false;
     in_reset = false;
     epoch_cycle = 0;
     source.clear();
@@ -151,7 +155,7 @@ class Bench : public tb::BenchBase<Vtb_guard> {
       in_data = delay.front().second;
     }
 
-    top->rst_n = in_reset ? 0 : 1;
+    top->rst_n = (in_reset && !port_released) ? 0 : 1;
     top->cfr_valid = cfr_valid;
     top->cfr_data = cfr_data;
     top->in_valid = in_valid;
@@ -187,11 +191,16 @@ class Bench : public tb::BenchBase<Vtb_guard> {
     status.hist_busy = top->cfg_hist_busy;
     const uint32_t stamp = top->cfg_hist_stamp;
 
+    // The leaves hold no driven value before the first edge, so that edge is not checked.
+    context->assertOn(leaf_known);
     rising_edge();
+    leaf_known = true;
     check_assertions(tb::epoch_place(in_reset, epoch_cycle));
 
+    const bool unit_in_reset = leaf_low;
+    leaf_low = top->rst_n == 0;
     if (in_reset) {
-      if (!pa_mute) {
+      if (unit_in_reset && !pa_mute) {
         fail_once(reset_failed, "pa_mute low during reset");
       }
       return;
@@ -359,6 +368,10 @@ class Bench : public tb::BenchBase<Vtb_guard> {
   std::string name_;
 
   bool in_reset = false;
+  // rst_n driven high again while the unit is still in reset, and the unit's own reset
+  bool port_released = false;
+  bool leaf_low = false;
+  bool leaf_known = false;
   bool reset_failed = false;
   uint64_t test_cycles = 0;
   uint64_t watchdog_cycles = kWatchdogCycles;

@@ -8,6 +8,8 @@ module tb_regs_adapt;
   localparam int unsigned NUM_CPG = 4;
   localparam int unsigned CAPTURE_LEN = 1024;
   localparam int unsigned WINDOW_DELAY = 3;
+  // the register file counts from its own reset leaves, a cycle after rst_n
+  localparam int unsigned LEAF_DELAY = 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -331,7 +333,7 @@ module tb_regs_adapt;
     // capture stamp
     @(negedge clk);
     capture_start = 1'b1;
-    stamp = 2 * (cycle - 3);
+    stamp = 2 * (cycle - 3 - LEAF_DELAY);
     @(negedge clk);
     capture_start = 1'b0;
     apb(1'b0, REG_CAPTURE_TS, '0, data, error);

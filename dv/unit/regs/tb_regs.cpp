@@ -122,6 +122,10 @@ class Bench : public tb::BenchBase<Vtb_regs> {
     for (int k = 0; k < cycles; ++k) {
       step();
     }
+    // the unit leaves reset one cycle after its rst_n rises
+    port_released = true;
+    step();
+    port_released = false;
     in_reset = false;
     epoch_cycle = 0;
     events.clear();
@@ -156,7 +160,7 @@ class Bench : public tb::BenchBase<Vtb_regs> {
     }
     const bool out_valid = !in_reset && out_valid_on && (epoch_cycle % 3 != 1);
 
-    top->rst_n = in_reset ? 0 : 1;
+    top->rst_n = (in_reset && !port_released) ? 0 : 1;
     top->psel = apb_phase > 0;
     top->penable = apb_phase == 2;
     top->pwrite = apb.write;
@@ -192,11 +196,16 @@ class Bench : public tb::BenchBase<Vtb_regs> {
                               top->lut_request_wdata});
     }
 
+    // The leaves hold no driven value before the first edge, so that edge is not checked.
+    context->assertOn(leaf_known);
     rising_edge();
+    leaf_known = true;
     check_assertions(tb::epoch_place(in_reset, epoch_cycle));
 
+    const bool unit_in_reset = leaf_low;
+    leaf_low = top->rst_n == 0;
     if (in_reset) {
-      if (pready || pslverr || prdata != 0 || irq_line) {
+      if (unit_in_reset && (pready || pslverr || prdata != 0 || irq_line)) {
         fail("APB or irq active during reset");
       }
       return;
@@ -292,6 +301,10 @@ class Bench : public tb::BenchBase<Vtb_regs> {
   std::string name_;
 
   bool in_reset = false;
+  // rst_n driven high again while the unit is still in reset, and the unit's own reset
+  bool port_released = false;
+  bool leaf_low = false;
+  bool leaf_known = false;
   uint64_t test_cycles = 0;
   int64_t epoch_cycle = 0;
   std::map<int64_t, Events> events;

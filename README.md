@@ -42,8 +42,9 @@ These work on main and are covered by the tests:
 - An output guard with power and peak trips, a gain ramp to mute that a
   RELEASE turns around without a step, firmware mute and a 32-bin power
   histogram from the CFR or DAC output.
-- A reset synchronizer and a registered reset tree that releases every unit
-  on the same cycle, three cycles after `rst_n` rises.
+- A reset synchronizer that feeds registered reset leaves in every unit,
+  which release every unit on the same cycle, three cycles after `rst_n`
+  rises.
 - An APB4 register file with the request registered before its decode (one
   wait state on registers), shadowed, frame-committed registers, a commit
   marker that switches every unit on the same sample, interrupts, counters
