@@ -787,6 +787,14 @@ PIVOT_LOG2, MU and the prescales from the start of the phase, each basis
 exponent from its diagonal scan, the pivot before and after normalization,
 its plain diagonal and operand *a* of each product.
 
+The unit's reset passes ``u_reset_leaves``, four registered copies of
+``rst_n``. The sequencer and ``hmp_solve_issue`` share one, and
+``hmp_solve_path``, ``hmp_solve_exponent`` and ``hmp_recip`` have one each, so
+the unit leaves reset one cycle after its ``rst_n`` rises. Only control state
+is reset. The fields that travel with a product behind its valid bit (issue
+slot, operand and array tags), the registered pivot test and the block lengths
+of the vectors, which every start sets, have no reset.
+
 The row exponent ``e_j`` is written to word 832 + *j* after the pivot test and
 read back into the exponent register ahead of each forward and solution pass,
 five clocks a pass, so the 32 row exponents need no flops of their own.
@@ -915,6 +923,11 @@ registers and the two squarers. After the swap acknowledge the unit copies
 total (µm²)                                121,441     54,863
 flops                                      1,373       744
 =========================================  ==========  ==========
+
+The unit's reset passes ``u_reset_leaves`` with two leaves, one for the
+sequencer and the handshake and one for the step pipeline and the gain checks,
+so the unit leaves reset one cycle after its ``rst_n`` rises. Of the step tags
+only the valid and read flags are reset.
 
 Register file
 -------------

@@ -90,6 +90,15 @@ module hmp_lutgen #(
     $error("hmp_lutgen: LUT_ENTRIES must be a power of two from 16 to 64");
   end
 
+  // reset leaves
+  localparam int unsigned LEAVES = 2;
+  localparam int unsigned LEAF_SEQUENCE = 0;
+  localparam int unsigned LEAF_PIPELINE = 1;
+
+  logic [LEAVES-1:0] leaf_rst_n;
+  logic sequence_rst_n;
+  logic pipeline_rst_n;
+
   state_e state_q;
   logic abort_taken;
   logic abort_acked_q;
@@ -166,6 +175,17 @@ module hmp_lutgen #(
   logic [INDEX_WIDTH-1:0] lut_entry_q;
   logic [2*LUT_WIDTH-1:0] lut_wdata_q;
 
+  hmp_reset_leaves #(
+      .LEAVES(LEAVES)
+  ) u_reset_leaves (
+      .clk(clk),
+      .rst_n(rst_n),
+      .leaf_rst_n(leaf_rst_n)
+  );
+
+  assign sequence_rst_n = leaf_rst_n[LEAF_SEQUENCE];
+  assign pipeline_rst_n = leaf_rst_n[LEAF_PIPELINE];
+
   // an abort after the grant lets the swap and the copy finish
   assign abort_taken = phase.abort && !abort_acked_q && (state_q != SWAP) && (state_q != COPY)
       && (state_q != SWAPPED);
@@ -210,15 +230,16 @@ module hmp_lutgen #(
   assign select_re = first_step ? '0 : loop_re_q[LOOP_DELAY-1];
   assign select_im = first_step ? '0 : loop_im_q[LOOP_DELAY-1];
 
+  // only the valid and read flags of a step are reset, the rest is read behind them
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    tag_q[0] <= step;
+    for (int stage = 1; stage < TAG_STAGES; stage++) begin
+      tag_q[stage] <= tag_q[stage-1];
+    end
+    if (!pipeline_rst_n || flush) begin
       for (int stage = 0; stage < TAG_STAGES; stage++) begin
-        tag_q[stage] <= '0;
-      end
-    end else begin
-      tag_q[0] <= step;
-      for (int stage = 1; stage < TAG_STAGES; stage++) begin
-        tag_q[stage] <= tag_q[stage-1];
+        tag_q[stage].valid <= 1'b0;
+        tag_q[stage].read  <= 1'b0;
       end
     end
   end
@@ -308,7 +329,7 @@ module hmp_lutgen #(
 
   // gain check on the shared array
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!pipeline_rst_n || flush) begin
       square_kind_q <= CHECK_NONE;
       for (int stage = 0; stage < MAC_LATENCY; stage++) begin
         check_q[stage] <= CHECK_NONE;
@@ -352,7 +373,7 @@ module hmp_lutgen #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!pipeline_rst_n || flush) begin
       overflow_q  <= 1'b0;
       gain_fail_q <= 1'b0;
     end else begin
@@ -372,7 +393,7 @@ module hmp_lutgen #(
 
   // shadow bank writes, every entry as built
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!pipeline_rst_n || flush) begin
       lut_write_q <= 1'b0;
     end else begin
       lut_write_q <= tag_q[SUM_STAGE].valid && tag_q[SUM_STAGE].output_round;
@@ -384,7 +405,7 @@ module hmp_lutgen #(
 
   // sequence
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!sequence_rst_n) begin
       state_q <= IDLE;
       group_q <= '0;
       round_q <= '0;

@@ -18,6 +18,13 @@ module hmp_solve #(
   // the read request is registered, so the data follows the request by one more cycle
   localparam int unsigned SCAN_STAGES = RAM_READ_LATENCY + 1;
 
+  // reset leaves
+  localparam int unsigned LEAVES = 4;
+  localparam int unsigned LEAF_ISSUE = 0;
+  localparam int unsigned LEAF_PATH = 1;
+  localparam int unsigned LEAF_EXPONENT = 2;
+  localparam int unsigned LEAF_RECIP = 3;
+
   if ((MEM_DEPTH < 2) || (MEM_DEPTH > MAX_MEM_DEPTH)) begin : g_depth_check
     $error("hmp_solve: MEM_DEPTH must be 2 to %0d", MAX_MEM_DEPTH);
   end
@@ -31,6 +38,9 @@ module hmp_solve #(
   function automatic addr_t base_down(addr_t base, index_t index);
     return base - addr_t'(N + 1) + addr_t'(index);
   endfunction
+
+  logic [LEAVES-1:0] leaf_rst_n;
+  logic issue_rst_n;
 
   state_e state_q;
   state_e next_q;
@@ -112,6 +122,16 @@ module hmp_solve #(
   logic reject_q;
   logic abort_ack_q;
 
+  hmp_reset_leaves #(
+      .LEAVES(LEAVES)
+  ) u_reset_leaves (
+      .clk(clk),
+      .rst_n(rst_n),
+      .leaf_rst_n(leaf_rst_n)
+  );
+
+  assign issue_rst_n = leaf_rst_n[LEAF_ISSUE];
+
   assign abort_taken = phase.abort && !abort_acked_q;
   assign flush = abort_taken || (state_q == REJECT);
 
@@ -148,7 +168,7 @@ module hmp_solve #(
 
   // groups in flight
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!issue_rst_n || flush) begin
       outstanding_q <= '0;
     end else begin
       outstanding_q <= outstanding_q + OUTSTANDING_WIDTH'(group_end) -
@@ -169,7 +189,7 @@ module hmp_solve #(
   // The row exponents wait in spare Gram words from the pivot test to the substitutions, and
   // each forward and solution pass reads its own back into current_exp_q first.
   always_ff @(posedge clk) begin
-    if (!rst_n || abort_taken || (state_q == IDLE)) begin
+    if (!issue_rst_n || abort_taken || (state_q == IDLE)) begin
       exp_ready_q <= 1'b0;
       exp_wait_q  <= '0;
     end else if (state_q == EXPONENT) begin
@@ -184,7 +204,7 @@ module hmp_solve #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!issue_rst_n) begin
       commit_q <= 1'b0;
       range_fail_q <= 1'b0;
     end else begin
@@ -217,7 +237,7 @@ module hmp_solve #(
 
   // sequence
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!issue_rst_n) begin
       state_q <= IDLE;
       next_q <= IDLE;
       row_q <= '0;
@@ -446,7 +466,7 @@ module hmp_solve #(
 
   hmp_solve_issue u_issue (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(issue_rst_n),
       .flush(flush),
       .state(state_q),
       .row(row_q),
@@ -485,7 +505,7 @@ module hmp_solve #(
       .MEM_DEPTH(MEM_DEPTH)
   ) u_exponent (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(leaf_rst_n[LEAF_EXPONENT]),
       .flush(flush),
       .state(state_q),
       .start(phase.start),
@@ -512,7 +532,7 @@ module hmp_solve #(
 
   hmp_solve_path u_path (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(leaf_rst_n[LEAF_PATH]),
       .flush(flush),
       .lambda(lambda_q),
       .mu(mu_q),
@@ -536,7 +556,7 @@ module hmp_solve #(
 
   hmp_recip u_recip (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(leaf_rst_n[LEAF_RECIP]),
       .flush(flush),
       .start(recip_start_q),
       .value(scaled_pivot_q),

@@ -151,7 +151,7 @@ module hmp_solve_exponent
 
   // largest lengths written per vector, for the block windows
   always_ff @(posedge clk) begin
-    if (!rst_n || (state == IDLE)) begin
+    if (state == IDLE) begin
       cross_length_q <= 1;
       zeta_length_q <= 1;
       psi_length_q <= 1;
@@ -187,14 +187,9 @@ module hmp_solve_exponent
     threshold_exp = SHIFT_WIDTH'(MANT_FRAC) + SHIFT_WIDTH'(pivot_log2) - SHIFT_WIDTH'(lambda);
     threshold = (threshold_exp >= 0) ?
         WIDE_WIDTH'(signed'(reference)) <<< threshold_exp : WIDE_WIDTH'(signed'(reference)) >>> 1;
-    if (!rst_n) begin
-      pivot_exp <= '0;
-      pivot_bad <= 1'b0;
-    end else begin
-      pivot_exp <= (length >= WIDE_LENGTH_WIDTH'(PIVOT_POINT + 3)) ? '0 :
-          EXP_WIDTH'((WIDE_LENGTH_WIDTH'(PIVOT_POINT + 3) - length) >> 1);
-      pivot_bad <= (pivot <= 0) || (pivot < threshold);
-    end
+    pivot_exp <= (length >= WIDE_LENGTH_WIDTH'(PIVOT_POINT + 3)) ? '0 :
+        EXP_WIDTH'((WIDE_LENGTH_WIDTH'(PIVOT_POINT + 3) - length) >> 1);
+    pivot_bad <= (pivot <= 0) || (pivot < threshold);
   end
 
   logic unused_row;

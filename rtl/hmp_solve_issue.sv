@@ -70,6 +70,8 @@ module hmp_solve_issue
   logic [GRAM_DATA_WIDTH-1:0] ram_wdata_q;
   logic a_slot_q;
   logic a_capture_q;
+  logic b_valid_q;
+  product_t b_fields_q;
   product_t b_slot_q;
 
   // Coefficients are formed twice, first into staging words to check their range and then
@@ -231,13 +233,13 @@ module hmp_solve_issue
       ram_write_q <= 1'b0;
       a_slot_q <= 1'b0;
       a_capture_q <= 1'b0;
-      b_slot_q <= '0;
+      b_valid_q <= 1'b0;
     end else begin
       ram_enable_q <= 1'b0;
       ram_write_q <= 1'b0;
       a_slot_q <= 1'b0;
       a_capture_q <= 1'b0;
-      b_slot_q <= '0;
+      b_valid_q <= 1'b0;
       if (write_now) begin
         ram_enable_q <= 1'b1;
         ram_write_q  <= 1'b1;
@@ -270,9 +272,19 @@ module hmp_solve_issue
       end else if (emit) begin
         ram_enable_q <= b_read;
         ram_addr_q <= b_addr;
-        b_slot_q <= product;
+        b_valid_q <= 1'b1;
       end
     end
+  end
+
+  // slot b fields, read only behind the valid
+  always_ff @(posedge clk) begin
+    b_fields_q <= product;
+  end
+
+  always_comb begin
+    b_slot_q = b_fields_q;
+    b_slot_q.valid = b_valid_q;
   end
 
   assign gram_ram.enable = ram_enable_q;

@@ -95,19 +95,19 @@ module hmp_solve_path
   logic [LENGTH_WIDTH-1:0] result_lengths[2];
 
   always_ff @(posedge clk) begin
+    b_slot_q[0] <= b_slot;
+    for (int stage = 1; stage < RAM_READ_LATENCY; stage++) begin
+      b_slot_q[stage] <= b_slot_q[stage-1];
+    end
     if (!rst_n || flush) begin
       a_slot_q <= '0;
       a_capture_q <= '0;
       for (int stage = 0; stage < RAM_READ_LATENCY; stage++) begin
-        b_slot_q[stage] <= '0;
+        b_slot_q[stage].valid <= 1'b0;
       end
     end else begin
       a_slot_q <= {a_slot_q[RAM_READ_LATENCY-2:0], a_slot};
       a_capture_q <= {a_capture_q[RAM_READ_LATENCY-2:0], a_slot && a_capture};
-      b_slot_q[0] <= b_slot;
-      for (int stage = 1; stage < RAM_READ_LATENCY; stage++) begin
-        b_slot_q[stage] <= b_slot_q[stage-1];
-      end
     end
   end
 
@@ -200,15 +200,15 @@ module hmp_solve_path
   end
 
   always_ff @(posedge clk) begin
+    issue_q.first <= b_slot_q[RAM_READ_LATENCY-1].first;
+    issue_q.last <= b_slot_q[RAM_READ_LATENCY-1].last;
+    issue_q.op <= b_slot_q[RAM_READ_LATENCY-1].op;
+    issue_q.post <= b_slot_q[RAM_READ_LATENCY-1].post;
+    issue_q.post.shift <= b_slot_q[RAM_READ_LATENCY-1].post.shift - SHIFT_WIDTH'(window);
     if (!rst_n || flush) begin
-      issue_q <= '0;
+      issue_q.valid <= 1'b0;
     end else begin
       issue_q.valid <= b_slot_q[RAM_READ_LATENCY-1].valid;
-      issue_q.first <= b_slot_q[RAM_READ_LATENCY-1].first;
-      issue_q.last <= b_slot_q[RAM_READ_LATENCY-1].last;
-      issue_q.op <= b_slot_q[RAM_READ_LATENCY-1].op;
-      issue_q.post <= b_slot_q[RAM_READ_LATENCY-1].post;
-      issue_q.post.shift <= b_slot_q[RAM_READ_LATENCY-1].post.shift - SHIFT_WIDTH'(window);
     end
   end
 
@@ -241,17 +241,17 @@ module hmp_solve_path
   end
 
   always_ff @(posedge clk) begin
+    mac_tag_q[0].last <= issue_q.last;
+    mac_tag_q[0].post <= issue_q.post;
+    for (int stage = 1; stage < MAC_LATENCY; stage++) begin
+      mac_tag_q[stage] <= mac_tag_q[stage-1];
+    end
     if (!rst_n || flush) begin
       for (int stage = 0; stage < MAC_LATENCY; stage++) begin
-        mac_tag_q[stage] <= '0;
+        mac_tag_q[stage].valid <= 1'b0;
       end
     end else begin
       mac_tag_q[0].valid <= issue_q.valid;
-      mac_tag_q[0].last  <= issue_q.last;
-      mac_tag_q[0].post  <= issue_q.post;
-      for (int stage = 1; stage < MAC_LATENCY; stage++) begin
-        mac_tag_q[stage] <= mac_tag_q[stage-1];
-      end
     end
   end
 

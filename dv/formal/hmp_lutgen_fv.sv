@@ -66,13 +66,20 @@ module hmp_lutgen_fv #(
   localparam int unsigned DRAIN_END = 2 + RUN_CYCLES + DRAIN_CYCLES;
   localparam int unsigned BUILD_CYCLES = DRAIN_END + 1;
 
+  // The leaves are copies of one register, and only their arbitrary values before the first
+  // clock can differ, so they are assumed equal. The checks follow the leaves, because the unit
+  // leaves reset one cycle after its rst_n rises.
+  always_comb begin
+    assume ((&u_lutgen.leaf_rst_n) || !(|u_lutgen.leaf_rst_n));
+  end
+
   hmp_phase_fv_chk #(
       .USES(4),
       .HAS_GRANT(1'b1),
       .ANSWER_LIMIT(BUILD_CYCLES)
   ) u_phase_chk (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(u_lutgen.sequence_rst_n),
       .phase(phase),
       .idle (u_lutgen.state_q == 4'd0),
       .uses ({mac.enable, gram_ram.enable, lut.write, lut.swap_req})
@@ -90,7 +97,7 @@ module hmp_lutgen_fv #(
   logic swap_req_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!u_lutgen.sequence_rst_n) begin
       swap_req_q <= 1'b0;
     end else begin
       swap_req_q <= lut.swap_req && !swap_ack;

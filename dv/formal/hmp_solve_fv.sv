@@ -48,11 +48,18 @@ module hmp_solve_fv #(
       .mac(mac)
   );
 
+  // The leaves are copies of one register, and only their arbitrary values before the first
+  // clock can differ, so they are assumed equal. The checks follow the leaves, because the unit
+  // leaves reset one cycle after its rst_n rises.
+  always_comb begin
+    assume ((&u_solve.leaf_rst_n) || !(|u_solve.leaf_rst_n));
+  end
+
   hmp_phase_fv_chk #(
       .USES(2)
   ) u_phase_chk (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(u_solve.issue_rst_n),
       .phase(phase),
       .idle (u_solve.state_q == 5'd0),
       .uses ({mac.enable, gram_ram.enable})
@@ -70,7 +77,7 @@ module hmp_solve_fv #(
   logic [3:0] groups_in_flight;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || u_solve.flush) begin
+    if (!u_solve.issue_rst_n || u_solve.flush) begin
       group_q <= '0;
       pivot_q <= '0;
     end else begin

@@ -187,7 +187,7 @@ bind hmp_lutgen hmp_lutgen_chk #(
     .LUT_ENTRIES(LUT_ENTRIES)
 ) u_lutgen_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(rst_n && sequence_rst_n),
     .phase(cfg.phase),
     .start(phase.start),
     .done(phase.done),

@@ -122,7 +122,7 @@ endmodule
 
 bind hmp_solve hmp_solve_chk u_solve_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(rst_n && issue_rst_n),
     .phase(cfg.phase),
     .start(phase.start),
     .done(phase.done),
