@@ -848,8 +848,18 @@ below 2^-4.6, and each Newton step squares the error, so three steps reach
 2^-37, beyond the truncation of the 32-bit steps. The result stays within one
 LSB of ``1 / D'`` at 30 fractional bits, as with the 64-entry 10-bit table it
 replaced, while a table of eight entries leaves 2^-32 after three steps and
-misses that by a fraction of an LSB. The default build solves in 23,563
-clocks against the budget of 40,000 (solve unit testbench).
+misses that by a fraction of an LSB.
+
+The schedule does not depend on the data. A product takes two clocks, a
+result write takes the Gram port for one clock and holds the issue, and a pass
+that writes drains for ``RAM_READ_LATENCY + MAC_LATENCY + 8`` clocks (14)
+after its last product, a pivot pass for 11. Each pivot adds 55 clocks for the
+test, the normalization, the 46 clocks of the reciprocal and the diagonal
+write, and each forward and solution pass five clocks for the row exponent.
+Counting every write as a lost issue slot gives the bound ``T_solve`` of the
+interface specification (Accumulation and solve), 23,694 clocks in the default
+build. The default build solves in 23,563 clocks (solve unit testbench)
+against the budget of 40,000.
 An abort clears every pipeline flag in the clock it is seen and answers in
 the next clock.
 

@@ -968,6 +968,15 @@ exact from ``c_ls`` and ``c_cur`` as read through the coefficient window. A
 PIVOT reject comes first, because the factorization ends before any
 coefficient is formed.
 
+A solve answers its start with done or reject within
+``T_solve = (2 N^3 + 39 N^2 + 1135 N + 372) / 6`` cycles, counted from the
+cycle of the start to the cycle of the answer, with ``N = 8 M`` coefficients.
+That is 23,694 cycles in the default build (M = 4), 12,954 at M = 3 and 6,118
+at M = 2. The bound counts every result write as a lost issue slot, so a solve
+that passes takes fewer cycles, the same number for every Gram matrix of a
+build: 23,563 in the default build, which CYCLES_SOLVE reads as 23,564. A
+PIVOT or COEF_RANGE reject answers earlier.
+
 The accumulation works on a scaled basis ``phi~_i``, an 18-bit integer per
 component that approximates ``phi_i 2^(E_k - 2)``. Here *k* is the power of
 ``r`` in ``phi_i`` (``o`` for a diagonal branch, ``o + 1`` for a cross-term

@@ -789,7 +789,9 @@ hmp_align      The phase rules: an abort is acknowledged within 64 cycles, a don
 hmp_gram       The phase rules, and the array and the Gram RAM serve exactly the   k-induction, 12     51 s
                running phase's client. A start is answered within the
                accumulation bound below (159,899 cycles here).
-hmp_solve      The phase rules. The induction helpers fix a group's result at      k-induction, 16     111 s
+hmp_solve      The phase rules, and a start is answered by done, reject or abort   k-induction, 16     279 s
+               acknowledge within the solve bound below (6,118 cycles here). The
+               induction helpers fix a group's result at
                ``RAM_READ_LATENCY + MAC_LATENCY + 6`` cycles after its last
                product (a pivot two cycles earlier) and equate the outstanding
                count with the groups in flight.
@@ -813,7 +815,9 @@ hmp_guard      The gain falls only on the ramp to mute, and ``pa_mute`` is      
 =============  ==================================================================  ==================  =======
 
 The times are those of one ``make formal FORMAL_JOBS=2`` run, which took 2
-minutes 15 seconds on a shared machine with a load average of about 14. The
+minutes 15 seconds on a shared machine with a load average of about 14,
+except the solve proof, which was timed alone with its cycle bound on a
+machine with a load average of about 20. The
 solve, accumulation and build proofs start first because they take longest.
 
 The proofs run at the smallest parameters (MEM_DEPTH 2, LUT_ENTRIES 16 and
@@ -839,7 +843,8 @@ hmp_align     ``17 (W - 43) + 5 W + 160`` with                     10,693      4
 hmp_gram      ``2 (2^11 + 10) + 2 (2^11 + 1) P + 59`` with         159,899     577,895
               ``P = 7 M + 4 M (2 M - 1)`` passes and
               ``M = MEM_DEPTH``
-hmp_solve     not proved                                           none        none
+hmp_solve     ``(2 N^3 + 39 N^2 + 1135 N + 372) / 6`` with        6,118       23,694
+              ``N = 8 M``
 hmp_lutgen    ``5 S LUT_ENTRIES + 15`` with                        335         1,295
               ``S = 4`` for ``M = 2``, 8 otherwise
 ============  ===================================================  ==========  ===========
@@ -858,10 +863,19 @@ included. The unit testbench measures 577,877 cycles in the default build with t
 capture as the window (``make unit-gram``). Below ``CAPTURE_LEN`` 4096 the assertion is looser
 by the words that lie outside the capture.
 
-The solve bound is not proved. Its schedule is a nested loop over rows, columns and inner
-products in twenty states with waits for the pipeline drain, the exponent and the reciprocal
-unit, and no elapsed-time function of those counters has been written. Its abort
-acknowledge is proved within 64 cycles.
+The solve bound is proved with a count of the cycles still to come, formed from the
+sequencer's position: two per product left, one per group whose result write can still take an
+issue slot (the groups in flight and those not yet issued, except the last of each pass), the
+drain of each pass, 55 cycles for each pivot's test, normalization, reciprocal and diagonal
+write, and five for each read of a row exponent. In a drain the count follows the youngest group
+or scan read in flight, in the normalization the cycles spent in that state, and in the
+reciprocal the unit's own state, step and piece. The wrapper asserts that the cycles since the
+start plus the count never exceed the bound, which holds only if the count falls by at least
+one in every cycle, and helpers keep the states, the row, column and inner counters and the
+reciprocal's counters in range. The unit testbench measures 23,563 cycles in the default build
+and 6,043 at M = 2, below the bound because a write that lands in a drain costs no cycle. With a
+fault planted in a copy of the source, so that every result write holds the issue for two
+cycles, the induction fails on the bound.
 
 The latch array check is bounded. It needs the two-phase clock model, and in
 the induction step of this flow the clock of that model does not toggle. At
@@ -877,8 +891,6 @@ every branch and batch, drain and decision.
 
 Not proved:
 
-* a bound on the done or reject of the solve (its abort acknowledge is
-  bounded at 64 cycles, and its cycle budget is checked in simulation),
 * the values of the frequency, gain and threshold registers, which sit on gated
   registers that the register-file proof cuts,
 * the register file's rule that LUT_SWAP never meets a build write, which the

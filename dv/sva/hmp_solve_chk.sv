@@ -1,4 +1,6 @@
-module hmp_solve_chk (
+module hmp_solve_chk #(
+    parameter int unsigned MEM_DEPTH = 4
+) (
     input logic clk,
     input logic rst_n,
     input hmp_pkg::phase_e phase,
@@ -32,10 +34,14 @@ module hmp_solve_chk (
   localparam int unsigned CUR_FIRST = GRAM_VEC_BASE + VEC_CUR * 32;
   localparam int unsigned NEW_FIRST = GRAM_VEC_BASE + VEC_NEW * 32;
   localparam int unsigned LS_LAST = GRAM_VEC_BASE + VEC_LS * 32 + 31;
+  // cycles from the start to the done or reject, with N coefficients
+  localparam int unsigned N = COEF_PER_BRANCH * 2 * MEM_DEPTH;
+  localparam int unsigned SOLVE_CYCLES = (2 * N * N * N + 39 * N * N + 1135 * N + 372) / 6;
 
   logic running;
   logic [$clog2(ABORT_LIMIT+1)-1:0] abort_wait;
   logic [MAC_LATENCY-1:0] last_history;
+  logic [15:0] answer_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -51,6 +57,18 @@ module hmp_solve_chk (
       end
       abort_wait   <= (abort && !abort_ack) ? abort_wait + 1'b1 : '0;
       last_history <= {last_history[MAC_LATENCY-2:0], issue_valid && issue_last};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_wait <= '0;
+    end else if (start) begin
+      answer_wait <= 16'd1;
+    end else if (running && !(done || reject || abort_ack)) begin
+      answer_wait <= (answer_wait == '1) ? answer_wait : answer_wait + 1'b1;
+    end else begin
+      answer_wait <= '0;
     end
   end
 
@@ -73,6 +91,9 @@ module hmp_solve_chk (
   vectors_after_range_check :
   assert property (@(posedge clk) disable iff (!rst_n)
       (ram_enable && ram_write && (32'(ram_addr) >= NEW_FIRST) && (32'(ram_addr) <= LS_LAST)) |-> !range_fail);
+
+  answer_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> 32'(answer_wait) <= SOLVE_CYCLES);
 
   abort_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(abort_wait) < ABORT_LIMIT);
@@ -120,7 +141,9 @@ module hmp_solve_chk (
 
 endmodule
 
-bind hmp_solve hmp_solve_chk u_solve_chk (
+bind hmp_solve hmp_solve_chk #(
+    .MEM_DEPTH(MEM_DEPTH)
+) u_solve_chk (
     .clk(clk),
     .rst_n(rst_n && issue_rst_n),
     .phase(cfg.phase),
