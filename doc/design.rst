@@ -888,6 +888,14 @@ PIVOT_LOG2, MU and the prescales from the start of the phase, each basis
 exponent from its diagonal scan, the pivot before and after normalization,
 its plain diagonal and operand *a* of each product.
 
+The unit's reset passes ``u_reset_leaves``, four registered copies of
+``rst_n``. The sequencer and ``hmp_solve_issue`` share one, and
+``hmp_solve_path``, ``hmp_solve_exponent`` and ``hmp_recip`` have one each, so
+the unit leaves reset one cycle after its ``rst_n`` rises. Only control state
+is reset. The fields that travel with a product behind its valid bit (issue
+slot, operand and array tags), the registered pivot test and the block lengths
+of the vectors, which every start sets, have no reset.
+
 The row exponent ``e_j`` is written to word 832 + *j* after the pivot test and
 read back into the exponent register ahead of each forward and solution pass,
 five clocks a pass, so the 32 row exponents need no flops of their own.
@@ -941,8 +949,18 @@ below 2^-4.6, and each Newton step squares the error, so three steps reach
 2^-37, beyond the truncation of the 32-bit steps. The result stays within one
 LSB of ``1 / D'`` at 30 fractional bits, as with the 64-entry 10-bit table it
 replaced, while a table of eight entries leaves 2^-32 after three steps and
-misses that by a fraction of an LSB. The default build solves in 23,563
-clocks against the budget of 40,000 (solve unit testbench).
+misses that by a fraction of an LSB.
+
+The schedule does not depend on the data. A product takes two clocks, a
+result write takes the Gram port for one clock and holds the issue, and a pass
+that writes drains for ``RAM_READ_LATENCY + MAC_LATENCY + 8`` clocks (14)
+after its last product, a pivot pass for 11. Each pivot adds 55 clocks for the
+test, the normalization, the 46 clocks of the reciprocal and the diagonal
+write, and each forward and solution pass five clocks for the row exponent.
+Counting every write as a lost issue slot gives the bound ``T_solve`` of the
+interface specification (Accumulation and solve), 23,694 clocks in the default
+build. The default build solves in 23,563 clocks (solve unit testbench)
+against the budget of 40,000.
 An abort clears every pipeline flag in the clock it is seen and answers in
 the next clock.
 
@@ -1016,6 +1034,11 @@ registers and the two squarers. After the swap acknowledge the unit copies
 total (µm²)                                121,441     54,863
 flops                                      1,373       744
 =========================================  ==========  ==========
+
+The unit's reset passes ``u_reset_leaves`` with two leaves, one for the
+sequencer and the handshake and one for the step pipeline and the gain checks,
+so the unit leaves reset one cycle after its ``rst_n`` rises. Of the step tags
+only the valid and read flags are reset.
 
 Register file
 -------------
