@@ -38,10 +38,10 @@ unit             cycles     main contents
 hmp_carrier      10         cadence, channel filter, NCO, mixer, gains, sum
 hmp_interp       5          five polyphase outputs of I, then of Q, rate buffer
 CFR stage (x2)   79         peak pipeline and scale unit, main delay, pulse sum
-hmp_dpd_act      12         input, index (5), lookup, interpolation (2),
-                            products, gain
+hmp_dpd_act      14         input, index (5), LUT read, lookup,
+                            interpolation (2), products, branch sum, gain (2)
 hmp_guard        8          power measurement, gain, rounding
-total            193        carrier slot to the DAC pair
+total            195        carrier slot to the DAC pair
 ===============  =========  ===================================================
 
 The total is measured by ``hmp_sim`` and printed with every run.
@@ -344,42 +344,64 @@ clock        registered at the end of the clock
              of those bits
 3 to 6       power and root steps, then bank addresses and weight of each
              lane
-7            every lookup of the pair: even entry, ``dH`` and the low term
-8            sum and carry words of the gain of ``x(n)``, and the diagonal
+7            every LUT read of the pair, even and odd entries as read, and the
+             weights
+8            every lookup of the pair: even entry, ``dH`` and the low term
+9            sum and carry words of the gain of ``x(n)``, and the diagonal
              values of branches 1 to M-1
-9            gain of ``x(n)`` and the diagonal values, each with the sum of its
+10           gain of ``x(n)`` and the diagonal values, each with the sum of its
              components, and ``a``, ``a + b``, ``b - a``
-10           the three products of every complex product
-11           ``v``, rounded and saturated
-12           ``z`` after ``G_out``, and ``v`` beside it
+11           the three products of every complex product
+12           ``v``, rounded and saturated
+13           ``G_out v``, rounded, and ``v`` beside it
+14           ``z``, saturated, and ``v`` beside it
 ===========  ===================================================================
 
-The sample pair is delayed beside the index units and the lookup to clock 8.
+The sample pair is delayed beside the index units, the read and the lookup to
+clock 9.
 The index and sample histories move only with a valid pair and the output gain
 only at the marker, so each runs on a clock gated by ``hmp_clock_gate``
 rather than through an enable multiplexer per flop. Of the registers, only
-the control state, the histories (samples before reset are zero) and the gain
-are reset.
+the control state, the histories (samples before reset are zero), the gain
+and the output registers are reset.
 DPD_CTRL.ENABLE is sampled with each pair on the edge that captures its LUT
 reads. In bypass the gain of ``x(n)`` and its component sum are replaced by
-unity and the other diagonal values by zero at clock 9, so ``v = x`` through
+unity and the other diagonal values by zero at clock 10, so ``v = x`` through
 the same products.
 This is exact because the input never holds -32768, the CFR stages saturating
 symmetrically.
+
+The product of ``v`` and ``G_out`` is registered after its rounding and
+before its saturation. With the gain register, the product, the rounding and
+the saturation in one clock, the output register missed by 2.32 ns in
+``make timing``. ``G_out`` still switches when the marked pair enters the
+branch-sum register, so the marked pair is the first one scaled by the new
+gain, as before.
 
 Each branch has an active and a shadow bank in ``hmp_lut_array``, a latch
 array with clock-gated writes. Shadow writes register their data and address
 on the rising edge and open the entry latch in the following high phase. The
 swap copies the whole shadow bank into the active bank in the low phase of
-the acknowledge cycle, because a high-phase copy would let the lookup
+the acknowledge cycle, because a high-phase copy would let the read
 registers see the new bank one pair early. A LUT write never shares the copy
 cycle, to avoid a hold race between the closing copy latches and an opening
 shadow latch. Only the active bank has read multiplexers, split into even and
 odd entries and built as a decoded and-or, which maps to smaller cells than
-a tree of four-input multiplexers. With ``HMP_IHP_CELLS`` every latch is
-``sg13g2_dlhrq_1`` (27.2 µm² against 30.8 µm² for the plain latch), and its
-reset pin takes the unit reset, so the banks clear while the unit is in
-reset. A tied-off reset pin would cost a tie cell per latch after placement.
+a tree of four-input multiplexers.
+
+The read multiplexers end in the read register of clock 7, with no logic
+behind them. In the copy cycle the path from the latches has only the low
+phase, and with the lookup arithmetic behind the multiplexers it missed by
+2.49 ns in ``make timing`` (1.39 ns before placement). The lookup then works
+from registered entries for a whole clock. Every branch is read at the same
+edge and nothing after the read register sees the latches, so a swap cannot
+fall between two reads of one pair.
+
+Every latch is an ``hmp_latch``, which with ``HMP_IHP_CELLS`` is
+``sg13g2_dlhrq_1`` (27.2 µm² against 30.8 µm² for the plain latch). Its
+reset pin takes one of the unit's reset leaves, so the banks clear while the
+unit is in reset. A tied-off reset pin would cost a tie cell per latch after
+placement.
 The latch gates are closed in reset, so the clear never meets a write or a
 copy. The copy gate also stays closed in the first cycle after reset, so the
 constraints time the reset release of every latch against the second closing
@@ -389,9 +411,22 @@ reset register to the 14,336 reset pins of the default build. The index
 registers of a window position drive every read port of that position,
 because the selects are buffered after placement.
 
-In ``make unit-area UNIT=u_dpd_act`` the unit is 1.312 mm²: latches 0.390,
+The unit's reset leaves (``u_reset_leaves``) are one for the control state
+(window, write tracking, swap and the pair control), one for the datapath
+registers that keep a reset (histories, gain and output registers) and
+``ceil(2 LUT_ENTRIES 28 / 800)`` for the latches of each branch. The
+shadow and active latches of one entry share a leaf, so a leaf drives 448
+latches at 16 entries, about 600 at 32 and about 700 at 64 (26 leaves in the
+default build). The sample delay and the data registers from the read
+register to the gain product carry no reset, because each is written before
+a valid pair reads it.
+
+In ``make unit-area UNIT=u_dpd_act`` the unit was 1.312 mm² before the read
+register, the gain stage and the reset leaves were added: latches 0.390,
 flops 0.193 (3,949), multiplexers 0.008 and other logic 0.720, with 24
-multipliers in the complex products and four in the output gain. The same
+multipliers in the complex products and four in the output gain. Those
+additions hold 1,162 flops in the default build (896 of them in the read
+register), about 0.057 mm², which has not been measured. The same
 measurement of the design with 16-bit entries gave 2.073 mm².
 
 Guard

@@ -256,7 +256,7 @@ from 0 to 4, with ``s[c] = 0`` before reset ended.
 The first DAC pair after reset (pair 0) holds samples 0 and 1 of this stream.
 From the first ``dac_valid`` on, ``dac_valid`` is high in every cycle, and the
 latency from a carrier slot to the DAC pair holding the samples of that
-composite sample is constant in every mode, 193 cycles in the default build.
+composite sample is constant in every mode, 195 cycles in the default build.
 ``hmp_sim`` prints it with every run.
 
 The composite is formed at 30.72 Msample/s, so the occupied bands of the
@@ -361,7 +361,12 @@ between two pairs: every sample of a pair uses the same bank, and SWAP_TS
 gives the index of the first sample computed from the new bank.
 
 The branch sum *v* is the reference for the adaptation capture. A pair leaves
-the predistorter, *z* and *v* together, 12 cycles after it leaves CFR stage 2.
+the predistorter, *z* and *v* together, 14 cycles after it leaves CFR stage 2.
+
+Alone, the predistorter leaves reset one cycle after its ``rst_n`` input is
+first sampled high, because its registers and LUT latches take their reset
+from registered copies of that input. In the block that cycle is cycle 0 of
+the Reset section.
 
 Guard
 ~~~~~

@@ -59,12 +59,20 @@ module hmp_dpd_act #(
   // stages counted from the input pair
   localparam int unsigned STAGE_INPUT = 1;
   localparam int unsigned STAGE_INDEX = 6;
-  localparam int unsigned STAGE_LOOKUP = 7;
-  localparam int unsigned STAGE_CARRY_SAVE = 8;
-  localparam int unsigned STAGE_LINT = 9;
-  localparam int unsigned STAGE_PRODUCT = 10;
-  localparam int unsigned STAGE_SUM = 11;
-  localparam int unsigned STAGE_OUT = 12;
+  localparam int unsigned STAGE_READ = 7;
+  localparam int unsigned STAGE_CARRY_SAVE = 9;
+  localparam int unsigned STAGE_LINT = 10;
+  localparam int unsigned STAGE_PRODUCT = 11;
+  localparam int unsigned STAGE_SCALE = 13;
+  localparam int unsigned STAGE_OUT = 14;
+
+  // reset leaves: control, datapath, then the latch groups of every branch
+  localparam int unsigned LEAF_LOADS = 800;
+  localparam int unsigned LUT_LEAVES = (2 * LUT_ENTRIES * ENTRY_WIDTH + LEAF_LOADS - 1) / LEAF_LOADS;
+  localparam int unsigned CONTROL_LEAF = 0;
+  localparam int unsigned DATAPATH_LEAF = 1;
+  localparam int unsigned FIRST_LUT_LEAF = 2;
+  localparam int unsigned RESET_LEAVES = FIRST_LUT_LEAF + BRANCHES * LUT_LEAVES;
 
   typedef struct packed {
     logic valid;
@@ -114,6 +122,11 @@ module hmp_dpd_act #(
     return 2 - lane + branch - MEM_DEPTH;
   endfunction
 
+  // reset tree
+  logic [RESET_LEAVES-1:0] leaf_rst_n;
+  logic control_rst_n;
+  logic datapath_rst_n;
+
   // lut window
   logic [WIN_BRANCH_WIDTH-1:0] win_branch;
   logic [WIN_ENTRY_WIDTH-1:0] win_entry;
@@ -150,6 +163,9 @@ module hmp_dpd_act #(
   // lookup and interpolation
   logic [BRANCHES-1:0][LANES-1:0][ENTRY_WIDTH-1:0] even_data;
   logic [BRANCHES-1:0][LANES-1:0][ENTRY_WIDTH-1:0] odd_data;
+  entry_t even_read_q[LANES][BRANCHES];
+  entry_t odd_read_q[LANES][BRANCHES];
+  logic [WEIGHT_WIDTH-1:0] weight_read_q[WINDOW];
   lookup_t lookup_i_q[LANES][BRANCHES];
   lookup_t lookup_q_q[LANES][BRANCHES];
   logic [PREADD0_WIDTH-1:0] gain0_sum_q[LANES][2];
@@ -178,11 +194,24 @@ module hmp_dpd_act #(
   // output gain
   logic signed [SAMPLE_WIDTH-1:0] gain_q;
   logic gain_clk;
-  logic signed [GAIN_ROUNDED_WIDTH-1:0] scaled_re[LANES];
-  logic signed [GAIN_ROUNDED_WIDTH-1:0] scaled_im[LANES];
+  logic signed [GAIN_ROUNDED_WIDTH-1:0] scaled_re_q[LANES];
+  logic signed [GAIN_ROUNDED_WIDTH-1:0] scaled_im_q[LANES];
+  pair_t scale_ref_q;
+  logic [LANES-1:0] scale_sat_q;
   pair_t out_data_q;
   pair_t ref_data_q;
   logic [LANES-1:0] out_sat_q;
+
+  hmp_reset_leaves #(
+      .LEAVES(RESET_LEAVES)
+  ) u_reset_leaves (
+      .clk(clk),
+      .rst_n(rst_n),
+      .leaf_rst_n(leaf_rst_n)
+  );
+
+  assign control_rst_n = leaf_rst_n[CONTROL_LEAF];
+  assign datapath_rst_n = leaf_rst_n[DATAPATH_LEAF];
 
   // lut window slave
   assign win_branch = lut_win.addr[WIN_ADDR_WIDTH-1:WIN_ENTRY_WIDTH];
@@ -191,11 +220,11 @@ module hmp_dpd_act #(
 
   // A write that meets the copy cycle waits one cycle. Its shadow latch would open at the
   // edge where the copy latches close, a hold race on the copy path.
-  assign win_take = rst_n && lut_win.req && !win_ack_q && !swap_do_q;
+  assign win_take = control_rst_n && lut_win.req && !win_ack_q && !swap_do_q;
   assign lut_write = win_take && lut_win.write && win_in_range;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       win_ack_q <= 1'b0;
       win_err_q <= 1'b0;
     end else begin
@@ -210,7 +239,7 @@ module hmp_dpd_act #(
 
   // write tracking, and the stale mark of the build port
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       written_q <= '0;
       stale_q   <= 1'b1;
     end else if (lut_build.mark_stale) begin
@@ -227,7 +256,7 @@ module hmp_dpd_act #(
   end
 
   // shadow writes of the build port, which never meet a window write
-  assign build_write = rst_n && lut_build.write;
+  assign build_write = control_rst_n && lut_build.write;
   assign shadow_index = build_write ? lut_build.entry[INDEX_WIDTH-1:0] : win_entry[INDEX_WIDTH-1:0];
   assign shadow_data = build_write ? lut_build.wdata :
       {lut_win.wdata[WIN_Q_OFFSET+:LUT_WIDTH], lut_win.wdata[LUT_WIDTH-1:0]};
@@ -241,7 +270,7 @@ module hmp_dpd_act #(
 
   // swap, never in a cycle with a window request or a build write
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       swap_do_q <= 1'b0;
       swap_pending_q <= 1'b0;
       active_valid_q <= 1'b0;
@@ -275,7 +304,7 @@ module hmp_dpd_act #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!control_rst_n) begin
       for (int stage = 1; stage <= STAGE_OUT; stage++) begin
         ctrl_q[stage] <= '0;
       end
@@ -284,8 +313,8 @@ module hmp_dpd_act #(
       for (int stage = 2; stage <= STAGE_OUT; stage++) begin
         ctrl_q[stage] <= ctrl_q[stage-1];
       end
-      ctrl_q[STAGE_LOOKUP].first  <= ctrl_q[STAGE_INDEX].valid && (swap_do_q || swap_pending_q);
-      ctrl_q[STAGE_LOOKUP].enable <= cfg.enable;
+      ctrl_q[STAGE_READ].first  <= ctrl_q[STAGE_INDEX].valid && (swap_do_q || swap_pending_q);
+      ctrl_q[STAGE_READ].enable <= cfg.enable;
     end
   end
 
@@ -306,13 +335,13 @@ module hmp_dpd_act #(
 
   hmp_clock_gate u_index_history_gate (
       .clk(clk),
-      .enable(ctrl_q[STAGE_INDEX].valid || !rst_n),
+      .enable(ctrl_q[STAGE_INDEX].valid || !datapath_rst_n),
       .gated_clk(index_history_clk)
   );
 
   always_ff @(posedge index_history_clk) begin
     for (int position = 0; position < MEM_DEPTH; position++) begin
-      if (!rst_n) begin
+      if (!datapath_rst_n) begin
         even_history_q[position] <= '0;
         odd_history_q[position] <= '0;
         weight_history_q[position] <= '0;
@@ -337,10 +366,12 @@ module hmp_dpd_act #(
     hmp_lut_array #(
         .ENTRIES(LUT_ENTRIES),
         .WIDTH(ENTRY_WIDTH),
-        .READ_PORTS(LANES)
+        .READ_PORTS(LANES),
+        .RESET_LEAVES(LUT_LEAVES)
     ) u_lut (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(control_rst_n),
+        .latch_rst_n(leaf_rst_n[FIRST_LUT_LEAF+branch*LUT_LEAVES+:LUT_LEAVES]),
         .write_enable((lut_write && (win_branch == WIN_BRANCH_WIDTH'(branch))) ||
                       (build_write && (32'(lut_build.branch) == branch))),
         .write_index(shadow_index),
@@ -353,9 +384,23 @@ module hmp_dpd_act #(
     );
   end
 
-  // Every lookup of both lanes is taken in this one stage. The difference to the odd
-  // entry is split at the fraction: its low bits times the weight are rounded here, so
-  // the next stage adds rows that need no rounding.
+  // Every read of both lanes is registered at one edge, with no logic after the read
+  // multiplexers. In a copy cycle the latches open in the low phase, so this path has only
+  // half a clock.
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int branch = 0; branch < BRANCHES; branch++) begin
+        even_read_q[lane][branch] <= even_data[branch][lane];
+        odd_read_q[lane][branch]  <= odd_data[branch][lane];
+      end
+    end
+    for (int position = 0; position < WINDOW; position++) begin
+      weight_read_q[position] <= odd_weight[position];
+    end
+  end
+
+  // The difference to the odd entry is split at the fraction: its low bits times the
+  // weight are rounded here, so the next stage adds rows that need no rounding.
   function automatic lookup_t lookup(logic signed [LUT_WIDTH-1:0] even_value,
                                      logic signed [LUT_WIDTH-1:0] odd_value,
                                      logic [WEIGHT_WIDTH-1:0] weight);
@@ -375,20 +420,18 @@ module hmp_dpd_act #(
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int branch = 0; branch < BRANCHES; branch++) begin
-        entry_t even_entry;
-        entry_t odd_entry;
-        even_entry = even_data[branch][lane];
-        odd_entry  = odd_data[branch][lane];
+        logic [WEIGHT_WIDTH-1:0] weight;
+        weight = weight_read_q[read_position(lane, branch)];
         lookup_i_q[lane][branch] <= lookup(
-            even_entry.i, odd_entry.i, odd_weight[read_position(lane, branch)]
+            even_read_q[lane][branch].i, odd_read_q[lane][branch].i, weight
         );
         lookup_q_q[lane][branch] <= lookup(
-            even_entry.q, odd_entry.q, odd_weight[read_position(lane, branch)]
+            even_read_q[lane][branch].q, odd_read_q[lane][branch].q, weight
         );
       end
     end
     for (int position = 0; position < WINDOW; position++) begin
-      weight_q[position] <= odd_weight[position];
+      weight_q[position] <= weight_read_q[position];
     end
   end
 
@@ -557,13 +600,13 @@ module hmp_dpd_act #(
 
   hmp_clock_gate u_x_history_gate (
       .clk(clk),
-      .enable(ctrl_q[STAGE_LINT].valid || !rst_n),
+      .enable(ctrl_q[STAGE_LINT].valid || !datapath_rst_n),
       .gated_clk(x_history_clk)
   );
 
   always_ff @(posedge x_history_clk) begin
     for (int position = 0; position < MEM_DEPTH - 1; position++) begin
-      if (!rst_n) begin
+      if (!datapath_rst_n) begin
         x_history_q[position] <= '0;
       end else begin
         x_history_q[position] <= x_window[position];
@@ -667,12 +710,12 @@ module hmp_dpd_act #(
   // between commits on a gated clock.
   hmp_clock_gate u_gain_gate (
       .clk(clk),
-      .enable((ctrl_q[STAGE_PRODUCT].valid && ctrl_q[STAGE_PRODUCT].mark) || !rst_n),
+      .enable((ctrl_q[STAGE_PRODUCT].valid && ctrl_q[STAGE_PRODUCT].mark) || !datapath_rst_n),
       .gated_clk(gain_clk)
   );
 
   always_ff @(posedge gain_clk) begin
-    if (!rst_n) begin
+    if (!datapath_rst_n) begin
       gain_q <= SAMPLE_WIDTH'(UNITY_GAIN);
     end else begin
       gain_q <= cfg.gain_out;
@@ -685,28 +728,34 @@ module hmp_dpd_act #(
     return GAIN_ROUNDED_WIDTH'(product >>> GAIN_FRAC);
   endfunction
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_scale
-    assign scaled_re[lane] = scale(gain_q, branch_sum_q[lane].i);
-    assign scaled_im[lane] = scale(gain_q, branch_sum_q[lane].q);
+  // The product is registered before its saturation, because the gain register and
+  // the saturated output do not fit in one clock.
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      scaled_re_q[lane] <= scale(gain_q, branch_sum_q[lane].i);
+      scaled_im_q[lane] <= scale(gain_q, branch_sum_q[lane].q);
+    end
+    scale_ref_q <= branch_sum_q;
+    scale_sat_q <= branch_sum_sat_q;
   end
 
   // registered outputs, zero between pairs
   always_ff @(posedge clk) begin
-    if (!rst_n || !ctrl_q[STAGE_SUM].valid) begin
+    if (!datapath_rst_n || !ctrl_q[STAGE_SCALE].valid) begin
       out_data_q <= '0;
       ref_data_q <= '0;
       out_sat_q  <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        out_data_q[lane].i <= saturate(64'(scaled_re[lane]));
-        out_data_q[lane].q <= saturate(64'(scaled_im[lane]));
-        out_sat_q[lane] <= branch_sum_sat_q[lane] || saturates(
-            64'(scaled_re[lane])
+        out_data_q[lane].i <= saturate(64'(scaled_re_q[lane]));
+        out_data_q[lane].q <= saturate(64'(scaled_im_q[lane]));
+        out_sat_q[lane] <= scale_sat_q[lane] || saturates(
+            64'(scaled_re_q[lane])
         ) || saturates(
-            64'(scaled_im[lane])
+            64'(scaled_im_q[lane])
         );
       end
-      ref_data_q <= branch_sum_q;
+      ref_data_q <= scale_ref_q;
     end
   end
 

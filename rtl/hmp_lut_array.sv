@@ -2,12 +2,14 @@ module hmp_lut_array #(
     parameter int unsigned ENTRIES = 32,
     parameter int unsigned WIDTH = 2 * hmp_pkg::LUT_WIDTH,
     parameter int unsigned READ_PORTS = hmp_pkg::LANES,
+    parameter int unsigned RESET_LEAVES = 1,
     localparam int unsigned INDEX_WIDTH = $clog2(ENTRIES),
     localparam int unsigned HALF_ENTRIES = ENTRIES / 2,
     localparam int unsigned HALF_INDEX_WIDTH = INDEX_WIDTH - 1
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [RESET_LEAVES-1:0] latch_rst_n,
 
     // shadow write, one entry per cycle
     input logic write_enable,
@@ -35,6 +37,10 @@ module hmp_lut_array #(
     $error("hmp_lut_array: ENTRIES must be a power of two of at least 4");
   end
 
+  if ((RESET_LEAVES < 1) || (RESET_LEAVES > ENTRIES)) begin : g_leaves_check
+    $error("hmp_lut_array: RESET_LEAVES must be 1 to ENTRIES");
+  end
+
   // Write data is registered on the rising edge and the gated latch is open in the
   // following high phase, so the latch input never moves while its gate is open. The
   // register loads every cycle, so the arrays of all branches share one copy.
@@ -42,14 +48,12 @@ module hmp_lut_array #(
     write_data_q <= write_data;
   end
 
-  // Every latch clears while rst_n is low. Its gate is closed then, and the latch with a
-  // reset pin is smaller than the plain latch, where a tied-off pin would cost a tie cell
-  // per latch after placement.
+  // Every latch clears while its reset leaf is low, with its gate closed. The shadow and
+  // active latches of one entry share a leaf.
 
   // shadow bank
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_shadow
     logic write_clk;
-    logic [WIDTH-1:0] value;
 
     hmp_clock_gate u_write_gate (
         .clk(clk),
@@ -57,26 +61,14 @@ module hmp_lut_array #(
         .gated_clk(write_clk)
     );
 
-`ifdef HMP_IHP_CELLS
-    for (genvar bit_index = 0; bit_index < WIDTH; bit_index++) begin : g_bit
-      sg13g2_dlhrq_1 u_cell (
-          .D(write_data_q[bit_index]),
-          .GATE(write_clk),
-          .RESET_B(rst_n),
-          .Q(value[bit_index])
-      );
-    end
-`else
-    always_latch begin
-      if (!rst_n) begin
-        value = '0;
-      end else if (write_clk) begin
-        value = write_data_q;
-      end
-    end
-`endif
-
-    assign shadow[entry] = value;
+    hmp_latch #(
+        .WIDTH(WIDTH)
+    ) u_latch (
+        .gate(write_clk),
+        .rst_n(latch_rst_n[entry*RESET_LEAVES/ENTRIES]),
+        .d(write_data_q),
+        .q(shadow[entry])
+    );
   end
 
   // The copy latches are open in the low phase of the cycle in which copy is high, so the
@@ -96,24 +88,14 @@ module hmp_lut_array #(
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_active
     logic [WIDTH-1:0] value;
 
-`ifdef HMP_IHP_CELLS
-    for (genvar bit_index = 0; bit_index < WIDTH; bit_index++) begin : g_bit
-      sg13g2_dlhrq_1 u_cell (
-          .D(shadow[entry][bit_index]),
-          .GATE(copy_clk),
-          .RESET_B(rst_n),
-          .Q(value[bit_index])
-      );
-    end
-`else
-    always_latch begin
-      if (!rst_n) begin
-        value = '0;
-      end else if (copy_clk) begin
-        value = shadow[entry];
-      end
-    end
-`endif
+    hmp_latch #(
+        .WIDTH(WIDTH)
+    ) u_latch (
+        .gate(copy_clk),
+        .rst_n(latch_rst_n[entry*RESET_LEAVES/ENTRIES]),
+        .d(shadow[entry]),
+        .q(value)
+    );
 
     if ((entry % 2) == 0) begin : g_even
       assign active_even[entry/2] = value;

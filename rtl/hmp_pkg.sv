@@ -8,7 +8,7 @@ package hmp_pkg;
   localparam int unsigned LANES = 2;
   localparam int unsigned INTERP_FACTOR = 5;
   localparam int unsigned CADENCE = 5;
-  localparam int unsigned ACT_LATENCY = 12;
+  localparam int unsigned ACT_LATENCY = 14;
 
   // fixed-point scales
   localparam int unsigned GAIN_FRAC = 14;

@@ -1,5 +1,5 @@
-# the latch arrays and the clock-gate model are the only intended latches
-set latch_modules {hmp_lut_array hmp_clock_gate}
+# the latch wrapper and the clock-gate model are the only intended latches
+set latch_modules {hmp_latch hmp_clock_gate}
 
 yosys read_slang -F rtl/hmp.f --top hmp_top --keep-hierarchy
 yosys hierarchy -check -top hmp_top

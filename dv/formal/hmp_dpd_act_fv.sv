@@ -36,12 +36,15 @@ module hmp_dpd_act_fv #(
   assign lut_build.build_pass = build_pass;
   assign lut_build.swap_req = build_swap_req;
 
-  // checked from the first cycle after a reset
+  // checked from the first cycle after the unit's own reset leaves rise
+  logic unit_rst_n;
   logic check;
+
+  assign unit_rst_n = u_act.control_rst_n;
 
   hmp_fv_reset u_reset (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .check(check)
   );
 
@@ -52,7 +55,7 @@ module hmp_dpd_act_fv #(
   logic swap_open_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       build_swap_open_q <= 1'b0;
       swap_open_q <= 1'b0;
     end else begin
@@ -87,9 +90,10 @@ module hmp_dpd_act_fv #(
   swap_ack_pulse :
   assert property (@(posedge clk) !check || !(cfg.swap_ack && $past(cfg.swap_ack)));
 
-  // A pair reads every LUT in the cycle it leaves the index stage, six cycles after it
-  // enters, so a copy falls between two pairs. The first pair read in or after the copy
-  // cycle carries the swap mark to the output, for the rest of the pipeline.
+  // A pair reads every LUT into the read register at the edge where it leaves the index
+  // stage, six cycles after it enters, and nothing after that register sees the latches, so
+  // a copy falls between two pairs. The first pair read in or after the copy cycle carries
+  // the swap mark to the output, for the rest of the pipeline.
   localparam int unsigned READ_STAGE = 6;
   localparam int unsigned READ_TO_OUT = ACT_LATENCY - READ_STAGE;
 
@@ -103,7 +107,7 @@ module hmp_dpd_act_fv #(
   assign first_read = read_valid && (pending_q || cfg.swap_ack);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       valid_history_q <= '0;
       first_history_q <= '0;
       pending_q <= 1'b0;
@@ -125,7 +129,7 @@ module hmp_dpd_act_fv #(
   logic [1:0] win_wait_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !win_req || lut_win.ack) begin
+    if (!unit_rst_n || !win_req || lut_win.ack) begin
       win_wait_q <= '0;
     end else if (win_wait_q != 2'd3) begin
       win_wait_q <= win_wait_q + 1'b1;

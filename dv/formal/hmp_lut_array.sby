@@ -13,7 +13,7 @@ multiclock on
 smtbmc bitwuzla
 
 [script]
-read_slang -F rtl/common.f rtl/hmp_lut_array.sv hmp_lut_array_fv.sv --top hmp_lut_array_fv
+read_slang -F rtl/common.f rtl/hmp_latch.sv rtl/hmp_lut_array.sv hmp_lut_array_fv.sv --top hmp_lut_array_fv
 prep -top hmp_lut_array_fv
 setattr -set gclk 1 w:global_clk
 select -assert-count 1 a:gclk

@@ -46,10 +46,12 @@ module hmp_lut_array_fv #(
   hmp_lut_array #(
       .ENTRIES(ENTRIES),
       .WIDTH(WIDTH),
-      .READ_PORTS(2)
+      .READ_PORTS(2),
+      .RESET_LEAVES(2)
   ) u_lut (
       .clk(clk),
       .rst_n(rst_n),
+      .latch_rst_n({2{rst_n}}),
       .write_enable(write_enable),
       .write_index(write_index),
       .write_data(write_data),

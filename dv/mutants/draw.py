@@ -41,7 +41,7 @@ UNITS = [
 # files of each unit, its own module and the modules it instantiates; hmp_csd_mult, which the channel
 # filter uses too, stays with the interpolator
 UNIT_FILES = {
-    "hmp_dpd_act": ["hmp_dpd_act*.sv", "hmp_dpd_csa.sv", "hmp_dpd_index.sv", "hmp_lut_array.sv"],
+    "hmp_dpd_act": ["hmp_dpd_act*.sv", "hmp_dpd_csa.sv", "hmp_dpd_index.sv", "hmp_lut_array.sv", "hmp_latch.sv"],
     "hmp_carrier": ["hmp_carrier*.sv", "hmp_chan_fir*.sv", "hmp_nco*.sv"],
     "hmp_gram": ["hmp_gram*.sv", "hmp_adapt_mac.sv", "hmp_magnitude.sv"],
     "hmp_cfr_peak": ["hmp_cfr_peak*.sv", "hmp_cfr_scale*.sv"],
@@ -74,7 +74,7 @@ CONTROL = re.compile(
 # the test that is meant to catch a mutant, by unit and then by the first matching word of the line
 TESTS = {
     "hmp_dpd_act": [
-        (r"hmp_lut_array\.sv", "unit:act_m4_l32:swap_mid_stream"),
+        (r"hmp_lut_array\.sv|hmp_latch\.sv", "unit:act_m4_l32:swap_mid_stream"),
         (r"swap|active|stale|written", "unit:act_m4_l32:swap_mid_stream"),
         (r"enable|bypass", "unit:act_m4_l32:enable_switching"),
         (r"gain|commit|mark", "unit:act_m4_l32:gain_out_commit"),

@@ -183,7 +183,7 @@ bind hmp_dpd_act hmp_dpd_act_chk #(
     .READ_TO_OUT(STAGE_OUT - STAGE_INDEX)
 ) u_dpd_act_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(rst_n && control_rst_n),
     .in_valid(in.valid),
     .in_mark(in.mark),
     .out_valid(out.valid),

@@ -71,7 +71,7 @@ endmodule
 
 bind hmp_dpd_act hmp_dpd_cov u_dpd_cov (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(rst_n && control_rst_n),
     .out_valid(out.valid),
     .out_mark(out.mark),
     .apb_swap_req(cfg.swap_req),

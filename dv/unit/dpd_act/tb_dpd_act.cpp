@@ -139,6 +139,10 @@ class Bench : public tb::BenchBase<Vtb_dpd_act> {
     for (int k = 0; k < cycles; ++k) {
       step();
     }
+    // the unit's own reset leaves lag rst_n by a cycle, so the inputs stay idle for one more
+    releasing = true;
+    step();
+    releasing = false;
     in_reset = false;
     new_epoch();
   }
@@ -212,7 +216,7 @@ class Bench : public tb::BenchBase<Vtb_dpd_act> {
     }
 
     // drive inputs
-    top->rst_n = in_reset ? 0 : 1;
+    top->rst_n = (in_reset && !releasing) ? 0 : 1;
     top->cfg_enable = drive_enable;
     top->cfg_gain_out = static_cast<uint16_t>(drive_gain);
     top->cfg_swap_req = swap_state == 1;
@@ -244,8 +248,8 @@ class Bench : public tb::BenchBase<Vtb_dpd_act> {
     check_assertions(tb::epoch_place(in_reset, epoch_cycle) + ", simulation time " + std::to_string(context->time()));
 
     if (in_reset) {
-      // the first reset cycle still shows the registers of the traffic before it
-      if (++reset_cycles > 1) {
+      // the first two reset cycles still show the registers of the traffic before it
+      if (++reset_cycles > 2) {
         if (out_valid || ref_valid) {
           fail_once(reset_failed, "out or ref_out valid during reset");
         }
@@ -778,6 +782,7 @@ class Bench : public tb::BenchBase<Vtb_dpd_act> {
   LutBank initial_bank = empty_bank();
 
   bool in_reset = false;
+  bool releasing = false;
   int reset_cycles = 0;
   uint64_t test_cycles = 0;
   uint64_t epoch_cycle = 0;
