@@ -709,9 +709,9 @@ slot sources of a pass are loaded at stage 19, one clock ahead of the lanes,
 so that the power of the pass's first sample already enters with them. The
 lanes then take ``conj`` of a row slot times a column slot or the reference,
 with ``MAC_MUL_CONJ``. The five worst paths of ``make unit-timing UNIT=u_gram``
-(slow corner, before placement) are now the array's products into their own
-registers, from 4.26 ns of slack, and no basis path is among them.
-``make timing`` has not been run on these registers.
+(slow corner, before placement) are the array's products into their own
+registers, from 4.15 ns of slack. The worst basis path is a slot product, with
+4.56 ns. ``make timing`` has not been run on these registers.
 
 A pass computes exactly four entries over the valid rows and writes them to
 the Gram RAM once. Two kinds of pass cover the triangle:
