@@ -110,9 +110,9 @@ writes to committed registers from the arming of a commit until COMMIT_DONE.
 The carrier checker asserts that the committed gains hold in that clock.
 
 The unit has one reset leaf for its control state, the phases, the gains and
-the output (about 230 loads), and one for each section of 16 delay-line samples (512 reset loads),
-six sections with two carriers and three with one. The delay lines keep their
-reset. The filter reads every tap from the first slot after reset and the
+the output (about 230 loads), and one for each section of 16 delay-line
+samples (512 reset loads), six sections with two carriers and three with one.
+The delay lines keep their reset. The filter reads every tap from the first slot after reset and the
 specification counts carrier samples before reset as zero, so the line must
 read zero, and a reset costs no area in this library where a valid mask per
 tap would. ``tready`` is gated by the control leaf, so it is low in every
