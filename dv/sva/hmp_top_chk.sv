@@ -104,17 +104,39 @@ endmodule
 
 bind hmp_top hmp_top_chk #(
     .MEM_DEPTH(MEM_DEPTH),
-    .UNITS(4),
+    .UNITS(12),
     .SYNC_DELAY(RESET_SYNC_STAGES)
 ) u_top_chk (
     .clk(clk),
     .rst_n(block_rst_n),
     .port_rst_n(rst_n),
     .leaves_high({
-      &u_regs.leaf_rst_n, &u_carrier.leaf_rst_n, &u_interp.unit_rst_n, &u_guard.leaf_rst_n
+      &u_regs.leaf_rst_n,
+      &u_carrier.leaf_rst_n,
+      &u_interp.unit_rst_n,
+      &u_cfr1.leaf_rst_n,
+      &u_cfr2.leaf_rst_n,
+      &u_dpd_act.leaf_rst_n,
+      &u_guard.leaf_rst_n,
+      &u_obs.leaf_rst_n,
+      &u_align.leaf_rst_n,
+      &u_gram.leaf_rst_n,
+      &u_solve.leaf_rst_n,
+      &u_lutgen.leaf_rst_n
     }),
     .leaves_low({
-      ~|u_regs.leaf_rst_n, ~|u_carrier.leaf_rst_n, ~|u_interp.unit_rst_n, ~|u_guard.leaf_rst_n
+      ~|u_regs.leaf_rst_n,
+      ~|u_carrier.leaf_rst_n,
+      ~|u_interp.unit_rst_n,
+      ~|u_cfr1.leaf_rst_n,
+      ~|u_cfr2.leaf_rst_n,
+      ~|u_dpd_act.leaf_rst_n,
+      ~|u_guard.leaf_rst_n,
+      ~|u_obs.leaf_rst_n,
+      ~|u_align.leaf_rst_n,
+      ~|u_gram.leaf_rst_n,
+      ~|u_solve.leaf_rst_n,
+      ~|u_lutgen.leaf_rst_n
     }),
     .build_start(build_phase.start),
     .build_write(lut_build.write),
