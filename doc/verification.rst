@@ -724,6 +724,7 @@ rtl/hmp_recip.sv ``estimate_q <= (|scaled_estimate[PRODUCT-1:MANT])`` branch    
 rtl/hmp_recip.sv ``right_q <= OPERAND'((|scaled_estimate[PRODUCT-1:MANT])`` branch  Newton step stays below 1
 rtl/hmp_cfr_stage.sv module                                                         no statements
 rtl/hmp_dpd_csa.sv module                                                           no statements
+rtl/hmp_reset_leaves.sv module                                                      no statements
 ==================================================================================  ======================================
 
 The reasons in full:
