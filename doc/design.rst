@@ -744,7 +744,9 @@ like the prescales and the peak, can be read at any time.
 Before the passes, one pass streams the range through the magnitude alone to
 find ``R``. For ten clocks ``R`` is then forced into the normalization and
 ``R + 1`` into the slot samples, so the slot products give
-``(R + 1) rho_k(R)`` and with them ``E_k`` and ``t_k``. With no valid row the
+``(R + 1) rho_k(R)`` and with them ``E_k`` and ``t_k``. For a peak above
+zero ``rho_k`` is at least ``2^(17 - k)``, so a slot product is zero or lies
+between 2^13 and 2^33, and its leading one is searched in bits 13 to 32 only. With no valid row the
 accumulation writes zero to words 0 to 559 instead.
 
 =============================  =========  ===============

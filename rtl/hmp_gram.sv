@@ -39,6 +39,9 @@ module hmp_gram
   localparam int unsigned SLICES = GRAM_DATA_WIDTH / 32;
   localparam int unsigned SCALE_CYCLES = 10;
   localparam int unsigned RHO_BITS = BASIS_WIDTH - 1;
+  localparam int unsigned PEAK_WIDTH = SAMPLE_WIDTH + 1;
+  localparam int unsigned LEADING_LOW = 13;
+  localparam int unsigned LEADING_HIGH = 32;
   localparam int unsigned LEAF_CONTROL = 0;
   localparam int unsigned LEAF_SCHEDULE = 1;
   localparam int unsigned LEAF_ARRAY = 2;
@@ -322,7 +325,7 @@ module hmp_gram
         peak_q <= magnitude;
       end
       if ((state_q == STATE_PEAK) && !stream_busy) begin
-        norm_shift_q <= 5'(RHO_BITS - bit_length(64'(peak_q | SAMPLE_WIDTH'(1))));
+        norm_shift_q <= 5'(RHO_BITS - peak_length((PEAK_WIDTH)'(peak_q | SAMPLE_WIDTH'(1))));
       end
       if ((state_q == STATE_SCALE) && (scale_count_q == 4'(SCALE_CYCLES - 1))) begin
         shift_q <= shift_next;
@@ -337,15 +340,15 @@ module hmp_gram
     int offset;
     int exponent;
     int shift;
-    length = bit_length(64'(peak_q | SAMPLE_WIDTH'(1)));
+    length = peak_length((PEAK_WIDTH)'(peak_q | SAMPLE_WIDTH'(1)));
     for (int power = 0; power < POWERS; power++) begin
       int bits;
       if (power == 0) begin
         offset = 18;
-        bits   = bit_length(64'(peak_q) + 64'd1) + 16;
+        bits   = peak_length((PEAK_WIDTH)'(peak_q) + (PEAK_WIDTH)'(1)) + 16;
       end else begin
         offset = 19 + power * (15 - length);
-        bits   = bit_length(64'(slot_product[power-1]));
+        bits   = product_length(slot_product[power-1]);
       end
       exponent = 17 + offset - bits;
       if (exponent < 0) begin
@@ -363,10 +366,24 @@ module hmp_gram
     end
   end
 
-  function automatic int bit_length(logic [63:0] value);
+  function automatic int peak_length(logic [PEAK_WIDTH-1:0] value);
     int length;
     length = 0;
-    for (int position = 0; position < 64; position++) begin
+    for (int position = 0; position < PEAK_WIDTH; position++) begin
+      if (value[position]) begin
+        length = position + 1;
+      end
+    end
+    return length;
+  endfunction
+
+  // In the last prescale cycle the product (R + 1) rho_k is zero or lies in [2^13, 2^33),
+  // because rho_k is at least 2^(17 - k) for a peak above zero, so its leading one is searched
+  // in bits 13 to 32 only.
+  function automatic int product_length(logic [PRODUCT_WIDTH-1:0] value);
+    int length;
+    length = 0;
+    for (int position = LEADING_LOW; position <= LEADING_HIGH; position++) begin
       if (value[position]) begin
         length = position + 1;
       end
