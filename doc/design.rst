@@ -217,7 +217,7 @@ table at elaboration. Over all 12,288 mantissas ``u`` lies from ``2^17 -
 13-bit difference ``u - 2^17`` and adds the seed shifted. The Newton products
 are 9 by 18 and 9 by 13 bits, and ``y1`` is the one that the specification
 defines for every mantissa. The seed leaves an error of about 3 %, which the
-Newton step brings to 1.3e-3, far below what the 10-bit pulse amplitude
+Newton step brings to 1.3e-3, far below what the 9-bit pulse amplitude
 resolves. The allocator gives the peak to the lowest-numbered free generator,
 or replaces the sample by its clip value when none is free. A peak reaches the
 allocation register 10 clocks after it enters the stage. The scale unit takes
@@ -248,7 +248,7 @@ registers in every cycle without a request, so the macro pins are driven from
 registers on the CFR side and the access takes no extra cycle.
 
 The amplitude ``c' = a + jb`` of a new pulse arrives with its pair, one clock
-after the start. ``hmp_cfr_cpg`` rounds it to 10 bits once and forms ``a + b``
+after the start. ``hmp_cfr_cpg`` rounds it to 9 bits once and forms ``a + b``
 and ``b - a`` in that clock, and the generator takes the three values into its
 gain registers at its end, when the last product of the previous pulse has been
 formed. For the tap ``h' = x + jy`` a generator forms three products per lane
@@ -996,7 +996,9 @@ every point with ``dv/scripts/analyze.py`` and print the tables below. The
 lists can be changed with ``WIDTH_TAPS``, ``WIDTH_AMPLITUDES``,
 ``WIDTH_ENTRIES`` and ``WIDTH_FRACTIONS``, and ``WIDTH_GRID=1`` sweeps every
 pair instead of one width at a time. ``make width-sweep-cfr`` fails if the
-specified widths miss the CFR target with its margin.
+specified widths miss the CFR target with its margin at any generator count
+in ``WIDTH_CFR_BUILDS`` (4, 2 and 8, the NUM_CPG of the default and mid
+builds, the min build and the max build).
 
 CFR pulse generators
 ~~~~~~~~~~~~~~~~~~~~
@@ -1010,47 +1012,69 @@ rounded in absolute steps, so its error grows as the signal level drops, and
 the low case shows that. A point holds when every case has its 0.01 % PAPR
 within 0.2 dB of 8.0 dB and its EVM at most 3 %, which keeps 0.1 dB and 1 %
 of margin to the target, and when the stage-2 ACLR is at most 0.5 dB above
-its figure at 16-bit widths, so the pulses do not raise the adjacent-channel
-floor under the linearization tests. Each row gives PAPR (dB), EVM (%) and
-ACLR (dBc) at the stage-2 output.
+its figure at 16-bit widths and the same generator count, so the pulses do
+not raise the adjacent-channel floor under the linearization tests. Each row
+gives PAPR (dB), EVM (%) and ACLR (dBc) at the stage-2 output, with four
+generators per stage.
 
 ===  ===  ======  ====  ======  ======  ====  ======  ======  ====  ======  =====
 tap  amp  one dB  %     dBc     two dB  %     dBc     low dB  %     dBc     holds
 ===  ===  ======  ====  ======  ======  ====  ======  ======  ====  ======  =====
-16   16   7.99    1.89  -80.34  8.01    1.90  -83.74  8.00    1.89  -76.36  yes
-14   16   7.99    1.89  -80.34  8.01    1.90  -83.76  8.00    1.89  -76.36  yes
-13   16   7.99    1.89  -80.34  8.01    1.90  -83.75  8.00    1.89  -76.36  yes
-12   16   7.99    1.89  -80.33  8.01    1.90  -83.76  8.00    1.89  -76.35  yes
-11   16   7.99    1.89  -80.29  8.01    1.90  -83.49  8.00    1.89  -76.33  yes
-10   16   7.99    1.89  -80.16  8.01    1.90  -83.16  8.00    1.89  -76.28  no
-9    16   7.99    1.89  -79.58  8.01    1.91  -80.53  8.00    1.89  -76.04  no
-8    16   7.99    1.90  -77.83  8.01    1.92  -75.52  8.00    1.90  -75.20  no
-16   14   7.99    1.89  -80.34  8.01    1.90  -83.75  8.00    1.89  -76.36  yes
-16   13   8.00    1.89  -80.34  8.01    1.90  -83.75  8.00    1.89  -76.36  yes
-16   12   8.00    1.89  -80.34  8.01    1.90  -83.75  8.00    1.89  -76.35  yes
-16   11   8.00    1.89  -80.34  8.02    1.90  -83.75  8.01    1.89  -76.36  yes
-16   10   8.00    1.89  -80.34  8.02    1.90  -83.74  8.03    1.89  -76.37  yes
-16   9    8.01    1.89  -80.35  8.03    1.90  -83.74  8.07    1.91  -76.38  yes
-16   8    8.03    1.89  -80.35  8.05    1.91  -83.72  8.18    1.93  -76.41  yes
-11   10   8.00    1.89  -80.29  8.02    1.90  -83.51  8.04    1.89  -76.35  yes
+16   16   7.99    1.89  -80.34  8.01    1.90  -83.76  7.99    1.89  -76.34  yes
+14   16   7.99    1.89  -80.34  8.01    1.90  -83.78  7.99    1.89  -76.34  yes
+13   16   7.99    1.89  -80.33  8.01    1.90  -83.80  7.99    1.89  -76.34  yes
+12   16   7.99    1.90  -80.33  8.01    1.90  -83.80  7.99    1.89  -76.33  yes
+11   16   7.99    1.90  -80.29  8.01    1.90  -83.54  7.99    1.90  -76.31  yes
+10   16   7.99    1.90  -80.17  8.01    1.90  -83.19  7.99    1.90  -76.26  no
+9    16   7.99    1.90  -79.57  8.01    1.90  -80.57  7.99    1.90  -76.03  no
+8    16   7.99    1.90  -77.82  8.01    1.91  -75.51  7.99    1.90  -75.20  no
+16   14   7.99    1.89  -80.34  8.01    1.90  -83.76  7.99    1.90  -76.34  yes
+16   13   7.99    1.90  -80.34  8.01    1.90  -83.76  8.00    1.90  -76.33  yes
+16   12   7.99    1.90  -80.34  8.01    1.90  -83.75  8.00    1.89  -76.34  yes
+16   11   7.99    1.90  -80.34  8.01    1.90  -83.77  8.01    1.89  -76.34  yes
+16   10   8.00    1.90  -80.34  8.02    1.90  -83.76  8.03    1.89  -76.34  yes
+16   9    8.01    1.89  -80.34  8.03    1.90  -83.76  8.07    1.91  -76.36  yes
+16   8    8.04    1.89  -80.34  8.05    1.90  -83.76  8.18    1.94  -76.39  yes
+11   10   8.00    1.90  -80.29  8.02    1.90  -83.54  8.03    1.89  -76.33  yes
+11   9    8.01    1.89  -80.29  8.03    1.90  -83.55  8.07    1.91  -76.36  yes
 ===  ===  ======  ====  ======  ======  ====  ======  ======  ====  ======  =====
 
-The last row is the specified pair, 11-bit taps and a 10-bit amplitude. A
+The last row is the specified pair, 11-bit taps and a 9-bit amplitude, and
+the row above it the pair specified before the amplitude was narrowed. A
 grid sweep (``WIDTH_GRID=1 WIDTH_TAPS=12,11,10 WIDTH_AMPLITUDES=12,11,10``)
 holds for every pair with 11- or 12-bit taps and misses for every pair with
 10-bit taps, on the two-carrier ACLR.
 
-The generators use 11-bit taps and a 10-bit amplitude. Taps of 10 bits raise
-the two-carrier ACLR by 0.6 dB. Amplitudes of 9 and 8 bits still hold, but
-they move the PAPR of the low case by 0.07 and 0.18 dB, against 0.03 dB at
-10 bits, which would leave little margin a few decibels lower. The table
-keeps 16 bits with 15 fractional bits at the APB window, so a table can
-still be read back as written. The generator products are 11 by 11 and 10
-by 12 bits instead of 16 by 17.
+The specified pair holds at every generator count of the builds. With two
+generators per stage the peaks of these cases overflow the generators, so
+the hard clips set the ACLR, which then moves by several decibels with any
+change of the pulses, in either direction.
 
-The per-unit area of one stage was measured before and after the change with
-Yosys 0.69 against the typical-corner library
-(``sg13g2_stdcell_typ_1p20V_25C``): ``read_slang`` of ``rtl/common.f``, the
+=======  ===  ======  ====  ======  ======  ====  ======  ======  ====  ======  =====
+NUM_CPG  amp  one dB  %     dBc     two dB  %     dBc     low dB  %     dBc     holds
+=======  ===  ======  ====  ======  ======  ====  ======  ======  ====  ======  =====
+4        16   7.99    1.89  -80.34  8.01    1.90  -83.76  7.99    1.89  -76.34  yes
+4        9    8.01    1.89  -80.29  8.03    1.90  -83.55  8.07    1.91  -76.36  yes
+2        16   7.99    1.90  -68.89  8.01    1.91  -64.51  7.99    1.90  -68.44  yes
+2        9    8.01    1.91  -73.26  8.03    1.95  -67.97  8.07    1.92  -69.63  yes
+8        16   7.99    1.89  -80.34  8.01    1.90  -83.76  7.99    1.89  -76.34  yes
+8        9    8.01    1.89  -80.29  8.03    1.90  -83.55  8.07    1.91  -76.36  yes
+=======  ===  ======  ====  ======  ======  ====  ======  ======  ====  ======  =====
+
+The rows at 16 bits use 16-bit taps, and the rows at 9 bits 11-bit taps.
+
+The generators use 11-bit taps and a 9-bit amplitude. Taps of 10 bits raise
+the two-carrier ACLR by 0.6 dB. A 9-bit amplitude moves the PAPR of the low case by 0.08 dB, against 0.04 dB at
+10 bits, which leaves it 0.13 dB inside the 0.2 dB that the sweep allows.
+An 8-bit amplitude moves it by 0.19 dB, which would leave little margin a
+few decibels lower. The table keeps 16 bits with 15 fractional bits at the APB
+window, so a table can still be read back as written. The generator products
+are 11 by 10 and 9 by 12 bits instead of 16 by 17.
+
+The per-unit area of one stage was measured before and after the narrowing
+to 11-bit taps and a 10-bit amplitude with Yosys 0.69 against the
+typical-corner library (``sg13g2_stdcell_typ_1p20V_25C``): ``read_slang`` of
+``rtl/common.f``, the
 coefficient package and ``rtl/cfr.f`` with ``HMP_IHP_MACROS`` defined and the
 CFR unit testbench wrapper (``dv/unit/cfr_stage/tb_cfr_stage.sv``) as top,
 ``synth -booth``, ``dfflibmap`` and ``abc`` against that library, and
@@ -1071,7 +1095,8 @@ of which flops                         0.278        0.190
 
 The unit figures come from the same run with the hierarchy kept. The stage
 is still above its 0.50 mm² share of the area budget, which is judged on
-``make synth`` without buffers, and ``make synth`` has not been rerun.
+``make synth`` without buffers, and ``make synth`` has not been rerun. The
+9-bit amplitude is not in these figures.
 
 Predistorter
 ~~~~~~~~~~~~

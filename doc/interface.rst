@@ -294,8 +294,8 @@ magnitude by less than 0.012 dB.
 
 The clip value is ``clip_I = round(x_I q, 16)`` and ``clip_Q = round(x_Q q,
 16)`` on signed products, and the pulse amplitude is ``c = x - clip``. The
-generators use it rounded to 10 bits, ``c' = sat10(round(c, 6))`` per
-component, where ``sat10`` clamps symmetrically to ±511.
+generators use it rounded to 9 bits, ``c' = sat9(round(c, 7))`` per
+component, where ``sat9`` clamps symmetrically to ±255.
 
 Peaks are allocated in sample order to the lowest-numbered free pulse
 generator. A generator given the peak in pair *j* is free again for a peak in
@@ -309,7 +309,7 @@ every tap, ``h'[t] = h[t] >> 5`` per component (an arithmetic shift). The low
 5 bits are stored and read back but take no part in the output. With ``x'``
 the input after hard clipping, the stage output is
 
-``out[n] = sat(round(x'[n] 2^4 - sum c'_e h'_e[n - n_e + 127], 4))``
+``out[n] = sat(round(x'[n] 2^3 - sum c'_e h'_e[n - n_e + 127], 3))``
 
 per component, the sum taken over every allocated peak *e* at sample ``n_e``
 with ``|n - n_e| <= 127``, using the table ``h'_e`` in force at sample

@@ -637,7 +637,7 @@ guard ``hist_saturation``             2^24 + 10 samples in one bin, which holds
                                       restart), ABORT after the grant of a BUILD,
                                       and a run rejected with LUT_OVERFLOW
 CFR stage ``amplitude_saturation``    full-scale peaks over a threshold of 16,
-                                      whose pulse amplitudes saturate at ±511
+                                      whose pulse amplitudes saturate at ±255
 solve ``lambda_limit``                LAMBDA 31 with PIVOT_LOG2 0, and a diagonal
                                       Gram matrix whose pivots are powers of two
 solve ``build_idle_abort``            an abort that meets the idle build unit, as
@@ -730,7 +730,7 @@ The reasons in full:
   functions. The tests that run the returning branches are the actuator
   tests (``read_position`` of a diagonal branch), ``hist_saturation`` and the
   CFR stage's ``amplitude_saturation``, whose bit-exact outputs include the
-  saturated amplitudes ±511 that the model gives. No test is known to
+  saturated amplitudes ±255 that the model gives. No test is known to
   saturate the scaled basis or an alignment sample (see Not yet covered).
 * One partial sum, every group full. The 58 digits of the channel filter pack
   into exactly TREE_RADIX (8) groups, so its sum tree has one full group and

@@ -33,7 +33,7 @@ package hmp_pkg;
   localparam int unsigned PULSE_WORDS = 128;
   localparam int unsigned CPG_BUSY_CLOCKS = 128;
   localparam int unsigned PULSE_TAP_WIDTH = 11;
-  localparam int unsigned PULSE_AMPLITUDE_WIDTH = 10;
+  localparam int unsigned PULSE_AMPLITUDE_WIDTH = 9;
   localparam int unsigned THRESH_WIDTH = 16;
   localparam int unsigned CFR_STAGES = 2;
 

@@ -137,7 +137,7 @@ struct CfrResult {
 // word widths of the pulse arithmetic: the generators use the top tap_bits of every 16-bit table tap and
 // the pulse amplitude rounded to amplitude_bits; other values than the specified ones are for width sweeps
 constexpr int kCfrTapBits = 11;
-constexpr int kCfrAmplitudeBits = 10;
+constexpr int kCfrAmplitudeBits = 9;
 
 struct CfrWidths {
   int tap_bits = kCfrTapBits;

@@ -10,6 +10,8 @@ WIDTH_TAPS ?= 16,14,13,12,11,10,9,8
 WIDTH_AMPLITUDES ?= 16,14,13,12,11,10,9,8
 WIDTH_ENTRIES ?= 16,15,14,13,12,11,10
 WIDTH_FRACTIONS ?= 10,9,8,7,6,5,4
+# generator counts of the CFR builds: the default and mid build, the smallest and the largest
+WIDTH_CFR_BUILDS ?= 4,2,8
 # predistorter builds as LUT_ENTRIES,MEM_DEPTH pairs: the default, smallest and largest build
 WIDTH_ACT_BUILDS ?= 32,4,16,2,64,4
 
@@ -26,7 +28,8 @@ width-sweep: width-sweep-cfr width-sweep-act
 
 width-sweep-cfr: $(WIDTH_BUILD)/width_check
 	@mkdir -p $(WIDTH_BUILD)/dump
-	$(WIDTH_BUILD)/width_check dv/scripts/analyze.py $(WIDTH_BUILD)/dump cfr$(if $(WIDTH_GRID),-grid) $(WIDTH_TAPS) $(WIDTH_AMPLITUDES)
+	$(WIDTH_BUILD)/width_check dv/scripts/analyze.py $(WIDTH_BUILD)/dump cfr$(if $(WIDTH_GRID),-grid) $(WIDTH_TAPS) $(WIDTH_AMPLITUDES) \
+	  $(WIDTH_CFR_BUILDS)
 
 width-sweep-act: $(WIDTH_BUILD)/width_check
 	@mkdir -p $(WIDTH_BUILD)/dump

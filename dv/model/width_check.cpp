@@ -192,8 +192,9 @@ struct CfrFigures {
   double aclr = NAN;
 };
 
-CfrFigures measure_cfr(const CfrCase& item, const hmp::CfrWidths& widths) {
+CfrFigures measure_cfr(const CfrCase& item, const hmp::CfrWidths& widths, int num_cpg) {
   hmp::Params params;
+  params.num_cpg = num_cpg;
   hmp::CfrEvent event;
   event.config.enable = true;
   event.config.thresh = item.thresh;
@@ -226,7 +227,8 @@ bool cfr_holds(const CfrFigures& figures, const CfrFigures& full) {
          figures.evm <= kEvmLimit - kEvmMargin && figures.aclr <= full.aclr + kAclrLoss;
 }
 
-int cfr_sweep(const std::vector<int>& taps, const std::vector<int>& amplitudes, bool grid) {
+int cfr_sweep(const std::vector<int>& taps, const std::vector<int>& amplitudes, bool grid,
+              const std::vector<int>& generator_counts) {
   std::vector<CfrCase> cases;
   cases.push_back(make_cfr_case(kOneCarrier, 0.0, "one"));
   cases.push_back(make_cfr_case(kTwoCarrier, 0.0, "two"));
@@ -240,15 +242,6 @@ int cfr_sweep(const std::vector<int>& taps, const std::vector<int>& amplitudes, 
     std::printf("  %-8s %s, %.0f dBFS rms per carrier, threshold %u\n", item.label.c_str(), item.scenario.name,
                 item.scenario.rms_dbfs, item.thresh);
   }
-  std::vector<CfrFigures> full;
-  for (const CfrCase& item : cases) {
-    full.push_back(measure_cfr(item, hmp::CfrWidths{16, 16}));
-  }
-  std::printf("%4s %4s", "tap", "amp");
-  for (const CfrCase& item : cases) {
-    std::printf("  %8s %5s %7s", item.label.c_str(), "%", "dBc");
-  }
-  std::printf("  holds\n");
 
   std::vector<std::pair<int, int>> points;
   if (grid) {
@@ -269,25 +262,39 @@ int cfr_sweep(const std::vector<int>& taps, const std::vector<int>& amplitudes, 
     points.emplace_back(hmp::kCfrTapBits, hmp::kCfrAmplitudeBits);
   }
 
-  bool specified_holds = false;
-  bool specified_seen = false;
-  for (const auto& [tap, amplitude] : points) {
-    hmp::CfrWidths widths;
-    widths.tap_bits = tap;
-    widths.amplitude_bits = amplitude;
-    std::printf("%4d %4d", tap, amplitude);
-    bool holds = true;
-    for (size_t index = 0; index < cases.size(); ++index) {
-      const CfrFigures figures = measure_cfr(cases[index], widths);
-      std::printf("  %8.2f %5.2f %7.2f", figures.papr, figures.evm, figures.aclr);
-      holds = holds && cfr_holds(figures, full[index]);
+  bool specified_holds = true;
+  for (const int num_cpg : generator_counts) {
+    std::printf("NUM_CPG %d\n", num_cpg);
+    std::vector<CfrFigures> full;
+    for (const CfrCase& item : cases) {
+      full.push_back(measure_cfr(item, hmp::CfrWidths{16, 16}, num_cpg));
     }
-    const bool specified = tap == hmp::kCfrTapBits && amplitude == hmp::kCfrAmplitudeBits;
-    std::printf("  %s%s\n", holds ? "yes" : "no", specified ? "  (specified)" : "");
-    std::fflush(stdout);
-    if (specified) {
-      specified_seen = true;
-      specified_holds = holds;
+    std::printf("%4s %4s", "tap", "amp");
+    for (const CfrCase& item : cases) {
+      std::printf("  %8s %5s %7s", item.label.c_str(), "%", "dBc");
+    }
+    std::printf("  holds\n");
+
+    for (const auto& [tap, amplitude] : points) {
+      hmp::CfrWidths widths;
+      widths.tap_bits = tap;
+      widths.amplitude_bits = amplitude;
+      std::printf("%4d %4d", tap, amplitude);
+      bool holds = true;
+      for (size_t index = 0; index < cases.size(); ++index) {
+        const CfrFigures figures = measure_cfr(cases[index], widths, num_cpg);
+        std::printf("  %8.2f %5.2f %7.2f", figures.papr, figures.evm, figures.aclr);
+        holds = holds && cfr_holds(figures, full[index]);
+      }
+      const bool specified = tap == hmp::kCfrTapBits && amplitude == hmp::kCfrAmplitudeBits;
+      std::printf("  %s%s\n", holds ? "yes" : "no", specified ? "  (specified)" : "");
+      std::fflush(stdout);
+      if (specified && !holds) {
+        specified_holds = false;
+        std::printf("FAIL: the specified widths (%d-bit taps, %d-bit amplitude) miss the target with its margin at "
+                    "NUM_CPG %d\n",
+                    hmp::kCfrTapBits, hmp::kCfrAmplitudeBits, num_cpg);
+      }
     }
   }
 
@@ -295,9 +302,7 @@ int cfr_sweep(const std::vector<int>& taps, const std::vector<int>& amplitudes, 
     std::printf("FAIL: the analysis script did not run on every point\n");
     return 1;
   }
-  if (specified_seen && !specified_holds) {
-    std::printf("FAIL: the specified widths (%d-bit taps, %d-bit amplitude) miss the target with its margin\n",
-                hmp::kCfrTapBits, hmp::kCfrAmplitudeBits);
+  if (!specified_holds) {
     return 1;
   }
   std::printf("PASS\n");
@@ -791,7 +796,8 @@ int main(int argc, char** argv) {
   if (argc < 4) {
     std::fprintf(stderr,
                  "usage: width_check ANALYZE_SCRIPT DUMP_DIR cfr|cfr-grid|act|act-grid [tap or entry widths] "
-                 "[amplitude or fraction widths] [LUT_ENTRIES,MEM_DEPTH pairs of the act builds]\n"
+                 "[amplitude or fraction widths] [NUM_CPG of the cfr builds, or LUT_ENTRIES,MEM_DEPTH pairs of the "
+                 "act builds]\n"
                  "       width_check ANALYZE_SCRIPT DUMP_DIR hold [margins in eighths] [seeds] [capture offsets in "
                  "cycles] [drives in dBFS] [threads]\n");
     return 2;
@@ -802,7 +808,8 @@ int main(int argc, char** argv) {
   if (mode == "cfr" || mode == "cfr-grid") {
     const std::vector<int> taps = parse_list(argc > 4 ? argv[4] : "16,14,13,12,11,10,9,8");
     const std::vector<int> amplitudes = parse_list(argc > 5 ? argv[5] : "16,14,13,12,11,10,9,8");
-    return cfr_sweep(taps, amplitudes, mode == "cfr-grid");
+    const std::vector<int> generator_counts = parse_list(argc > 6 ? argv[6] : "4");
+    return cfr_sweep(taps, amplitudes, mode == "cfr-grid", generator_counts);
   }
   if (mode == "act" || mode == "act-grid") {
     const std::vector<int> entries = parse_list(argc > 4 ? argv[4] : "16,15,14,13,12,11,10");
