@@ -1499,14 +1499,15 @@ the area script, so it does not count. The speed script stays the default.
 Largest contributors
 ~~~~~~~~~~~~~~~~~~~~
 
-``make area-contributors`` maps every unit flat for its area and reads it
-again as generic gates that keep their source lines. Each gate is priced at
-the library cell that usually implements it, the gates of a product are
-given to the statement that takes the product, library cells kept by the
-wrappers (LUT latches, clock gates) keep their own area, and each unit's
-estimate is scaled to its mapped area. The twenty largest statements of the
-design after the audit, at the typical corner (CFR per stage, so its rows
-count twice):
+The list below was taken once, on the RTL after the audit of the unit area
+lines, and is not part of the flow. Every unit was mapped flat for its area
+as in ``make unit-area`` (typical corner) and read again as generic gates
+that keep their source lines. Each gate was priced at the library cell that
+usually implements it, the gates of a product were given to the statement
+that takes the product, library cells kept by the wrappers (LUT latches,
+clock gates) kept their own area, and each unit's estimate was scaled to its
+mapped area. The twenty largest statements of the design (CFR per stage, so
+its rows count twice):
 
 ====  ===========  ======  ===========================================================
 rank  unit         mm²     contents
@@ -1535,8 +1536,8 @@ rank  unit         mm²     contents
 20    hmp_dpd_act  0.045   carry-save gain trees, sum half
 ====  ===========  ======  ===========================================================
 
-Together they hold about 2.1 mm² of the 4.39 mm² that ``make unit-area``
-gives for the whole design. The latch banks and the multipliers of the
+Together they held about 2.1 mm² of the 4.39 mm² that ``make unit-area``
+gave for the whole design in that run. The latch banks and the multipliers of the
 predistorter and the Gram array are fixed by the specified structure and by
 findings C1 and C5 of the design review. The channel filter delay line, the
 leading-one search of the Gram prescale and the saturation logic of the

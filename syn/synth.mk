@@ -47,23 +47,6 @@ unit-area:
 	  $(YOSYS) -q -l $(BUILD)/unit_area/$(UNIT).log -c syn/unit.tcl
 	@grep -i 'chip area' $(BUILD)/unit_area/$(UNIT).txt
 
-# the largest area contributors below unit level: every unit is mapped flat for its area and read
-# again as generic gates that keep their source lines (make area-contributors)
-CONTRIBUTOR_UNITS := u_regs u_carrier u_interp u_cfr1 u_dpd_act u_guard u_obs u_align u_gram u_solve u_lutgen
-UNIT_AREA_ENV = HMP_RTL=$(HMP_RTL) PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2
-
-.PHONY: area-contributors
-area-contributors:
-	@mkdir -p $(BUILD)/unit_area
-	@printf '%s\n' $(CONTRIBUTOR_UNITS) | xargs -P $(SYN_CORES) -I{} sh -c \
-	  '$(UNIT_AREA_ENV) HMP_UNIT={} HMP_UNIT_REPORT=$(CURDIR)/$(BUILD)/unit_area/{}.txt \
-	     $(YOSYS) -q -l $(BUILD)/unit_area/{}.log -c syn/unit.tcl || echo "area-contributors: {} failed"; \
-	   $(UNIT_AREA_ENV) HMP_UNIT={} HMP_UNIT_REPORT=$(CURDIR)/$(BUILD)/unit_area/{}_gates.txt \
-	     HMP_UNIT_JSON=$(CURDIR)/$(BUILD)/unit_area/{}_gates.json \
-	     $(YOSYS) -q -l $(BUILD)/unit_area/{}_gates.log -c syn/unit.tcl || echo "area-contributors: {} failed"'
-	$(PYTHON) syn/contributors.py --unit-dir $(BUILD)/unit_area \
-	  --liberty $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib $(CONTRIBUTOR_UNITS)
-
 # slow-corner timing of one unit before placement, after high-fanout repair (make unit-timing UNIT=u_gram)
 unit-timing:
 	@mkdir -p $(BUILD)/unit_area

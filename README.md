@@ -119,7 +119,7 @@ build/sim/min/hmp_sim --scenario pa_step --adapt 8 --params lut=16,mem=2,cpg=2
 | `make pnr UNIT=u_lutgen` | layout of one unit through detailed routing, timed at both corners after extraction (`PNR_CONFIG=min` at the min build's sizes) |
 | `make pnr-gate UNIT=...` | the unit's routed netlist from unknown state in Icarus |
 | `make pnr-synth`, `make pnr-floorplan UNIT=...` | the unit's synthesis, and its floorplan with the scripted macro placement |
-| `make unit-area UNIT=u_carrier`, `make area-contributors` | a quick area of one unit, and the largest contributors below unit level |
+| `make unit-area UNIT=u_carrier` | a quick area of one unit |
 | `make width-sweep-cfr`, `make width-sweep-act`, `make hold-sweep` | the word-width sweeps and the LUT hold margin from the double-precision model |
 
 ## Measured results
