@@ -839,8 +839,14 @@ pivot arrives. The test therefore adds no clock to the solve, and an assertion
 in the solve checker holds the pivot and its diagonal stable into the check.
 
 The reciprocal unit ``hmp_recip`` seeds ``1 / D'`` from a 16-entry table and
-runs three Newton steps on its own 18 by 18 multiplier, four pieces per
-product, in about 40 clocks per pivot. With the mantissa ``m`` of ``D'`` in
+runs three Newton steps on the solve's slice of the shared array, in 46
+clocks per pivot. The array is free then, because the pivot is taken only when
+no group is in flight. Each product of two 34-bit operands is issued once,
+with its four 17-bit unsigned pieces (high by high, high by low, low by high
+and low by low) on lanes 0 to 3, and the unit combines the lane results
+``MAC_LATENCY`` clocks later. That keeps the six clocks per product of the
+piece loop on its own multiplier that it replaced, and the products are exact,
+so the result is unchanged. With the mantissa ``m`` of ``D'`` in
 [1, 2), entry *i* (taken from the four fraction bits below the leading one)
 is ``SEED[i] = round(32 / (1 + (i + 0.5) / 16))``, a 5-bit value with 5
 fractional bits, from 31 down to 16. Its relative error is at most 0.039,
@@ -864,8 +870,7 @@ An abort clears every pipeline flag in the clock it is seen and answers in
 the next clock.
 
 The table gives the area of the unit from ``make unit-area UNIT=u_solve``
-(typical corner) at each step of the last audit and after the timing fix of
-the pivot test.
+(typical corner) at each step of the last audit and after each later change.
 
 ==========================================  =========  =======  =========  =======
 design                                      total      flops    muxes      logic
@@ -876,12 +881,14 @@ result register, shifter from registers     0.263      0.102    0.032      0.130
 stepped addresses, split into modules       0.261      0.104    0.030      0.126
 narrower array tags, gated holds            0.252      0.103    0.026      0.123
 registered pivot test                       0.253      0.103    0.026      0.123
+reset leaves, data registers without reset  0.251      0.105    0.026      0.121
+reciprocal on the shared array              0.235      0.102    0.026      0.108
 ==========================================  =========  =======  =========  =======
 
-At 0.253 mm² the unit is above its line of 0.18 mm², which is a ``make
+At 0.235 mm² the unit is above its line of 0.18 mm², which is a ``make
 synth`` figure, and ``make synth`` has not been run on it. The operand,
-combine and result registers of ``hmp_solve_path`` and the reciprocal's own
-multiplier are the largest parts left.
+combine and result registers of ``hmp_solve_path`` are the largest part
+left.
 
 LUT build
 ---------

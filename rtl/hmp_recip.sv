@@ -11,7 +11,13 @@ module hmp_recip #(
     input logic start,
     input logic [WIDTH-1:0] value,
     output logic done,
-    output logic [WIDTH-1:0] result
+    output logic [WIDTH-1:0] result,
+
+    // products on the shared array, one piece a lane
+    output logic mac_issue,
+    output logic [hmp_pkg::MAC_LANES-1:0][hmp_pkg::MAC_WIDTH-2:0] mac_left,
+    output logic [hmp_pkg::MAC_LANES-1:0][hmp_pkg::MAC_WIDTH-2:0] mac_right,
+    input logic [hmp_pkg::MAC_LANES-1:0][hmp_pkg::ACC_WIDTH-1:0] mac_product
 );
 
   localparam int unsigned MANT = 32;
@@ -41,6 +47,11 @@ module hmp_recip #(
     return SEED_WIDTH'(((1 << (SEED_WIDTH + SEED_INDEX_WIDTH + 1)) + denominator / 2) / denominator);
   endfunction
 
+  // the unsigned pieces must fit the signed operands of the array
+  if (HALF != hmp_pkg::MAC_WIDTH - 1) begin : g_piece_check
+    $error("hmp_recip: a piece must be one bit narrower than the array operands");
+  end
+
   if ((WIDTH != 33) || (FRAC != 30)) begin : g_format_check
     $error("hmp_recip: the normalization assumes a 33-bit value with 30 fractional bits");
   end
@@ -53,12 +64,8 @@ module hmp_recip #(
   logic [MANT-1:0] estimate_q;
   logic [OPERAND-1:0] left_q;
   logic [OPERAND-1:0] right_q;
-  logic [2*HALF-1:0] piece_product_q;
-  logic piece_valid_q;
-  logic [1:0] piece_step_q;
+  logic multiplying;
   logic [PRODUCT-1:0] accumulator_q;
-  logic [HALF-1:0] left_piece;
-  logic [HALF-1:0] right_piece;
   logic [SEED_INDEX_WIDTH-1:0] seed_index;
   logic [SEED_WIDTH-1:0] seed;
   logic [OPERAND:0] scaled_value;
@@ -76,30 +83,20 @@ module hmp_recip #(
     end
   end
 
-  // Pieces in the order high-high, high-low, low-high, low-low, so the accumulator
-  // only ever shifts left by one piece width.
-  assign left_piece  = piece_q[1] ? left_q[HALF-1:0] : left_q[OPERAND-1:HALF];
-  assign right_piece = piece_q[0] ? right_q[HALF-1:0] : right_q[OPERAND-1:HALF];
+  // pieces high-high, high-low, low-high and low-low on lanes 0 to 3, issued once a product
+  assign multiplying = (state_q == TIMES_VALUE) || (state_q == TIMES_ESTIMATE);
+  assign mac_issue = multiplying && (piece_q == '0);
+  assign mac_left = {
+    left_q[HALF-1:0], left_q[HALF-1:0], left_q[OPERAND-1:HALF], left_q[OPERAND-1:HALF]
+  };
+  assign mac_right = {
+    right_q[HALF-1:0], right_q[OPERAND-1:HALF], right_q[HALF-1:0], right_q[OPERAND-1:HALF]
+  };
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      piece_valid_q <= 1'b0;
-    end else begin
-      piece_valid_q <= ((state_q == TIMES_VALUE) || (state_q == TIMES_ESTIMATE)) &&
-          (piece_q < 3'(PIECES));
-    end
-    piece_step_q <= piece_q[1:0];
-    piece_product_q <= left_piece * right_piece;
-  end
-
-  always_ff @(posedge clk) begin
-    if (piece_valid_q) begin
-      case (piece_step_q)
-        2'd0: accumulator_q <= PRODUCT'(piece_product_q);
-        2'd1: accumulator_q <= (accumulator_q << HALF) + PRODUCT'(piece_product_q);
-        2'd2: accumulator_q <= accumulator_q + PRODUCT'(piece_product_q);
-        default: accumulator_q <= (accumulator_q << HALF) + PRODUCT'(piece_product_q);
-      endcase
+    if (multiplying && (piece_q == 3'(hmp_pkg::MAC_LATENCY))) begin
+      accumulator_q <= (PRODUCT'(mac_product[0]) << (2 * HALF)) +
+          ((PRODUCT'(mac_product[1]) + PRODUCT'(mac_product[2])) << HALF) + PRODUCT'(mac_product[3]);
     end
   end
 

@@ -104,6 +104,10 @@ module hmp_solve #(
   logic recip_start_q;
   logic recip_done;
   logic [MANT_WIDTH-1:0] recip_result;
+  logic recip_issue;
+  logic [MAC_LANES-1:0][MAC_WIDTH-2:0] recip_left;
+  logic [MAC_LANES-1:0][MAC_WIDTH-2:0] recip_right;
+  logic [MAC_LANES-1:0][ACC_WIDTH-1:0] recip_product;
 
   // path results
   logic result_valid;
@@ -530,6 +534,7 @@ module hmp_solve #(
       .back_window(back_window)
   );
 
+  // reciprocal products in the reciprocal step only
   hmp_solve_path u_path (
       .clk(clk),
       .rst_n(leaf_rst_n[LEAF_PATH]),
@@ -541,6 +546,10 @@ module hmp_solve #(
       .b_slot(b_slot),
       .rdata(gram_ram.rdata),
       .mac(mac),
+      .recip_issue(recip_issue && (state_q == RECIPROCAL)),
+      .recip_left(recip_left),
+      .recip_right(recip_right),
+      .recip_product(recip_product),
       .norm_valid(norm_valid),
       .norm_value(pivot_q),
       .norm_shift(SHIFT_WIDTH'(MANT_FRAC) - SHIFT_WIDTH'({current_exp_q, 1'b0})),
@@ -561,7 +570,11 @@ module hmp_solve #(
       .start(recip_start_q),
       .value(scaled_pivot_q),
       .done(recip_done),
-      .result(recip_result)
+      .result(recip_result),
+      .mac_issue(recip_issue),
+      .mac_left(recip_left),
+      .mac_right(recip_right),
+      .mac_product(recip_product)
   );
 
   assign phase.done = done_q;

@@ -17,6 +17,12 @@ module hmp_solve_path
 
     hmp_mac_if.client mac,
 
+    // reciprocal products
+    input logic recip_issue,
+    input logic [MAC_LANES-1:0][MAC_WIDTH-2:0] recip_left,
+    input logic [MAC_LANES-1:0][MAC_WIDTH-2:0] recip_right,
+    output logic [MAC_LANES-1:0][ACC_WIDTH-1:0] recip_product,
+
     // normalization of a pivot through the result shifter
     input logic norm_valid,
     input logic signed [WIDE_WIDTH-1:0] norm_value,
@@ -221,9 +227,9 @@ module hmp_solve_path
 
   // Lane l multiplies piece l of the operand pairs, high-high, high-low, low-high and
   // low-low, and accumulates it over the group. The low pieces are unsigned.
-  assign mac.enable = issue_q.valid;
-  assign mac.op = issue_q.op;
-  assign mac.clear = {MAC_LANES{issue_q.first}};
+  assign mac.enable = issue_q.valid || recip_issue;
+  assign mac.op = recip_issue ? MAC_MUL : issue_q.op;
+  assign mac.clear = {MAC_LANES{issue_q.first || recip_issue}};
 
   always_comb begin
     for (int lane = 0; lane < MAC_LANES; lane++) begin
@@ -237,6 +243,13 @@ module hmp_solve_path
                                        : MAC_WIDTH'({1'b0, issue_b_im_q[PIECE_WIDTH-1:0]});
       mac.c_re[lane] = '0;
       mac.c_im[lane] = '0;
+      // the reciprocal issues only in its own step, when no group is in flight
+      if (recip_issue) begin
+        mac.a_re[lane] = MAC_WIDTH'(recip_left[lane]);
+        mac.a_im[lane] = '0;
+        mac.b_re[lane] = MAC_WIDTH'(recip_right[lane]);
+      end
+      recip_product[lane] = mac.acc_re[lane];
     end
   end
 

@@ -17,7 +17,7 @@ cutpoint c:*u_solve.u_path.middle_q* c:*u_solve.u_path.outer_q* c:*u_solve.u_pat
 cutpoint c:*u_solve.u_path.shifted_q* c:*u_solve.u_path.overflow_q* c:*u_solve.u_path.result_field_q*
 cutpoint c:*u_solve.pivot_q* c:*u_solve.scaled_pivot_q* c:*u_solve.u_issue.ram_wdata_q*
 cutpoint c:*u_solve.u_recip.mantissa_q* c:*u_solve.u_recip.estimate_q* c:*u_solve.u_recip.left_q*
-cutpoint c:*u_solve.u_recip.right_q* c:*u_solve.u_recip.piece_product_q*
+cutpoint c:*u_solve.u_recip.right_q*
 cutpoint c:*u_solve.u_recip.accumulator_q*
 
 [files]
