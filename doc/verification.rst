@@ -810,14 +810,14 @@ hmp_lutgen     The phase rules, and a build start is answered by done, reject or
                abort acknowledge within ``5 S LUT_ENTRIES + 15`` cycles (335
                here). The swap request is held until its acknowledge, and no
                shadow write follows the request or the grant.
-hmp_dpd_act    No shadow write in a copy cycle, and the swap mark on the first     k-induction, 8      7 s
+hmp_dpd_act    No shadow write in a copy cycle, and the swap mark on the first     k-induction, 10     7 s
                pair read after the copy.
 hmp_lut_array  The active bank changes only in a copy cycle, to that cycle's       bounded, 24 cycles  26 s
                shadow bank, and reads return the active bank.
 hmp_regs       A commit starts only at a frame strobe edge after arming, and no    k-induction, 8      3 s
                committed register or pulse-table word is written while armed or
                in flight.
-hmp_cfr_peak   One start per clock to the lowest free generator, never within 129  k-induction, 8      2, 3 and 3 s
+hmp_cfr_peak   One start per clock to the lowest free generator, never within 129  k-induction, 8      1, 5 and 7 s
                clocks of its last start, and every peak starts a pulse or is
                clipped and counted. Proved at NUM_CPG 2, 4 and 8.
 hmp_guard      The gain falls only on the ramp to mute, and ``pa_mute`` is         k-induction, 8      8 s
@@ -826,11 +826,10 @@ hmp_guard      The gain falls only on the ramp to mute, and ``pa_mute`` is      
                decode from the gain and the trip state.
 =============  ==================================================================  ==================  =======
 
-The times are those of one ``make formal FORMAL_JOBS=2`` run, which took 2
-minutes 15 seconds on a shared machine with a load average of about 14,
-except the solve proof, which was timed alone with its cycle bound on a
-machine with a load average of about 20. The
-solve, accumulation and build proofs start first because they take longest.
+The times are those of single proofs on a shared machine with a load average
+of 10 to 20, so they show the relative cost, not a figure to hold a run to.
+The solve, accumulation and build proofs start first because they take
+longest.
 
 The proofs run at the smallest parameters (MEM_DEPTH 2, LUT_ENTRIES 16 and
 CAPTURE_LEN 1024) and at four LUT entries for the latch array, except the peak
