@@ -298,7 +298,7 @@ Every product and term is exact, so every partial sum is exact too. The main
 term (with the rounding constant folded in) and the NUM_CPG terms of a
 component are added in groups of at most three operands and registered, and
 in the next clock the (at most three) group sums are added, rounded and
-saturated into the output register. The sums carry the 4 fractional bits of
+saturated into the output register. The sums carry the 3 fractional bits of
 the products, which the final rounding needs to be exact. The sum takes the
 same two clocks for every NUM_CPG. Only the lane that is not the
 peak candidate travels beside the scale unit, and the main-path pair is rebuilt
@@ -452,10 +452,10 @@ The latch gates are closed in reset, so the clear never meets a write or a
 copy. The copy gate also stays closed in the first cycle after reset, so the
 constraints time the reset release of every latch against the second closing
 edge of its gate. Timed against the first, the shadow latches missed recovery
-by 2.26 ns in ``make timing``, at the end of the buffer chain from the unit
-reset register to the 14,336 reset pins of the default build. The index
-registers of a window position drive every read port of that position,
-because the selects are buffered after placement.
+by 2.26 ns in ``make timing``, at the end of the buffer chain from the one
+reset register that then drove the 14,336 reset pins of the default build.
+The index registers of a window position drive every read port of that
+position, because the selects are buffered after placement.
 
 The unit's reset leaves (``u_reset_leaves``) are one for the control state
 (window, write tracking, swap and the pair control), one for the datapath
@@ -820,8 +820,8 @@ the Gram RAM once. Two kinds of pass cover the triangle:
 
 That is ``7 M + 4 M (2 M - 1)`` passes, 140 for the default build and 38 for
 M = 2, and no lane is idle. A pass streams the words of the aligned range and
-one idle word, padded to ten words for a short range. Rows issue from sample
-``n_first + M``, the first row clears the accumulators, and the four lanes
+one idle word, padded to eleven words for a short range. Rows issue from
+sample ``n_first + M``, the first row clears the accumulators, and the four lanes
 are written out in the four clocks after the last row's result appears,
 before the next pass's first result at least M + 3 clocks later. The
 scheduler keeps the pass of the last row and forms the Gram word of one lane
@@ -1447,8 +1447,11 @@ Memories
 Every RAM is instantiated through ``hmp_ram_1p`` or ``hmp_ram_2p``. The
 wrappers hold a behavioral model for simulation and map to the SG13G2 SRAM
 macros when ``HMP_IHP_MACROS`` is defined. The macros' delay inputs are tied
-high and their BIST ports are tied off. The clock gate ``hmp_clock_gate``
-maps to ``sg13g2_lgcp_1`` when ``HMP_IHP_CELLS`` is defined.
+high and their BIST ports are tied off. When ``HMP_IHP_CELLS`` is defined,
+the clock gate ``hmp_clock_gate`` maps to ``sg13g2_lgcp_1``, the LUT latch
+``hmp_latch`` to ``sg13g2_dlhrq_1``, and every bit of ``hmp_keep_reg`` (the
+reset leaves and the register copies per macro and per lane) to a library
+flop.
 
 ===================  ==============  =====================================  ==========
 memory               owner           organisation (default build)           macros
@@ -1458,6 +1461,8 @@ CFR main delay       hmp_cfr_cpg     per stage, 68 of 256 x 64              4 x 
 LUT banks            hmp_dpd_act     8 branches x 32 entries x 28 bits, 2   latches
 reference capture    hmp_obs         2,048 x 64, two samples a word         1P 2048x64
 observation capture  hmp_obs         2,048 x 64, two samples a word         1P 2048x64
+Gram RAM             hmp_gram        1,024 x 96, Gram, vector and solve     3 x 1P 1024x32
+                                     words in three 32-bit slices
 ===================  ==============  =====================================  ==========
 
 Area and timing
@@ -1467,8 +1472,9 @@ Standard-cell area is judged on the ``make synth`` netlist without the
 buffers and delay cells that synthesis inserts, because the flow's floorplan
 step removes all of them before placement adds the buffers it needs.
 ``make synth`` prints both figures per unit and splits every unit by cell
-class. SRAM macros are reported apart. The table gives the run on the
-current design.
+class. SRAM macros are reported apart. The table gives the last run, which
+was made before the reset leaves and the placed-timing changes described in
+the unit sections.
 
 =====================================  ========  ==========  ===========
 unit                                   budget    without     with
@@ -1748,7 +1754,9 @@ predistorter and the Gram array are fixed by the specified structure and by
 findings C1 and C5 of the design review. The channel filter delay line, the
 leading-one search of the Gram prescale and the saturation logic of the
 predistorter are the largest items that a narrower or shared structure could
-still reach.
+still reach. The prescale search has since been narrowed to the bits that a
+product can occupy (Accumulation and the arithmetic array), which took
+``make unit-area UNIT=u_gram`` from 755,284 to 753,137 µm².
 
 Layout
 ------

@@ -439,7 +439,7 @@ HIST_CTRL selects the source (``HIST_SRC`` 0 for the stage-2 CFR output,
 that completes in cycle *a* clears the 32 bins and counts ``2 HIST_LEN``
 samples of the source, from the first pair that reaches the source in a cycle
 after *a*. The DAC source is ``dac_data``. The CFR source is the stage-2
-output, which every pair leaves 18 cycles before it is on ``dac_data``.
+output, which every pair leaves 22 cycles before it is on ``dac_data``.
 Sample *n* goes to bin ``min(p[n] >> HIST_SHIFT, 31)``, with *p* its power.
 Bins are 24-bit and saturate. When the last sample is counted, HIST_DONE is
 set in HIST_STATUS and IRQ_STATUS, and the bins hold until the next

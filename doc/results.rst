@@ -185,11 +185,13 @@ Timing by unit
 
 Worst setup endpoint by unit after global placement and resize at the slow
 corner (``make timing``, 13.02 ns), on the RTL before the OBS_CTRL.DC_SHIFT
-reset value changed from 12 to 16, the only RTL change since. The asynchronous group, the reset release
+reset value changed from 12 to 16. The asynchronous group, the reset release
 at the LUT latches timed against the second closing edge of their gates,
 meets with +12.37 ns. Before placement, ``make synth`` gives -1.39 ns at the
 predistorter's LUT read and -1.35 ns in the Gram basis products, and every
-other unit meets.
+other unit meets. Every failing path below and both paths before placement
+have since been changed in the RTL, as the unit sections of the design
+document describe, and ``make timing`` has not been run on those changes.
 
 .. list-table::
    :header-rows: 1

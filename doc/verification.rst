@@ -28,8 +28,8 @@ The checkers are bound modules in ``dv/sva`` with concurrent assertions on
 the handshakes, the rate buffer, the commit marker, one bank per clock, the
 generator allocation and the pulse-table writes. They are compiled into every
 simulation. The top-level checker asserts that every unit's reset input is
-``rst_n`` two cycles late and that every reset leaf of the carrier unit, the
-interpolator, the guard and the register file is ``rst_n`` three cycles late.
+``rst_n`` two cycles late and that every reset leaf of every unit is ``rst_n``
+three cycles late.
 A checker bound to a unit takes its reset from a leaf of that unit.
 
 ``dv/model`` also holds the signal models: a 64-QAM OFDM source, the CFR
@@ -549,7 +549,7 @@ every remaining line and branch hit except two points. The then-arm of the
 shift-amount test in ``left_overflow`` of ``hmp_solve_path`` is taken only for
 a left shift of 80 bits or more. The loop that delays the Horner value in
 ``hmp_lutgen`` runs no step since the arithmetic array has four stages, so its
-body (line 285) is counted and never hit:
+body (line 306) is counted and never hit:
 
 ====================  =================  =================
 module                lines              branches
@@ -719,7 +719,7 @@ rtl/hmp_adapt_seq.sv ``assign phase_total =`` branch                            
 rtl/hmp_adapt_seq.sv ``assign iter_total =`` branch                                 saturation after 2^32 - 1 cycles
 rtl/hmp_adapt_seq.sv ``default: state_next = SEQ_IDLE;`` line                       state register holds named states only
 rtl/hmp_regs_commit.sv ``default: commit_state_q <= COMMIT_IDLE;`` line             state register holds named states only
-rtl/hmp_align.sv:316 line                                                           state register holds named states only
+rtl/hmp_align.sv:336 line                                                           state register holds named states only
 rtl/hmp_recip.sv ``estimate_q <= (|scaled_estimate[PRODUCT-1:MANT])`` branch        Newton step stays below 1
 rtl/hmp_recip.sv ``right_q <= OPERAND'((|scaled_estimate[PRODUCT-1:MANT])`` branch  Newton step stays below 1
 rtl/hmp_cfr_stage.sv module                                                         no statements
@@ -854,7 +854,7 @@ hmp_align     ``17 (W - 43) + 5 W + 160`` with                     10,693      4
 hmp_gram      ``2 (2^11 + 11) + 2 (2^11 + 1) P + 67`` with         159,909     577,905
               ``P = 7 M + 4 M (2 M - 1)`` passes and
               ``M = MEM_DEPTH``
-hmp_solve     ``(2 N^3 + 39 N^2 + 1135 N + 372) / 6`` with        6,118       23,694
+hmp_solve     ``(2 N^3 + 39 N^2 + 1135 N + 372) / 6`` with         6,118       23,694
               ``N = 8 M``
 hmp_lutgen    ``5 S LUT_ENTRIES + 15`` with                        335         1,295
               ``S = 4`` for ``M = 2``, 8 otherwise
@@ -1084,7 +1084,9 @@ The first run found the CFR generators' gain registers unknown until a
 generator's first pulse: the gate models of the products of an unknown gain
 and a zero tap are unknown, the unknown reached stage 2's peak qualification,
 busy counters and hard-clip event, and from there ``irq``, ``prdata``,
-``pready`` and every DAC word. The gains are now cleared in reset.
+``pready`` and every DAC word. The gains were then cleared in reset. They
+have no reset now, and a generator forces its terms to zero outside a pulse
+instead, so an unknown gain does not reach the pulse sum.
 
 Layout
 ------
@@ -1105,10 +1107,11 @@ the RAM windows, which hold the last APB direction and are read only with
 their request.
 
 The test takes its port widths from the build (``PNR_CONFIG``), and a port
-width that differs from the netlist fails its compile. Results on this
-release's RTL, on the flow's synthesis of each unit (``1_2_yosys.v`` of
-``make pnr`` or ``make pnr-synth``) and on the routed netlist (``6_final.v``)
-of every unit laid out:
+width that differs from the netlist fails its compile. Results on the RTL
+before the reset leaves and the placed-timing changes of the design document,
+on the flow's synthesis of each unit (``1_2_yosys.v`` of ``make pnr`` or
+``make pnr-synth``) and on the routed netlist (``6_final.v``) of every unit
+laid out:
 
 ==========  =======  ==========  =========  ========================================
 unit        build    netlist     cells      result, unknown data bits after reset
