@@ -719,7 +719,7 @@ rtl/hmp_adapt_seq.sv ``assign phase_total =`` branch                            
 rtl/hmp_adapt_seq.sv ``assign iter_total =`` branch                                 saturation after 2^32 - 1 cycles
 rtl/hmp_adapt_seq.sv ``default: state_next = SEQ_IDLE;`` line                       state register holds named states only
 rtl/hmp_regs_commit.sv ``default: commit_state_q <= COMMIT_IDLE;`` line             state register holds named states only
-rtl/hmp_align.sv:336 line                                                           state register holds named states only
+rtl/hmp_align.sv:335 line                                                           state register holds named states only
 rtl/hmp_recip.sv ``estimate_q <= (|scaled_estimate[PRODUCT-1:MANT])`` branch        Newton step stays below 1
 rtl/hmp_recip.sv ``right_q <= OPERAND'((|scaled_estimate[PRODUCT-1:MANT])`` branch  Newton step stays below 1
 rtl/hmp_cfr_stage.sv module                                                         no statements
