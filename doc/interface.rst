@@ -1063,7 +1063,9 @@ each component, and marks the shadow bank stale, as does an abort at any time
 before the grant. The sequencer then grants the swap, the shadow bank is
 copied into the active bank as for LUT_SWAP (SWAP_TS, SWAP_DONE), and
 ``c_cur`` takes ``c_new``. The grant is the point at which an iteration is
-accepted.
+accepted. In a run it is made in the last cycle in which ADAPT_STATUS.PHASE
+reads BUILD, and PHASE reads SWAP from the next cycle until the swap and the
+copy are made.
 
 A write of DPD_CTRL with BUILD set runs the same build from ``c_new`` as
 firmware wrote it, followed by the grant, the swap and the copy into
@@ -1081,11 +1083,14 @@ abort comes during the build, and is left as it was otherwise. Neither the
 swap nor the copy into ``c_cur`` happens, so a rejected update never reaches
 the actuator.
 
-A guard trip or a firmware mute present in any cycle from the start of WAIT
-until the grant rejects the iteration with GUARD. A trip after the grant
-leaves the swap and the acceptance of that iteration unchanged, and rejects
-the next iteration when its WAIT starts. Trips and mutes have no effect on a
-BUILD.
+A guard trip or a firmware mute rejects the iteration with GUARD when
+GUARD_STATUS.TRIPPED is set in any cycle from the start of WAIT to the grant
+cycle, that cycle included. A MUTE write that completes in the cycle before
+the grant therefore rejects, and one that completes in the grant cycle does
+not. A trip or mute whose TRIPPED is first set in the first SWAP cycle or
+later leaves the swap and the acceptance of that iteration unchanged, and
+rejects the next iteration when its WAIT starts. Trips and mutes have no
+effect on a BUILD.
 
 A write of DPD_CTRL with ABORT set stops a running phase within 64 cycles and
 rejects the run or build with ABORTED. ABORT after the grant lets the swap and

@@ -404,6 +404,17 @@ estimate is still moving when the capture stops and a replay that resumes it
 in any other cycle misses. Tests that need whole iterations run on the
 smallest build, where a capture is 1,024 samples.
 
+Tests that need an exact cycle of a phase take it from the run, never from a
+fixed latency. The capture starts in the cycle that a SAMPLE_COUNT read
+gives for CAPTURE_TS, alignment starts six cycles after the capture ends,
+and every later phase starts where the CYCLES register of the one before it
+ends. A timing iteration checks these starts against back-to-back reads of
+ADAPT_STATUS, and single reads in further iterations find the first SWAP
+cycle, counted from the start of BUILD. The first TRIPPED cycle of a measured
+peak trip is the completion of its ENABLE write plus a distance found by
+single GUARD_STATUS reads in repeated trips. ``irq`` rises one cycle after
+TRIPPED and IRQ_STATUS.GUARD_TRIP, so it only bounds that distance.
+
 =================================  ===========================================
 test                               what it exercises
 =================================  ===========================================
@@ -428,6 +439,12 @@ adapt_lut_swap_in_build            LUT_SWAP of a whole shadow bank accepted
                                    iteration accepted with LAST_REJECT NONE
                                    and the one swap of its passing build,
                                    and LUT_SWAP accepted again after the run
+min_adapt_lut_swap_in_swap         LUT_SWAP with its first access cycle in
+                                   the first and in the last SWAP cycle of a
+                                   run, placed from the phase cycles of the
+                                   run, each refused with DPD_CTRL and
+                                   DPD_STATUS kept and the granted swap the
+                                   only one
 adapt_saturated                    SATURATED, also under the highest
                                    SILENT_LIMIT, and the same observation
                                    taken at SAT_LIMIT 0xFFFF
@@ -462,6 +479,18 @@ min_adapt_guard_trip_grant         a measured peak trip (the guard enabled
 min_adapt_guard_grant              firmware mute late in BUILD (GUARD, stale
                                    shadow, no swap) and in SWAP (iteration
                                    accepted, the next one rejected)
+min_adapt_guard_grant_cycle        TRIPPED set by a MUTE write and by a
+                                   measured peak trip in the grant cycle
+                                   (GUARD, stale shadow, no swap) and in the
+                                   first SWAP cycle (the swap stands and the
+                                   next iteration rejects with GUARD), with
+                                   the grant placed from the phase cycles of
+                                   the run
+min_adapt_trip_capture_replay      a measured peak trip that ends a capture
+                                   in its middle at DC_SHIFT 10 and SETTLE 64,
+                                   then two whole iterations whose captures
+                                   are replayed with the DC estimate frozen
+                                   up to the first TRIPPED cycle
 adapt_mute_capture                 mute during a capture, WAIT held while the
                                    gain ramps up, a mute present at the start
                                    of a run, and a BUILD while muted
@@ -980,12 +1009,6 @@ Not yet covered
 
 A test that fails stays in the suite and is listed in
 ``dv/tests/known_failures.txt`` with its reason. The list is empty.
-
-The specification places the swap grant by its effect, not by a cycle at the
-ports, so ``min_adapt_guard_trip_grant`` finds the last trip cycle that still
-rejects by bisection and checks that every outcome agrees with that one
-boundary, but not the boundary's position. No test replays a capture after
-one ended by a measured guard trip.
 
 Two trips of both causes in one window, and an IRQ_STATUS write-one-to-clear
 in the same cycle as a new event, cannot be placed at an exact cycle from the

@@ -215,6 +215,7 @@ void Adapt::drive(int64_t cycle, bool& tdd, bool& valid, uint64_t& data) {
     obs_valid_.clear();
     tdd_.clear();
     abort_cycles_.clear();
+    trip_cycles_.clear();
     context_.firmware.obs_ctrl_writes.clear();
     capture_ts_seen_.clear();
     dc_ = hmp::DcEstimate();
@@ -565,6 +566,8 @@ void Adapt::record_capture_stamp() {
   if (stamp != 0 && (capture_ts_seen_.empty() || capture_ts_seen_.back() != stamp)) capture_ts_seen_.push_back(stamp);
 }
 
+void Adapt::record_trip(int64_t cycle) { trip_cycles_.push_back(cycle); }
+
 bool Adapt::busy() {
   return (context_.firmware.read(HMP_STATUS) & (HMP_STATUS_ADAPT_BUSY | HMP_STATUS_BUILD_BUSY)) != 0;
 }
@@ -785,8 +788,8 @@ CoefVector Adapt::damped(const CoefVector& cur, const CoefVector& ls, uint32_t m
 }
 
 // Last running cycle of a capture from k0: the first cycle with tdd_tx_on, obs_valid or the valid of v low, the
-// completion of an ABORT write or the first TRIPPED cycle of a MUTE, else its nominal end. Guard limits that
-// could trip inside the window leave it unknown.
+// completion of an ABORT write or the first TRIPPED cycle of a MUTE or of a recorded trip, else its nominal end.
+// Guard limits that could trip inside the window leave it unknown unless a recorded trip follows them.
 int64_t Adapt::capture_last_cycle(int64_t k0, int64_t nominal_last, bool& known) const {
   const Bench& bench = context_.bench;
   uint64_t pair = bench.act.beats_before(k0);
@@ -804,13 +807,18 @@ int64_t Adapt::capture_last_cycle(int64_t k0, int64_t nominal_last, bool& known)
   for (int64_t cycle : abort_cycles_) {
     if (cycle >= k0 && cycle < last) last = cycle;
   }
-  // a MUTE write completing in w sets TRIPPED from w + 1, and a measured trip is not placed by the harness
+  // a MUTE write completing in w sets TRIPPED from w + 1, and a measured trip is placed only when recorded
   known = true;
+  for (int64_t cycle : trip_cycles_) {
+    if (cycle >= k0 && cycle < last) last = cycle;
+  }
   for (const auto& action : context_.firmware.guard_actions) {
     int64_t tripped = action.complete_cycle + 1;
     if (action.kind == GuardAction::kMute && tripped >= k0 && tripped < last) last = tripped;
+    bool recorded = false;
+    for (int64_t cycle : trip_cycles_) recorded |= cycle >= action.complete_cycle && cycle == last;
     if (action.kind != GuardAction::kMute && action.kind != GuardAction::kDisable && action.complete_cycle >= k0 &&
-        action.complete_cycle <= last &&
+        action.complete_cycle <= last && !recorded &&
         (action.limits.peak_limit != 0x7FFFFFFFu || action.limits.power_limit != 0x7FFFFFFFu)) {
       known = false;
     }

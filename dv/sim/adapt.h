@@ -123,6 +123,7 @@ class Adapt {
   std::vector<hmp::Iq> read_capture(bool observation);         // CAPTURE_LEN samples of a capture window
   bool busy();                                      // STATUS.ADAPT_BUSY or BUILD_BUSY
   void record_capture_stamp();                      // CAPTURE_TS now, for the DC replay of later captures
+  void record_trip(int64_t cycle);                  // first TRIPPED cycle of a measured trip, for the same replay
 
   // tdd_tx_on
   void tdd_always(bool on);                         // held from the next cycle
@@ -219,6 +220,7 @@ class Adapt {
   std::vector<bool> obs_valid_;
   std::vector<bool> tdd_;                  // tdd_tx_on per cycle since reset
   std::vector<int64_t> abort_cycles_;      // cycles in which a DPD_CTRL.ABORT write completed
+  std::vector<int64_t> trip_cycles_;       // first TRIPPED cycle of every measured trip that was placed
   std::vector<uint32_t> capture_ts_seen_;  // every CAPTURE_TS seen while waiting for runs
   uint32_t restarts_reported_ = 0;          // RESTART_COUNT at the last iteration report
   hmp::DcEstimate dc_;

@@ -1887,6 +1887,419 @@ void build_at_commit(Context& context) {
   adapt.finish();
 }
 
+// Phase cycles of an iteration, read from the run. The predistorter output carries a pair in every cycle, so a
+// SAMPLE_COUNT read places every sample index at a cycle.
+int64_t output_cycle(Context& context, uint32_t index) {
+  context.firmware.read(HMP_SAMPLE_COUNT);
+  const auto& [cycle, count] = context.firmware.sample_count_reads.back();
+  return cycle + static_cast<int32_t>(index - count) / 2;
+}
+
+// first cycle of each phase from the capture on, from CAPTURE_TS, OBS_DELAY and the CYCLES registers of the
+// phases that have ended; last is the final cycle counted in CYCLES_BUILD, once that is written
+struct PhaseStarts {
+  int64_t k0 = -1;
+  int64_t align = -1;
+  int64_t accum = -1;
+  int64_t solve = -1;
+  int64_t build = -1;
+  int64_t last = -1;
+};
+
+PhaseStarts phase_starts(Context& context, bool build_counted) {
+  Firmware& firmware = context.firmware;
+  PhaseStarts starts;
+  starts.k0 = output_cycle(context, firmware.read(HMP_CAPTURE_TS));
+  int64_t delay = (firmware.read(HMP_OBS_DELAY) & 0xFFEu) / 2;
+  starts.align = starts.k0 + delay + context.params.capture_len / 2 + 5;
+  starts.accum = starts.align + firmware.read(HMP_CYCLES_ALIGN);
+  starts.solve = starts.accum + firmware.read(HMP_CYCLES_ACCUM);
+  starts.build = starts.solve + firmware.read(HMP_CYCLES_SOLVE);
+  if (build_counted) starts.last = starts.build + firmware.read(HMP_CYCLES_BUILD) - 1;
+  return starts;
+}
+
+uint32_t phase_of(const PhaseStarts& starts, int64_t cycle) {
+  if (cycle > starts.last) return HMP_PHASE_IDLE;
+  if (cycle >= starts.build) return HMP_PHASE_BUILD;
+  if (cycle >= starts.solve) return HMP_PHASE_SOLVE;
+  if (cycle >= starts.accum) return HMP_PHASE_ACCUM;
+  if (cycle >= starts.align) return HMP_PHASE_ALIGN;
+  return HMP_PHASE_CAPTURE;
+}
+
+// bench cycle before the setup cycle of an access whose first access cycle is `cycle`
+bool place_access(Context& context, int64_t cycle, const std::string& what) {
+  if (!checks().expect(context.bench.cycle() <= cycle - 2, "scenario",
+                       format("%s: cycle %lld already passed when the access was placed for its first access cycle "
+                              "%lld",
+                              what.c_str(), static_cast<long long>(context.bench.cycle()),
+                              static_cast<long long>(cycle)))) {
+    return false;
+  }
+  context.bench.run_until_cycle(cycle - 2);
+  return true;
+}
+
+// PHASE in one cycle, by a read whose first access cycle it is, or a value no read returns if it is too late
+constexpr uint32_t kPhaseUnread = 8;
+
+uint32_t phase_in(Context& context, int64_t cycle, const std::string& what) {
+  if (!place_access(context, cycle, what)) return kPhaseUnread;
+  return HMP_ADAPT_PHASE(context.bench.apb(false, HMP_ADAPT_STATUS, 0).rdata);
+}
+
+// BUILD and SWAP of an accepted iteration, counted from the first BUILD cycle
+struct SwapWindow {
+  bool found = false;
+  int64_t first = 0;   // first SWAP cycle
+  int64_t length = 0;  // CYCLES_BUILD
+};
+
+// The build takes the same cycles in every iteration. A polled iteration checks the phase starts against the
+// reads and brackets the first SWAP cycle to three cycles, and single reads in further iterations pin it.
+SwapWindow swap_window(Context& context, Adapt& adapt) {
+  Bench& bench = context.bench;
+  SwapWindow window;
+  const std::string what = "timing iteration";
+  Kept before = keep(context, adapt);
+  if (!start_run(adapt, 1, kMuHalf, what)) return window;
+  std::vector<std::pair<int64_t, uint32_t>> reads;
+  int64_t start = bench.cycle();
+  for (;;) {
+    ApbResult result = bench.apb(false, HMP_ADAPT_STATUS, 0);
+    uint32_t phase = HMP_ADAPT_PHASE(result.rdata);
+    if (phase == HMP_PHASE_IDLE || result.complete_cycle - start > kRunWatchdog) break;
+    reads.push_back({result.complete_cycle - 1, phase});
+  }
+  RunEnd end = adapt.wait_end(4000);
+  if (!checks().expect(end.done && end.iterations == 1, "adapt_end",
+                       format("%s: done %d, reject %d (%s)", what.c_str(), end.done, end.rejected,
+                              reason_name(end.reason)))) {
+    return window;
+  }
+  expect_accepted(context, adapt, before, what);
+
+  PhaseStarts starts = phase_starts(context, true);
+  window.length = starts.last - starts.build + 1;
+  int64_t last_build = -1;
+  int64_t first_swap = -1;
+  int wrong = 0;
+  std::string first_wrong;
+  for (const auto& [cycle, phase] : reads) {
+    if (cycle < starts.k0) continue;
+    uint32_t expected = phase_of(starts, cycle);
+    bool agrees = phase == expected || (expected == HMP_PHASE_BUILD && phase == HMP_PHASE_SWAP);
+    if (!agrees && wrong++ == 0) {
+      first_wrong = format("cycle %lld read %s, expected %s", static_cast<long long>(cycle), phase_name(phase),
+                           phase_name(expected));
+    }
+    if (phase == HMP_PHASE_BUILD) last_build = cycle;
+    if (phase == HMP_PHASE_SWAP && first_swap < 0) first_swap = cycle;
+  }
+  checks().note(format("%s: capture from cycle %lld, ALIGN from %lld, ACCUM from %lld, SOLVE from %lld, BUILD from "
+                       "%lld to %lld with SWAP, read in %zu cycles",
+                       what.c_str(), static_cast<long long>(starts.k0), static_cast<long long>(starts.align),
+                       static_cast<long long>(starts.accum), static_cast<long long>(starts.solve),
+                       static_cast<long long>(starts.build), static_cast<long long>(starts.last), reads.size()));
+  bool ok = checks().expect(wrong == 0, "phase_cycles",
+                            format("%s: %d PHASE reads disagree with CAPTURE_TS and the CYCLES registers, first %s",
+                                   what.c_str(), wrong, first_wrong.c_str()));
+  ok &= checks().expect(last_build >= starts.build && first_swap > last_build && first_swap <= starts.last,
+                        "phase_cycles",
+                        format("%s: BUILD last read in cycle %lld and SWAP first read in cycle %lld, BUILD and SWAP "
+                               "counted from %lld to %lld",
+                               what.c_str(), static_cast<long long>(last_build), static_cast<long long>(first_swap),
+                               static_cast<long long>(starts.build), static_cast<long long>(starts.last)));
+  if (!ok) return window;
+
+  // one read a run between the two polled ones, and the last counted cycle, which must still read SWAP
+  window.first = first_swap - starts.build;
+  for (int64_t offset = last_build + 1 - starts.build; offset < first_swap - starts.build; offset++) {
+    std::string probe = format("PHASE read %lld cycles into BUILD", static_cast<long long>(offset));
+    before = keep(context, adapt);
+    if (!start_run(adapt, 1, kMuHalf, probe) || !reach_phase(context, HMP_PHASE_BUILD, probe)) {
+      adapt.wait_end(kRunWatchdog);
+      return window;
+    }
+    PhaseStarts run = phase_starts(context, false);
+    uint32_t phase = phase_in(context, run.build + offset, probe);
+    uint32_t last = phase_in(context, run.build + window.length - 1, probe + ", last counted cycle");
+    end = adapt.wait_end(kRunWatchdog);
+    uint32_t counted = context.firmware.read(HMP_CYCLES_BUILD);
+    ok = checks().expect(end.done && end.iterations == 1 && counted == window.length && last == HMP_PHASE_SWAP &&
+                             (phase == HMP_PHASE_BUILD || phase == HMP_PHASE_SWAP),
+                         "phase_cycles",
+                         format("%s: done %d, %d iteration(s), CYCLES_BUILD %u against %lld, PHASE %s there and %s in "
+                                "the last counted cycle",
+                                probe.c_str(), end.done, end.iterations, counted,
+                                static_cast<long long>(window.length), phase_name(phase), phase_name(last)));
+    if (!ok) return window;
+    expect_accepted(context, adapt, before, probe);
+    if (phase == HMP_PHASE_SWAP) {
+      window.first = offset;
+      break;
+    }
+  }
+  window.found = true;
+  checks().note(format("BUILD and SWAP take %lld cycles, SWAP from cycle %lld of them", static_cast<long long>(window.length),
+                       static_cast<long long>(window.first)));
+  return window;
+}
+
+// LUT_SWAP with its first access cycle in the first and in the last cycle of SWAP, placed from the phase cycles
+// of the run; the write is refused with no side effect and the granted swap is the only one
+void lut_swap_in_swap(Context& context) {
+  Adapt adapt(context);
+  adapt.start(base_setup());
+  Firmware& firmware = context.firmware;
+  const uint32_t command = (firmware.dpd_enable ? HMP_DPD_ENABLE : 0u) | HMP_DPD_LUT_SWAP;
+  checks().expect(firmware.lut_swap(), "lut_swap", "LUT_SWAP of the whole shadow bank while idle was refused");
+
+  SwapWindow window = swap_window(context, adapt);
+  if (!window.found) {
+    adapt.finish();
+    return;
+  }
+  for (int64_t offset : {window.first, window.length - 1}) {
+    std::string what = format("LUT_SWAP in SWAP, first access cycle %lld cycles into BUILD", static_cast<long long>(offset));
+    Kept before = keep(context, adapt);
+    if (!start_run(adapt, 1, kMuHalf, what) || !reach_phase(context, HMP_PHASE_BUILD, what)) {
+      adapt.wait_end(kRunWatchdog);
+      continue;
+    }
+    PhaseStarts starts = phase_starts(context, false);
+    uint32_t control = firmware.read(HMP_DPD_CTRL);
+    uint32_t dpd = firmware.read(HMP_DPD_STATUS);
+    if (!place_access(context, starts.build + offset, what)) {
+      adapt.wait_end(kRunWatchdog);
+      continue;
+    }
+    ApbResult result = firmware.access(true, HMP_DPD_CTRL, command);
+    uint32_t kept = firmware.read(HMP_DPD_CTRL);
+    checks().expect(result.slverr, "pslverr",
+                    format("%s: write of 0x%08x set up in cycle %lld and completed in cycle %lld was accepted, "
+                           "expected PSLVERR while the run is active",
+                           what.c_str(), command, static_cast<long long>(result.setup_cycle),
+                           static_cast<long long>(result.complete_cycle)));
+    checks().expect(kept == control, "side_effect",
+                    format("%s: DPD_CTRL 0x%08x after the write, 0x%08x before it", what.c_str(), kept, control));
+
+    RunEnd end = adapt.wait_end(kRunWatchdog);
+    uint32_t counted = firmware.read(HMP_CYCLES_BUILD);
+    uint32_t dpd_after = firmware.read(HMP_DPD_STATUS);
+    checks().expect(end.done && end.iterations == 1 && end.swaps == 1, "adapt_end",
+                    format("%s: done %d, %d iteration(s) and %d swap(s), expected the one granted swap", what.c_str(),
+                           end.done, end.iterations, end.swaps));
+    checks().expect(counted == window.length, "phase_cycles",
+                    format("%s: CYCLES_BUILD %u, %lld in the timing iteration, so the write was not placed in SWAP",
+                           what.c_str(), counted, static_cast<long long>(window.length)));
+    checks().expect((dpd_after & HMP_DPD_STATUS_ENABLED) == (dpd & HMP_DPD_STATUS_ENABLED) &&
+                        HMP_DPD_STATUS_LAST_REJECT(dpd_after) == HMP_REJECT_NONE,
+                    "side_effect",
+                    format("%s: DPD_STATUS 0x%08x after the run, 0x%08x before the write", what.c_str(), dpd_after,
+                           dpd));
+    if (end.done) expect_accepted(context, adapt, before, what);
+  }
+  checks().expect(firmware.lut_swap(), "lut_swap", "LUT_SWAP after the runs was refused");
+  adapt.finish();
+}
+
+// the guard muted by a trip or MUTE, then released with open limits and back at unity
+void recover_guard(Context& context, uint32_t ramp_step, const std::string& what) {
+  wait_muted(context, what);
+  context.firmware.set_guard_limits(hmp::GuardLimits(), ramp_step);
+  context.firmware.guard_action(GuardAction::kRelease);
+  wait_unity(context, what);
+}
+
+// peak limit zero, so that the first pair of the window trips
+void arm_peak_trip(Context& context, uint32_t ramp_step) {
+  hmp::GuardLimits any_peak;
+  any_peak.peak_limit = 0;
+  any_peak.peak_count = 0;
+  context.firmware.guard_action(GuardAction::kDisable);
+  context.firmware.set_guard_limits(any_peak, ramp_step);
+}
+
+// Cycles from the completion of an ENABLE write with a peak limit of zero to the first cycle with
+// GUARD_STATUS.TRIPPED set. The interrupt line, which may follow IRQ_STATUS a cycle late, bounds it from above,
+// and single reads in repeated trips find the first cycle. The stream carries a pair in every cycle, so the
+// distance is the same for every write. Returns -1 if no trip was seen.
+int64_t trip_lead(Context& context, uint32_t ramp_step) {
+  Firmware& firmware = context.firmware;
+  Bench& bench = context.bench;
+  const std::string what = "trip lead";
+  uint32_t enabled = firmware.irq_enable;
+  firmware.clear_irq(HMP_IRQ_GUARD_TRIP);
+  firmware.write(HMP_IRQ_ENABLE, HMP_IRQ_GUARD_TRIP);
+  firmware.irq_enable = HMP_IRQ_GUARD_TRIP;
+  arm_peak_trip(context, ramp_step);
+  firmware.guard_action(GuardAction::kEnable);
+  int64_t written = firmware.guard_actions.back().complete_cycle;
+  int64_t rise = -1;
+  while (rise < 0 && bench.cycle() - written <= 1000) {
+    bench.step();
+    if (bench.irq_now()) rise = bench.cycle();
+  }
+  firmware.clear_irq(HMP_IRQ_GUARD_TRIP);
+  firmware.write(HMP_IRQ_ENABLE, enabled);
+  firmware.irq_enable = enabled;
+  if (!checks().expect(rise >= 0, "guard_status", "no irq within 1000 cycles of ENABLE with a peak limit of zero")) {
+    return -1;
+  }
+  recover_guard(context, ramp_step, what);
+
+  int64_t lead = -1;
+  for (int64_t distance = rise - written; distance > 0; distance--) {
+    arm_peak_trip(context, ramp_step);
+    firmware.guard_action(GuardAction::kEnable);
+    bench.run_until_cycle(firmware.guard_actions.back().complete_cycle + distance - 2);
+    bool tripped = (bench.apb(false, HMP_GUARD_STATUS, 0).rdata & HMP_GUARD_STATUS_TRIPPED) != 0;
+    recover_guard(context, ramp_step, what);
+    if (!tripped) break;
+    lead = distance;
+  }
+  checks().expect(lead > 0, "guard_status",
+                  format("GUARD_STATUS.TRIPPED not set %lld cycles after ENABLE, where irq was high",
+                         static_cast<long long>(rise - written)));
+  checks().note(format("ENABLE with a peak limit of zero completes %lld cycles before TRIPPED is set, and irq "
+                       "rises %lld cycles after ENABLE",
+                       static_cast<long long>(lead), static_cast<long long>(rise - written)));
+  return lead;
+}
+
+// The grant is made in the last BUILD cycle. A trip or mute that sets TRIPPED in that cycle rejects the
+// iteration, and one that sets it in the next cycle, the first of SWAP, leaves the swap and rejects the next
+// iteration. Both are placed by a MUTE write, whose TRIPPED cycle the specification gives, and by a measured peak
+// trip whose distance from its ENABLE write is measured before the runs.
+void guard_grant_cycle(Context& context) {
+  Adapt adapt(context);
+  adapt.start(base_setup());
+  Firmware& firmware = context.firmware;
+  Bench& bench = context.bench;
+  const uint32_t ramp_step = 0x400;
+  enable_open_guard(context, ramp_step);
+
+  SwapWindow window = swap_window(context, adapt);
+  if (!window.found) {
+    adapt.finish();
+    return;
+  }
+  const int64_t grant = window.first - 1;
+  const int64_t lead = trip_lead(context, ramp_step);
+
+  struct Case {
+    bool mute;
+    int64_t tripped;
+  };
+  std::vector<Case> cases = {{true, grant}, {true, grant + 1}};
+  if (lead > 0) {
+    cases.push_back({false, grant});
+    cases.push_back({false, grant + 1});
+  }
+  for (const Case& item : cases) {
+    bool rejects = item.tripped <= grant;
+    std::string what = format("%s setting TRIPPED %lld cycles into BUILD, grant in cycle %lld",
+                              item.mute ? "MUTE" : "peak trip", static_cast<long long>(item.tripped),
+                              static_cast<long long>(grant));
+    Kept before = keep(context, adapt);
+    if (!item.mute) arm_peak_trip(context, ramp_step);
+    if (!start_run(adapt, rejects ? 1 : 2, kMuHalf, what) || !reach_phase(context, HMP_PHASE_BUILD, what)) {
+      adapt.wait_end(kRunWatchdog);
+      continue;
+    }
+    PhaseStarts starts = phase_starts(context, false);
+    int64_t tripped = starts.build + item.tripped;
+
+    // a register write completes in the cycle after its first access cycle
+    int64_t written = item.mute ? tripped - 1 : tripped - lead;
+    if (place_access(context, written - 1, what)) {
+      firmware.guard_action(item.mute ? GuardAction::kMute : GuardAction::kEnable);
+      checks().expect(firmware.guard_actions.back().complete_cycle == written, "scenario",
+                      format("%s: GUARD_CTRL write completed in cycle %lld, placed for %lld", what.c_str(),
+                             static_cast<long long>(firmware.guard_actions.back().complete_cycle),
+                             static_cast<long long>(written)));
+      if (!item.mute && place_access(context, tripped, what)) {
+        uint32_t status = bench.apb(false, HMP_GUARD_STATUS, 0).rdata;
+        checks().expect((status & HMP_GUARD_STATUS_TRIPPED) != 0, "guard_status",
+                        format("%s: GUARD_STATUS 0x%08x in cycle %lld, TRIPPED not set", what.c_str(), status,
+                               static_cast<long long>(tripped)));
+      }
+    }
+
+    RunEnd end = adapt.wait_end(kRunWatchdog);
+    if (rejects) {
+      expect_reject(context, adapt, end, HMP_REJECT_GUARD, before, true, what + ", in the grant cycle");
+      checks().expect(end.iterations == 0, "adapt_end",
+                      format("%s: %d iteration(s) accepted", what.c_str(), end.iterations));
+    } else {
+      expect_reject_after_grant(context, adapt, end, HMP_REJECT_GUARD, before, what + ", after the grant");
+    }
+    uint32_t status = firmware.read(HMP_GUARD_STATUS);
+    checks().expect((status & (item.mute ? HMP_GUARD_CAUSE_FIRMWARE : HMP_GUARD_CAUSE_PEAK)) != 0, "guard_status",
+                    format("%s: GUARD_STATUS 0x%08x shows another cause", what.c_str(), status));
+    recover_guard(context, ramp_step, what);
+  }
+
+  firmware.guard_action(GuardAction::kDisable);
+  checks().expect(adapt.checked_iteration(kMuHalf, 2), "adapt_end", "iteration after the trips failed");
+  adapt.finish();
+}
+
+// A measured peak trip ends a capture in its middle, at the first TRIPPED cycle, which the measured distance from
+// its ENABLE write gives. The next iterations' captures must be replayed bit for bit with the DC estimate frozen
+// up to that cycle. A fast DC estimate and a short settle time make a freeze window one cycle off show in the
+// stored samples of the next capture.
+void trip_capture_replay(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  setup.dc_shift = 10;
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  Bench& bench = context.bench;
+  const uint32_t ramp_step = 0x400;
+  const std::string what = "peak trip in the middle of a capture";
+  firmware.write(HMP_SETTLE, 64);
+
+  const int64_t lead = trip_lead(context, ramp_step);
+  if (lead <= 0) {
+    adapt.finish();
+    return;
+  }
+  arm_peak_trip(context, ramp_step);
+  Kept before = keep(context, adapt);
+  if (!start_run(adapt, 1, kMuHalf, what) || !reach_phase(context, HMP_PHASE_CAPTURE, what)) {
+    adapt.wait_end(kRunWatchdog);
+    adapt.finish();
+    return;
+  }
+  bench.run(context.params.capture_len / 4);
+  firmware.guard_action(GuardAction::kEnable);
+  int64_t tripped = firmware.guard_actions.back().complete_cycle + lead;
+  RunEnd end = adapt.wait_end(kRunWatchdog);
+  expect_reject(context, adapt, end, HMP_REJECT_GUARD, before, false, what);
+
+  // the trip must fall inside the running capture
+  int64_t k0 = output_cycle(context, firmware.read(HMP_CAPTURE_TS));
+  int64_t last = k0 + (firmware.read(HMP_OBS_DELAY) & 0xFFEu) / 2 + context.params.capture_len / 2 - 1;
+  if (checks().expect(tripped > k0 && tripped < last, "scenario",
+                      format("%s: TRIPPED from cycle %lld, the capture runs from cycle %lld to %lld", what.c_str(),
+                             static_cast<long long>(tripped), static_cast<long long>(k0),
+                             static_cast<long long>(last)))) {
+    adapt.record_trip(tripped);
+  }
+  checks().note(format("%s: capture from cycle %lld ended by TRIPPED in cycle %lld, %lld cycles before its nominal "
+                       "end",
+                       what.c_str(), static_cast<long long>(k0), static_cast<long long>(tripped),
+                       static_cast<long long>(last - tripped)));
+
+  recover_guard(context, ramp_step, what);
+  checks().expect(adapt.checked_iteration(kMuHalf, 1), "adapt_end", "iteration after the trip failed");
+  checks().expect(adapt.checked_iteration(kMuHalf, 2), "adapt_end", "second iteration after the trip failed");
+  adapt.finish();
+}
+
 ScenarioRegistration registrations[] = {
     {"adapt_reset", adapt_reset},
     {"adapt_refusals", adapt_refusals},
@@ -1915,6 +2328,9 @@ ScenarioRegistration registrations[] = {
     {"phase_cycles", phase_cycles},
     {"coef_range", coef_range},
     {"build_at_commit", build_at_commit},
+    {"lut_swap_in_swap", lut_swap_in_swap},
+    {"guard_grant_cycle", guard_grant_cycle},
+    {"trip_capture_replay", trip_capture_replay},
 };
 
 }  // namespace
