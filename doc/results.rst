@@ -468,31 +468,40 @@ Netlist test
 ``make netlist-test`` replays one harness run on the synthesized netlist of
 the whole design from ``make synth`` (728,861 cells, the SRAM macros as the
 kit's simulation models, the IHP cell models without timing) in Icarus. The
-run is ``one_carrier`` at 6 dB back-off with CFR at 8.0 dB, seed 11 and a
-fixed LUT loaded over APB. The harness first runs the RTL against the model
-and writes every port of every cycle, and the netlist then starts from
-unknown state and is compared on every control output and ``prdata`` in
-every cycle and on the DAC word whenever ``dac_valid`` is set.
+run is the scenario ``netlist_trace`` with seed 11 and a frame of 800
+cycles, described with the netlist test in the verification document. The
+harness first runs the RTL against the model and writes every port of every
+cycle, and the netlist then starts from unknown state and is compared on
+every control output and ``prdata`` in every cycle and on the DAC word
+whenever ``dac_valid`` is set. The figures are from the ``make synth``
+netlist that gave the synthesis areas above.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
      - value
-   * - cycles replayed, of the trace
-     - 7,000 of 21,059
+   * - cycles replayed
+     - 5,275, the whole trace
    * - cycles compared after reset
-     - 6,995
+     - 5,270
    * - DAC pairs compared
-     - 6,796
+     - 5,071, 924 of them from the carrier
+   * - carrier transfers
+     - 320 composite samples in one frame of 800 cycles
+   * - CFR stage 1 and stage 2
+     - 17 and 22 pulses, 11 and 22 hard clips
+   * - saturated samples, guard trips
+     - 36, one peak trip with its ramp to mute and its release
    * - mismatches
      - 0
    * - control outputs unknown after reset
      - none, from the first cycle
    * - Icarus time for the replay
-     - 8 minutes 8 seconds
-   * - the whole target, with the harness build and the reference run
-     - 17 minutes 38 seconds on the loaded machine
+     - 14 minutes
+   * - the whole target, with the reference run and the compile
+     - 15 minutes 20 seconds, with a load average of 4 to 17 on the 8-core
+       machine
 
 The reset check of each unit netlist (``make pnr-gate``) is given with the
 unit layouts above.

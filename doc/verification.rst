@@ -1007,43 +1007,49 @@ Netlist test
 ------------
 
 ``make netlist-test`` checks the synthesized whole-design netlist against the
-RTL. The harness runs ``one_carrier`` with the default PA's fixed LUT, both
-CFR stages at 8.0 dB and 4,000 composite samples (``--no-figures``, so only
-the bit-exact checks run), and ``--port-trace`` writes the value of every port
-in every cycle. The testbench ``syn/hmp_top_gate_tb.sv`` drives the trace's
-inputs into the netlist in Icarus, with every flop and SRAM word unknown at
-the start, and compares every control output and ``prdata`` in every cycle
-from the sixth cycle of reset on, and the DAC word in every cycle with
-``dac_valid``, with the outputs of the RTL run. An unknown value is a
-difference, so the run also shows that the netlist leaves reset with every
-control output known.
+RTL. The harness runs the scenario ``netlist_trace`` (``--seed 11 --frame
+800``), and ``--port-trace`` writes the value of every port in every cycle.
+The testbench ``syn/hmp_top_gate_tb.sv`` drives the trace's inputs into the
+netlist in Icarus, with every flop and SRAM word unknown at the start, and
+compares every control output and ``prdata`` in every cycle from the sixth
+cycle of reset on, and the DAC word in every cycle with ``dac_valid``, with
+the outputs of the RTL run. An unknown value is a difference, so the run also
+shows that the netlist leaves reset with every control output known. The
+whole trace is replayed unless ``NETLIST_CYCLES`` gives fewer cycles.
 
-The replay covers the first 7,000 of the trace's 21,059 cycles
-(``NETLIST_CYCLES``): reset, the LUT, pulse-table and carrier setup writes
-with their reads, the commit, and the first 958 DAC pairs of the carrier.
-These hold the first pulse that CFR stage 1 subtracts, on samples 961 to
-1,210 of the 153.6 Msample/s stream after the commit marker. Stage 2
-subtracts no pulse anywhere in this run. The rest of the trace, with the
-histogram runs and the counter reads at the end, is not replayed. Icarus
-simulates the netlist at about 60 cycles a second while the datapath carries
-zeros and at one to three cycles a second once the carrier samples flow,
-depending on the other work on the machine, so the whole trace would take
-one to two and a half hours. The testbench fails on any difference, on a
-missing or unparsed trace line, on a trace that ends before the cycles to
-compare and on a trace without a DAC pair, and the target fails on a missing
-netlist, a failed reference run, a compile error and a run without its pass
-line. It runs outside CI, after ``make synth`` or ``make timing``.
+Icarus simulates the netlist at 15 to 60 cycles a second while the datapath
+carries zeros, and at one to three cycles a second once carrier samples flow,
+depending on the other work on the machine. The scenario therefore does its
+setup while the stream is zero and keeps the carrier traffic to one frame:
 
-===================================  ==================================================
-figure                               ``make netlist-test`` on the ``make timing``
-                                     netlist of the tree before the DC_SHIFT
-                                     reset value changed
-===================================  ==================================================
-cycles compared                      6,995 of 7,000, from the sixth cycle of reset
-DAC pairs compared                   6,796, 958 of them from the carrier
-mismatches                           0, and no control output unknown
-wall time                            10 minutes, with the reference run
-===================================  ==================================================
+1. Reset, ID and PARAMS, IRQ_ENABLE.
+2. A random LUT around unity with branch 0 at one and a half times unity,
+   written entry by entry (256 writes of five cycles), swapped, and the
+   predistorter enabled with a ``G_out`` of 30,000, so that peaks saturate.
+3. The same 18 MHz pulse table into both stages. A table flips only when
+   every one of its 255 words was written, so this is the cheapest load that
+   the specification allows (510 writes of five cycles).
+4. One OFDM carrier at -12 dBFS, CFR thresholds 4 dB (stage 1) and 3 dB
+   (stage 2) above its rms, so that both stages start pulses and run out of
+   generators, and the guard limits of a peak trip.
+5. A commit, and as soon as it is over, a second commit that switches the
+   carrier off at the next frame strobe.
+6. Within that frame: a stage-2 histogram of 128 pairs, during which the
+   guard is enabled, trips on peaks, ramps to mute (ramp step 0x800) and is
+   released into open limits, and then a DAC histogram of 128 pairs.
+7. The chain drains, the counters and IRQ_STATUS are read, every interrupt
+   bit is cleared and ``irq`` must fall.
+
+The harness checks the run against the model as in every other scenario, and
+the scenario also fails if either stage starts no pulse or hard-clips no
+peak, if the guard does not mute, or if CFR_CLIP, DAC_SAT or GUARD_TRIP is
+not raised. The testbench fails on any difference, on a missing or unparsed
+trace line, on a trace that ends before the cycles to compare and on a trace
+without a DAC pair, and the target fails on a missing netlist, a failed
+reference run, a compile error and a run without its pass line. It runs
+outside CI, after ``make synth`` or ``make timing``.
+
+The Measured results document gives the figures of the last run.
 
 The first run found the CFR generators' gain registers unknown until a
 generator's first pulse: the gate models of the products of an unknown gain

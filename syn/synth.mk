@@ -59,14 +59,13 @@ unit-timing:
 	  openroad -exit -no_init -log $(BUILD)/unit_area/$(UNIT)_timing.log syn/unit_timing.tcl > /dev/null
 	@grep -E '^(worst slack|tns)' $(BUILD)/unit_area/$(UNIT)_timing.log
 
-# The synthesized netlist replays one run of the harness (make netlist-test after make synth or make timing).
-# The run loads a fixed LUT and has both CFR stages active, and the trace holds every port in every cycle.
-# Icarus replays the trace from unknown state up to NETLIST_CYCLES, through reset, the setup writes and the
-# first stage-1 pulse of the carrier, because it manages one to three cycles a second once the samples flow.
+# The synthesized netlist replays one harness run, whole, from unknown state. The run's traffic lasts one
+# frame, because Icarus manages one to three cycles a second once the samples flow, and the trace holds every
+# port in every cycle. NETLIST_CYCLES cuts the replay short.
 NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
 NETLIST_BUILD := $(CURDIR)/$(BUILD)/netlist
-NETLIST_RUN := --scenario one_carrier --pa default --backoff 6 --cfr-papr 8.0 --seed 11 --samples 4000 --no-figures
-NETLIST_CYCLES ?= 7000
+NETLIST_RUN := --scenario netlist_trace --seed 11 --frame 800
+NETLIST_CYCLES ?=
 SRAM_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 NETLIST_MACROS = $(foreach macro,$(shell grep -ohE 'RM_IHPSG13_[A-Za-z0-9_]+' $(NETLIST) 2>/dev/null | sort -u),\
   $(SRAM_VERILOG)/$(macro).v) $(SRAM_VERILOG)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
@@ -81,6 +80,7 @@ netlist-test: $(SIM_BUILD)/default/hmp_sim
 	iverilog -g2012 -gno-specify -s hmp_top_gate_tb -o $(NETLIST_BUILD)/netlist.vvp syn/hmp_top_gate_tb.sv \
 	  $(NETLIST) $(NETLIST_MACROS) $(STDCELL_VERILOG)/sg13g2_stdcell.v $(STDCELL_VERILOG)/sg13g2_udp.v \
 	  > $(NETLIST_BUILD)/compile.log 2>&1 || { cat $(NETLIST_BUILD)/compile.log; exit 1; }
-	vvp -n $(NETLIST_BUILD)/netlist.vvp +trace=$(NETLIST_BUILD)/trace.txt +cycles=$(NETLIST_CYCLES) +progress=500 \
+	vvp -n $(NETLIST_BUILD)/netlist.vvp +trace=$(NETLIST_BUILD)/trace.txt \
+	  +cycles=$(or $(NETLIST_CYCLES),$$(wc -l < $(NETLIST_BUILD)/trace.txt)) +progress=500 \
 	  | tee $(NETLIST_BUILD)/netlist.log
 	@grep -q '^pass' $(NETLIST_BUILD)/netlist.log

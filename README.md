@@ -115,7 +115,7 @@ build/sim/min/hmp_sim --scenario pa_step --adapt 8 --params lut=16,mem=2,cpg=2
 | `make mutants-all` | the mutation table, deliberate test bugs each applied to a copy of the source (`make mutants` runs the rows of the units in `MUTANT_UNITS`) |
 | `make synth` | OpenROAD flow synthesis for IHP SG13G2, area by unit and class, and slow-corner timing before placement |
 | `make timing` | synthesis, floorplan and global placement with resize, then slow-corner timing and the placed area |
-| `make netlist-test` | the first 7,000 cycles of one harness run replayed on the synthesized netlist in Icarus from unknown state |
+| `make netlist-test` | a short harness run (a LUT, pulses and hard clips in both CFR stages, a guard trip, histograms, counters and interrupts) replayed whole on the synthesized netlist in Icarus from unknown state |
 | `make pnr UNIT=u_lutgen` | layout of one unit through detailed routing, timed at both corners after extraction (`PNR_CONFIG=min` at the min build's sizes) |
 | `make pnr-gate UNIT=...` | the unit's routed netlist from unknown state in Icarus |
 | `make pnr-synth`, `make pnr-floorplan UNIT=...` | the unit's synthesis, and its floorplan with the scripted macro placement |
