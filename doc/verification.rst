@@ -1073,7 +1073,10 @@ compares every control output and ``prdata`` in every cycle from the sixth
 cycle of reset on, and the DAC word in every cycle with ``dac_valid``, with
 the outputs of the RTL run. An unknown value is a difference, so the run also
 shows that the netlist leaves reset with every control output known. The
-whole trace is replayed unless ``NETLIST_CYCLES`` gives fewer cycles.
+whole trace is replayed unless ``NETLIST_CYCLES`` gives fewer cycles. The
+same scenario runs against the model in ``make test`` as the test
+``netlist_trace``, so a change that breaks the trace fails in CI before any
+netlist is built.
 
 Icarus simulates the netlist at 15 to 60 cycles a second while the datapath
 carries zeros, and at one to three cycles a second once carrier samples flow,

@@ -30,13 +30,6 @@ if {$unit eq ""} {
 }
 
 yosys hierarchy -top $unit
-# HMP_UNIT_JSON writes the unit in generic gates that keep their source lines, for the contributor list
-if {[info exists ::env(HMP_UNIT_JSON)]} {
-  yosys synth -flatten -top $unit -booth -noabc
-  yosys opt_clean -purge
-  yosys write_json $::env(HMP_UNIT_JSON)
-  return
-}
 yosys synth -flatten -top $unit -booth
 yosys dfflibmap -liberty $liberty {*}$dont_use
 yosys abc -liberty $liberty {*}$dont_use
