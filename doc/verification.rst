@@ -754,6 +754,7 @@ rtl/hmp_recip.sv ``right_q <= OPERAND'((|scaled_estimate[PRODUCT-1:MANT])`` bran
 rtl/hmp_cfr_stage.sv module                                                         no statements
 rtl/hmp_dpd_csa.sv module                                                           no statements
 rtl/hmp_reset_leaves.sv module                                                      no statements
+rtl/hmp_top.sv module                                                               no statements
 ==================================================================================  ======================================
 
 The reasons in full:
