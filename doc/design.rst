@@ -382,6 +382,17 @@ sample and kept in the sample history with ``a``. The branch sum is one
 carry-save tree and one adder per component, with the borrows of the inverted
 ``k2`` and the rounding half in a constant.
 
+Every complex product reads its own copy of its sample, an ``hmp_keep_reg``
+loaded on the same edge and from the same value as its position in the sample
+window. A copy of a history position therefore runs on the gated history
+clock and loads zero in reset, like the history itself. The window registers
+then drive only the history shift and the copies. When one window register
+drove the multipliers of two complex products, the path into ``k1`` missed by
+1.28 ns in ``make timing``, with 2.8 ns of the path in the buffer tree of that
+register. Each product is now one multiplier from a register placed beside
+it, with no add in the same clock, so the multiplier is not split. The copies
+hold ``2M`` words of 50 bits (400 flops in the default build).
+
 ===========  ===================================================================
 clock        registered at the end of the clock
 ===========  ===================================================================
@@ -396,7 +407,8 @@ clock        registered at the end of the clock
 9            sum and carry words of the gain of ``x(n)``, and the diagonal
              values of branches 1 to M-1
 10           gain of ``x(n)`` and the diagonal values, each with the sum of its
-             components, and ``a``, ``a + b``, ``b - a``
+             components, and ``a``, ``a + b``, ``b - a`` with a copy for
+             every complex product
 11           the three products of every complex product
 12           ``v``, rounded and saturated
 13           ``G_out v``, rounded, and ``v`` beside it

@@ -178,10 +178,12 @@ module hmp_dpd_act #(
   logic signed [PREADD0_WIDTH-1:0] gain0_total_q[LANES];
 
   // operands of the complex products
+  x_operand_t x_operand[LANES];
   x_operand_t x_window[X_WINDOW];
   x_operand_t x_operand_q[LANES];
   x_operand_t x_history_q[MEM_DEPTH-1];
   logic x_history_clk;
+  x_operand_t x_term_q[LANES][MEM_DEPTH];
 
   // products and branch sum
   logic [SUM_WIDTH-1:0] re_terms[LANES][SUM_TERMS];
@@ -582,14 +584,18 @@ module hmp_dpd_act #(
   end
 
   // sample window for the products, with a + b and b - a formed once per sample
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      x_operand_q[lane].i <= x_q[STAGE_LINT-1][lane].i;
-      x_operand_q[lane].total <= X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].i) +
+      x_operand[lane].i = x_q[STAGE_LINT-1][lane].i;
+      x_operand[lane].total = X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].i) +
           X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].q);
-      x_operand_q[lane].difference <= X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].q) -
+      x_operand[lane].difference = X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].q) -
           X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].i);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    x_operand_q <= x_operand;
   end
 
   assign x_window[0] = x_operand_q[1];
@@ -621,15 +627,40 @@ module hmp_dpd_act #(
     for (genvar m = 0; m < MEM_DEPTH; m++) begin : g_term
       localparam int unsigned POSITION = 1 - lane + m;
 
+      // Every term reads its own copy of its window position, loaded from the same next value
+      // on the same edge. A shared window register would drive the multipliers of two terms
+      // through a long buffer tree.
+      if (POSITION < 2) begin : g_pair_copy
+        hmp_keep_reg #(
+            .WIDTH($bits(x_operand_t))
+        ) u_x_copy (
+            .clk(clk),
+            .d  (x_operand[1-POSITION]),
+            .q  (x_term_q[lane][m])
+        );
+      end else begin : g_history_copy
+        x_operand_t x_next;
+
+        assign x_next = datapath_rst_n ? x_window[POSITION-2] : '0;
+
+        hmp_keep_reg #(
+            .WIDTH($bits(x_operand_t))
+        ) u_x_copy (
+            .clk(x_history_clk),
+            .d  (x_next),
+            .q  (x_term_q[lane][m])
+        );
+      end
+
       if (m == 0) begin : g_gain0
         logic signed [PRODUCT0_WIDTH-1:0] k1_q;
         logic signed [PRODUCT0_WIDTH-1:0] k2_q;
         logic signed [PRODUCT0_WIDTH-1:0] k3_q;
 
         always_ff @(posedge clk) begin
-          k1_q <= x_window[POSITION].i * gain0_total_q[lane];
-          k2_q <= gain0_q_q[lane] * x_window[POSITION].total;
-          k3_q <= gain0_i_q[lane] * x_window[POSITION].difference;
+          k1_q <= x_term_q[lane][m].i * gain0_total_q[lane];
+          k2_q <= gain0_q_q[lane] * x_term_q[lane][m].total;
+          k3_q <= gain0_i_q[lane] * x_term_q[lane][m].difference;
         end
 
         assign re_terms[lane][2*m]   = SUM_WIDTH'(k1_q);
@@ -642,9 +673,9 @@ module hmp_dpd_act #(
         logic signed [PRODUCT_WIDTH-1:0] k3_q;
 
         always_ff @(posedge clk) begin
-          k1_q <= x_window[POSITION].i * lint_total_q[lane][m];
-          k2_q <= lint_q[lane][m].q * x_window[POSITION].total;
-          k3_q <= lint_q[lane][m].i * x_window[POSITION].difference;
+          k1_q <= x_term_q[lane][m].i * lint_total_q[lane][m];
+          k2_q <= lint_q[lane][m].q * x_term_q[lane][m].total;
+          k3_q <= lint_q[lane][m].i * x_term_q[lane][m].difference;
         end
 
         assign re_terms[lane][2*m]   = SUM_WIDTH'(k1_q);

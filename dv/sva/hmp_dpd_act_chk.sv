@@ -1,7 +1,8 @@
 module hmp_dpd_act_chk #(
     parameter int unsigned MEM_DEPTH   = 4,
     parameter int unsigned LUT_ENTRIES = 32,
-    parameter int unsigned READ_TO_OUT = 5
+    parameter int unsigned READ_TO_OUT = 5,
+    parameter int unsigned OPERAND_WIDTH = 50
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,7 +29,9 @@ module hmp_dpd_act_chk #(
     input logic win_write,
     input logic [hmp_pkg::WIN_ADDR_WIDTH-1:0] win_addr,
     input logic win_ack,
-    input logic win_err
+    input logic win_err,
+    input logic [OPERAND_WIDTH-1:0] x_window[MEM_DEPTH+1],
+    input logic [OPERAND_WIDTH-1:0] x_term[hmp_pkg::LANES][MEM_DEPTH]
 );
 
   localparam int unsigned LATENCY = hmp_pkg::ACT_LATENCY;
@@ -175,12 +178,21 @@ module hmp_dpd_act_chk #(
   stale_falls :
   assert property (@(posedge clk) disable iff (!rst_n) $past(all_seen && !build_mark_stale) |-> !stale);
 
+  // every product term reads a copy that equals its window position
+  for (genvar lane = 0; lane < hmp_pkg::LANES; lane++) begin : g_copy_lane
+    for (genvar m = 0; m < MEM_DEPTH; m++) begin : g_copy_term
+      x_copy_equal :
+      assert property (@(posedge clk) disable iff (!rst_n) x_term[lane][m] == x_window[1-lane+m]);
+    end
+  end
+
 endmodule
 
 bind hmp_dpd_act hmp_dpd_act_chk #(
     .MEM_DEPTH  (MEM_DEPTH),
     .LUT_ENTRIES(LUT_ENTRIES),
-    .READ_TO_OUT(STAGE_OUT - STAGE_INDEX)
+    .READ_TO_OUT(STAGE_OUT - STAGE_INDEX),
+    .OPERAND_WIDTH($bits(x_operand_t))
 ) u_dpd_act_chk (
     .clk(clk),
     .rst_n(rst_n && control_rst_n),
@@ -207,5 +219,7 @@ bind hmp_dpd_act hmp_dpd_act_chk #(
     .win_write(lut_win.write),
     .win_addr(lut_win.addr),
     .win_ack(lut_win.ack),
-    .win_err(lut_win.err)
+    .win_err(lut_win.err),
+    .x_window(x_window),
+    .x_term(x_term_q)
 );
