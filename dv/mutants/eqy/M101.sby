@@ -13,5 +13,5 @@ multiclock on
 smtbmc bitwuzla
 
 [script]
-read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_phase_if.sv @GOLD@/rtl/hmp_clock_gate.sv -v goldlib=@GOLD@/rtl/hmp_adapt_seq.sv -v gatelib=@GATE@/rtl/hmp_adapt_seq.sv @GOLD@/dv/mutants/eqy/hmp_adapt_seq_miter_side.sv @GOLD@/dv/mutants/eqy/hmp_adapt_seq_miter.sv --top hmp_adapt_seq_miter_cfg
+read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_keep_reg.sv @GOLD@/rtl/hmp_reset_leaves.sv @GOLD@/rtl/hmp_phase_if.sv @GOLD@/rtl/hmp_clock_gate.sv -v goldlib=@GOLD@/rtl/hmp_adapt_seq.sv -v gatelib=@GATE@/rtl/hmp_adapt_seq.sv @GOLD@/dv/mutants/eqy/hmp_adapt_seq_miter_side.sv @GOLD@/dv/mutants/eqy/hmp_adapt_seq_miter.sv --top hmp_adapt_seq_miter_cfg
 prep -top hmp_adapt_seq_miter

@@ -1,11 +1,11 @@
 [gold]
-read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_coef_pkg.sv @GOLD@/rtl/hmp_cfr_scale.sv --top hmp_cfr_scale
+read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_keep_reg.sv @GOLD@/rtl/hmp_reset_leaves.sv @GOLD@/rtl/hmp_coef_pkg.sv @GOLD@/rtl/hmp_cfr_scale.sv --top hmp_cfr_scale
 prep -top hmp_cfr_scale
 memory_map
 opt -full
 
 [gate]
-read_slang @GATE@/rtl/hmp_pkg.sv @GATE@/rtl/hmp_coef_pkg.sv @GATE@/rtl/hmp_cfr_scale.sv --top hmp_cfr_scale
+read_slang @GATE@/rtl/hmp_pkg.sv @GATE@/rtl/hmp_keep_reg.sv @GATE@/rtl/hmp_reset_leaves.sv @GATE@/rtl/hmp_coef_pkg.sv @GATE@/rtl/hmp_cfr_scale.sv --top hmp_cfr_scale
 prep -top hmp_cfr_scale
 memory_map
 opt -full

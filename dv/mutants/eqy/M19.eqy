@@ -1,11 +1,11 @@
 [gold]
-read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_clock_gate.sv @GOLD@/rtl/hmp_ram_1p.sv @GOLD@/rtl/hmp_cfr_gen.sv --top hmp_cfr_gen --blackboxed-module hmp_ram_1p --blackboxed-module hmp_clock_gate
+read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_keep_reg.sv @GOLD@/rtl/hmp_reset_leaves.sv @GOLD@/rtl/hmp_clock_gate.sv @GOLD@/rtl/hmp_ram_1p.sv @GOLD@/rtl/hmp_cfr_gen.sv --top hmp_cfr_gen --blackboxed-module hmp_ram_1p --blackboxed-module hmp_clock_gate
 prep -top hmp_cfr_gen
 opt -full
 setundef -zero -init
 
 [gate]
-read_slang @GATE@/rtl/hmp_pkg.sv @GATE@/rtl/hmp_clock_gate.sv @GATE@/rtl/hmp_ram_1p.sv @GATE@/rtl/hmp_cfr_gen.sv --top hmp_cfr_gen --blackboxed-module hmp_ram_1p --blackboxed-module hmp_clock_gate
+read_slang @GATE@/rtl/hmp_pkg.sv @GATE@/rtl/hmp_keep_reg.sv @GATE@/rtl/hmp_reset_leaves.sv @GATE@/rtl/hmp_clock_gate.sv @GATE@/rtl/hmp_ram_1p.sv @GATE@/rtl/hmp_cfr_gen.sv --top hmp_cfr_gen --blackboxed-module hmp_ram_1p --blackboxed-module hmp_clock_gate
 prep -top hmp_cfr_gen
 opt -full
 setundef -zero -init

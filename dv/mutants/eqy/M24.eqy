@@ -1,5 +1,5 @@
 [gold]
-read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_iq_if.sv @GOLD@/rtl/hmp_guard_cfg_if.sv @GOLD@/rtl/hmp_cfr_cfg_if.sv @GOLD@/rtl/hmp_dpd_cfg_if.sv @GOLD@/rtl/hmp_guard.sv @GOLD@/dv/unit/guard/tb_guard.sv --top tb_guard
+read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_keep_reg.sv @GOLD@/rtl/hmp_reset_leaves.sv @GOLD@/rtl/hmp_iq_if.sv @GOLD@/rtl/hmp_guard_cfg_if.sv @GOLD@/rtl/hmp_cfr_cfg_if.sv @GOLD@/rtl/hmp_dpd_cfg_if.sv @GOLD@/rtl/hmp_guard.sv @GOLD@/dv/unit/guard/tb_guard.sv --top tb_guard
 prep -top tb_guard
 flatten
 memory_map
@@ -7,7 +7,7 @@ opt -full
 setundef -zero -init
 
 [gate]
-read_slang @GATE@/rtl/hmp_pkg.sv @GATE@/rtl/hmp_iq_if.sv @GATE@/rtl/hmp_guard_cfg_if.sv @GATE@/rtl/hmp_cfr_cfg_if.sv @GATE@/rtl/hmp_dpd_cfg_if.sv @GATE@/rtl/hmp_guard.sv @GATE@/dv/unit/guard/tb_guard.sv --top tb_guard
+read_slang @GATE@/rtl/hmp_pkg.sv @GATE@/rtl/hmp_keep_reg.sv @GATE@/rtl/hmp_reset_leaves.sv @GATE@/rtl/hmp_iq_if.sv @GATE@/rtl/hmp_guard_cfg_if.sv @GATE@/rtl/hmp_cfr_cfg_if.sv @GATE@/rtl/hmp_dpd_cfg_if.sv @GATE@/rtl/hmp_guard.sv @GATE@/dv/unit/guard/tb_guard.sv --top tb_guard
 prep -top tb_guard
 flatten
 memory_map

@@ -1,12 +1,12 @@
 [gold]
-read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_coef_pkg.sv @GOLD@/rtl/hmp_carrier_csd_pkg.sv @GOLD@/rtl/hmp_iq_if.sv @GOLD@/rtl/hmp_clock_gate.sv @GOLD@/rtl/hmp_csd_mult.sv @GOLD@/rtl/hmp_interp.sv --top hmp_interp --allow-toplevel-iface-ports --blackboxed-module hmp_clock_gate
+read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_keep_reg.sv @GOLD@/rtl/hmp_reset_leaves.sv @GOLD@/rtl/hmp_coef_pkg.sv @GOLD@/rtl/hmp_carrier_csd_pkg.sv @GOLD@/rtl/hmp_iq_if.sv @GOLD@/rtl/hmp_clock_gate.sv @GOLD@/rtl/hmp_csd_mult.sv @GOLD@/rtl/hmp_interp.sv --top hmp_interp --allow-toplevel-iface-ports --blackboxed-module hmp_clock_gate
 prep -top hmp_interp
 memory_map
 opt -full
 setundef -zero -init
 
 [gate]
-read_slang @GATE@/rtl/hmp_pkg.sv @GATE@/rtl/hmp_coef_pkg.sv @GATE@/rtl/hmp_carrier_csd_pkg.sv @GATE@/rtl/hmp_iq_if.sv @GATE@/rtl/hmp_clock_gate.sv @GATE@/rtl/hmp_csd_mult.sv @GATE@/rtl/hmp_interp.sv --top hmp_interp --allow-toplevel-iface-ports --blackboxed-module hmp_clock_gate
+read_slang @GATE@/rtl/hmp_pkg.sv @GATE@/rtl/hmp_keep_reg.sv @GATE@/rtl/hmp_reset_leaves.sv @GATE@/rtl/hmp_coef_pkg.sv @GATE@/rtl/hmp_carrier_csd_pkg.sv @GATE@/rtl/hmp_iq_if.sv @GATE@/rtl/hmp_clock_gate.sv @GATE@/rtl/hmp_csd_mult.sv @GATE@/rtl/hmp_interp.sv --top hmp_interp --allow-toplevel-iface-ports --blackboxed-module hmp_clock_gate
 prep -top hmp_interp
 memory_map
 opt -full

@@ -14,7 +14,7 @@ multiclock on
 smtbmc bitwuzla
 
 [script]
-read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_iq_if.sv @GOLD@/rtl/hmp_win_if.sv @GOLD@/rtl/hmp_phase_if.sv @GOLD@/rtl/hmp_adapt_cfg_if.sv @GOLD@/rtl/hmp_ram_port_if.sv @GOLD@/rtl/hmp_mac_if.sv @GOLD@/rtl/hmp_clock_gate.sv @GOLD@/rtl/hmp_align_farrow_pkg.sv @GOLD@/rtl/hmp_align_divider.sv @GOLD@/rtl/hmp_align_search.sv @GOLD@/rtl/hmp_align_fit.sv @GOLD@/rtl/hmp_align_farrow.sv @GOLD@/rtl/hmp_align.sv -G CAPTURE_LEN=1024 --top hmp_align --allow-toplevel-iface-ports
+read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_keep_reg.sv @GOLD@/rtl/hmp_reset_leaves.sv @GOLD@/rtl/hmp_iq_if.sv @GOLD@/rtl/hmp_win_if.sv @GOLD@/rtl/hmp_phase_if.sv @GOLD@/rtl/hmp_adapt_cfg_if.sv @GOLD@/rtl/hmp_ram_port_if.sv @GOLD@/rtl/hmp_mac_if.sv @GOLD@/rtl/hmp_clock_gate.sv @GOLD@/rtl/hmp_align_farrow_pkg.sv @GOLD@/rtl/hmp_align_divider.sv @GOLD@/rtl/hmp_align_search.sv @GOLD@/rtl/hmp_align_fit.sv @GOLD@/rtl/hmp_align_farrow.sv @GOLD@/rtl/hmp_align.sv -G CAPTURE_LEN=1024 --top hmp_align --allow-toplevel-iface-ports
 prep -top hmp_align
 flatten
 memory_map
@@ -22,7 +22,7 @@ opt_clean
 rename hmp_align gold
 design -save gold_design
 design -reset
-read_slang @GATE@/rtl/hmp_pkg.sv @GATE@/rtl/hmp_iq_if.sv @GATE@/rtl/hmp_win_if.sv @GATE@/rtl/hmp_phase_if.sv @GATE@/rtl/hmp_adapt_cfg_if.sv @GATE@/rtl/hmp_ram_port_if.sv @GATE@/rtl/hmp_mac_if.sv @GATE@/rtl/hmp_clock_gate.sv @GATE@/rtl/hmp_align_farrow_pkg.sv @GATE@/rtl/hmp_align_divider.sv @GATE@/rtl/hmp_align_search.sv @GATE@/rtl/hmp_align_fit.sv @GATE@/rtl/hmp_align_farrow.sv @GATE@/rtl/hmp_align.sv -G CAPTURE_LEN=1024 --top hmp_align --allow-toplevel-iface-ports
+read_slang @GATE@/rtl/hmp_pkg.sv @GATE@/rtl/hmp_keep_reg.sv @GATE@/rtl/hmp_reset_leaves.sv @GATE@/rtl/hmp_iq_if.sv @GATE@/rtl/hmp_win_if.sv @GATE@/rtl/hmp_phase_if.sv @GATE@/rtl/hmp_adapt_cfg_if.sv @GATE@/rtl/hmp_ram_port_if.sv @GATE@/rtl/hmp_mac_if.sv @GATE@/rtl/hmp_clock_gate.sv @GATE@/rtl/hmp_align_farrow_pkg.sv @GATE@/rtl/hmp_align_divider.sv @GATE@/rtl/hmp_align_search.sv @GATE@/rtl/hmp_align_fit.sv @GATE@/rtl/hmp_align_farrow.sv @GATE@/rtl/hmp_align.sv -G CAPTURE_LEN=1024 --top hmp_align --allow-toplevel-iface-ports
 prep -top hmp_align
 flatten
 memory_map

@@ -1,5 +1,5 @@
 [gold]
-read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_iq_if.sv @GOLD@/rtl/hmp_win_if.sv @GOLD@/rtl/hmp_phase_if.sv @GOLD@/rtl/hmp_adapt_cfg_if.sv @GOLD@/rtl/hmp_ram_port_if.sv @GOLD@/rtl/hmp_ram_1p.sv @GOLD@/rtl/hmp_clock_gate.sv @GOLD@/rtl/hmp_adapt_seq.sv @GOLD@/rtl/hmp_obs.sv --top hmp_obs -G CAPTURE_LEN=16 --allow-toplevel-iface-ports --blackboxed-module hmp_clock_gate
+read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_keep_reg.sv @GOLD@/rtl/hmp_reset_leaves.sv @GOLD@/rtl/hmp_iq_if.sv @GOLD@/rtl/hmp_win_if.sv @GOLD@/rtl/hmp_phase_if.sv @GOLD@/rtl/hmp_adapt_cfg_if.sv @GOLD@/rtl/hmp_ram_port_if.sv @GOLD@/rtl/hmp_ram_1p.sv @GOLD@/rtl/hmp_clock_gate.sv @GOLD@/rtl/hmp_adapt_seq.sv @GOLD@/rtl/hmp_obs.sv --top hmp_obs -G CAPTURE_LEN=16 --allow-toplevel-iface-ports --blackboxed-module hmp_clock_gate
 prep -top hmp_obs
 flatten
 memory_map
@@ -7,7 +7,7 @@ opt -full
 setundef -zero -init
 
 [gate]
-read_slang @GATE@/rtl/hmp_pkg.sv @GATE@/rtl/hmp_iq_if.sv @GATE@/rtl/hmp_win_if.sv @GATE@/rtl/hmp_phase_if.sv @GATE@/rtl/hmp_adapt_cfg_if.sv @GATE@/rtl/hmp_ram_port_if.sv @GATE@/rtl/hmp_ram_1p.sv @GATE@/rtl/hmp_clock_gate.sv @GATE@/rtl/hmp_adapt_seq.sv @GATE@/rtl/hmp_obs.sv --top hmp_obs -G CAPTURE_LEN=16 --allow-toplevel-iface-ports --blackboxed-module hmp_clock_gate
+read_slang @GATE@/rtl/hmp_pkg.sv @GATE@/rtl/hmp_keep_reg.sv @GATE@/rtl/hmp_reset_leaves.sv @GATE@/rtl/hmp_iq_if.sv @GATE@/rtl/hmp_win_if.sv @GATE@/rtl/hmp_phase_if.sv @GATE@/rtl/hmp_adapt_cfg_if.sv @GATE@/rtl/hmp_ram_port_if.sv @GATE@/rtl/hmp_ram_1p.sv @GATE@/rtl/hmp_clock_gate.sv @GATE@/rtl/hmp_adapt_seq.sv @GATE@/rtl/hmp_obs.sv --top hmp_obs -G CAPTURE_LEN=16 --allow-toplevel-iface-ports --blackboxed-module hmp_clock_gate
 prep -top hmp_obs
 flatten
 memory_map
