@@ -274,7 +274,15 @@ the address, data and write enable pins of each macro are driven from a
 register beside it and the access takes no extra cycle. A single register for
 all copies of a stage missed timing by 4.10 ns after placement. The grants
 come from ``hmp_cfr_cpg``, which keeps the request, the pending copies and the
-acknowledge.
+acknowledge. It registers the direction in every cycle as well and forms the
+grants from that copy, because the direction from the register file through
+the grant logic missed timing at the macro enables by 1.93 ns after placement.
+The request itself is not registered, because that would add a cycle to every
+access, so it enters the grant of each macro enable at the last gate. The
+written flag of a tap is set one clock after the last copy took the write and
+is ORed into the tracking in that clock, so the request does not reach the
+255 written flags. The table state seen by the commit is the same as if the
+flag were set with the write.
 
 The amplitude ``c' = a + jb`` of a new pulse arrives with its pair, one clock
 after the start. ``hmp_cfr_cpg`` rounds it to 9 bits once, forms ``a + b``

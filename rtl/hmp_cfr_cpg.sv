@@ -58,10 +58,17 @@ module hmp_cfr_cpg
   logic read_pending;
   logic accept;
   logic [TAP_WIDTH-1:0] access_tap;
-  logic [NUM_CPG-1:0] pending_now;
+  logic [NUM_CPG-1:0] free;
+  logic [NUM_CPG-1:0] lowest_free;
+  logic lower_reading;
   logic [NUM_CPG-1:0] write_grant;
   logic read_now;
   logic [NUM_CPG-1:0] read_grant;
+  logic [NUM_CPG-1:0] held_access;
+  logic [NUM_CPG-1:0] request_access;
+  logic [NUM_CPG-1:0] access;
+  logic held_last;
+  logic request_last;
   logic write_last;
   logic read_issued;
   logic [NUM_CPG-1:0] read_source;
@@ -70,24 +77,28 @@ module hmp_cfr_cpg
   assign accept = pulse_win.req & ~request_busy & ~pulse_win.ack;
   assign access_tap = request_tap;
 
+  // A new request finds no pending copy and no pending read, because the previous one was
+  // acknowledged only after both had cleared, so its grants are ORed in.
   always_comb begin
-    pending_now = pending;
-    read_now = read_pending;
-    if (accept) begin
-      pending_now = pulse_win.write ? '1 : '0;
-      read_now = ~pulse_win.write;
+    free = ~reading;
+    lower_reading = 1'b1;
+    for (int index = 0; index < NUM_CPG; index++) begin
+      lowest_free[index] = lower_reading;
+      lower_reading = lower_reading & reading[index];
     end
-    write_grant = pending_now & ~reading;
-    read_grant  = '0;
-    for (int index = NUM_CPG - 1; index >= 0; index--) begin
-      if (read_now && !reading[index]) begin
-        read_grant = '0;
-        read_grant[index] = 1'b1;
-      end
-    end
+    read_now = read_pending | (accept & ~request_write);
+    write_grant = free & (pending | {NUM_CPG{accept & request_write}});
+    read_grant = free & lowest_free & {NUM_CPG{read_now}};
   end
 
-  assign write_last = (pending_now != '0) && ((pending_now & reading) == '0);
+  // The same grants regrouped for the macro enables, so that req enters at the last gate.
+  assign held_access = free & (pending | (lowest_free & {NUM_CPG{read_pending}}));
+  assign request_access = free & (lowest_free | {NUM_CPG{request_write}});
+  assign access = held_access | (request_access & {NUM_CPG{accept}});
+
+  assign held_last = (pending != '0) && ((pending & reading) == '0);
+  assign request_last = request_write && (reading == '0);
+  assign write_last = held_last | (accept & request_last);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -98,23 +109,22 @@ module hmp_cfr_cpg
       read_issued <= 1'b0;
       pulse_win.ack <= 1'b0;
     end else begin
-      if (!request_busy) begin
-        request_write <= pulse_win.write;
-      end
+      request_write <= pulse_win.write;
       if (accept) begin
         request_busy <= 1'b1;
       end else if (pulse_win.ack) begin
         request_busy <= 1'b0;
       end
-      pending <= pending_now & ~write_grant;
+      pending <= (pending | {NUM_CPG{accept & request_write}}) & ~write_grant;
       read_pending <= read_now & (read_grant == '0);
       read_issued <= read_grant != '0;
       pulse_win.ack <= write_last | read_issued;
     end
   end
 
-  // The register file holds the window address, data and direction from the cycle before req rises, so
-  // they are taken in every cycle without a request and never reach a macro pin from the register file.
+  // The register file holds the window address, data and direction from the cycle before req rises,
+  // so they are registered in every cycle and only the registered copies drive the grants, the macro
+  // pins and the write tracking.
   always_ff @(posedge clk) begin
     if (!request_busy) begin
       request_tap <= pulse_win.addr[TAP_WIDTH-1:0];
@@ -147,23 +157,34 @@ module hmp_cfr_cpg
   assign flip = table_mark & table_complete;
   assign start_bank = flip ? ~active_bank : active_bank;
 
+  // The written flag of a tap is set one clock after the last copy took the write and is ORed into
+  // the tracking in that clock, so req has no path into the 255 flags. The registered tap is still
+  // held then, because the request stays busy through its acknowledge.
+  logic write_done;
+  logic [PULSE_TAPS-1:0] written_now;
+
+  always_comb begin
+    written_now = written;
+    if (write_done) begin
+      written_now[access_tap] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_bank <= 1'b0;
       written <= '0;
+      write_done <= 1'b0;
       table_complete <= 1'b0;
       table_partial <= 1'b0;
       cfg.table_valid <= 1'b0;
       cfg.table_error <= 1'b0;
     end else begin
-      table_complete  <= &written;
-      table_partial   <= |written;
+      table_complete  <= &written_now;
+      table_partial   <= |written_now;
       cfg.table_error <= table_mark & ~table_complete & table_partial;
-      if (table_mark) begin
-        written <= '0;
-      end else if (write_last) begin
-        written[access_tap] <= 1'b1;
-      end
+      write_done      <= write_last & ~table_mark;
+      written         <= table_mark ? '0 : written_now;
       if (flip) begin
         active_bank <= ~active_bank;
         cfg.table_valid <= 1'b1;
@@ -175,7 +196,7 @@ module hmp_cfr_cpg
     if (!rst_n) begin
       pulse.table_ready <= 1'b0;
     end else begin
-      pulse.table_ready <= cfg.table_valid | (&written);
+      pulse.table_ready <= cfg.table_valid | (&written_now);
     end
   end
 
@@ -232,7 +253,7 @@ module hmp_cfr_cpg
         .window_wdata(pulse_win.wdata),
         .window_bank(~start_bank),
         .reading(reading[index]),
-        .access(write_grant[index] | read_grant[index]),
+        .access(access[index]),
         .table_rdata(table_rdata[index]),
         .term_i(term_i[index]),
         .term_q(term_q[index])

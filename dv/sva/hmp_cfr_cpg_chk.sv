@@ -14,6 +14,12 @@ module hmp_cfr_cpg_chk #(
     input logic [NUM_CPG-1:0] write_grant,
     input logic access_write,
     input logic [NUM_CPG-1:0] read_grant,
+    input logic [NUM_CPG-1:0] access,
+    input logic busy,
+    input logic [NUM_CPG-1:0] pending,
+    input logic read_pending,
+    input logic write_done,
+    input logic [$clog2(hmp_pkg::PULSE_TAPS)-1:0] access_tap,
     input logic in_valid,
     input logic in_marked,
     input logic in_start_mark,
@@ -61,6 +67,21 @@ module hmp_cfr_cpg_chk #(
   // address, data and direction are taken from the cycle before req rises
   a_request_ahead :
   assert property ($rose(req) |-> $stable(write) && $stable(addr) && $stable(wdata));
+
+  // the grants use the registered direction
+  a_direction_copy :
+  assert property (req |-> access_write == write);
+
+  // a new request ORs its grants into an empty state
+  a_idle_clear :
+  assert property (!busy |-> (pending == '0) && !read_pending);
+
+  a_access_grants :
+  assert property (access == (write_grant | read_grant));
+
+  // the written flag is set from the tap of the request that has just finished
+  a_done_tap_held :
+  assert property (write_done |-> busy && $stable(access_tap));
 
   a_ack_with_req :
   assert property (ack |-> req);
@@ -127,6 +148,12 @@ bind hmp_cfr_cpg hmp_cfr_cpg_chk #(
     .write_grant(write_grant),
     .access_write(request_write),
     .read_grant(read_grant),
+    .access(access),
+    .busy(request_busy),
+    .pending(pending),
+    .read_pending(read_pending),
+    .write_done(write_done),
+    .access_tap(access_tap),
     .in_valid(pulse.valid),
     .in_marked(marked),
     .in_start_mark(pulse.start_mark),
