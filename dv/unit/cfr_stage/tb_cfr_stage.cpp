@@ -341,6 +341,9 @@ class Bench : public tb::BenchBase<Vtb_cfr_stage> {
       return;
     }
     max_ack_cycles = std::max(max_ack_cycles, window_cycles);
+    if (!current_op.write) {
+      max_read_cycles = std::max(max_read_cycles, window_cycles);
+    }
     if (err) {
       fail("window err on tap " + std::to_string(current_op.addr));
     }
@@ -579,6 +582,7 @@ class Bench : public tb::BenchBase<Vtb_cfr_stage> {
   int window_gap = 0;
   int window_cycles = 0;
   int max_ack_cycles = 0;
+  int max_read_cycles = 0;
   int64_t last_ack_cycle = -1000;
   uint64_t reads_checked = 0;
 
@@ -920,6 +924,33 @@ void test_shadow_read(Bench& bench) {
   expect_stimulus(bench, bench.reads_checked >= static_cast<uint64_t>(kTaps + 2), "checked reads of every tap");
 }
 
+// A read waits longest when every generator has just started, one clock apart, so each round starts
+// them in consecutive pairs and raises the read one clock later than the round before.
+void test_busy_read(Bench& bench) {
+  bench.reset(2);
+  bench.load(smooth_table(30000.0, 0.0), true, kThresh);
+  const int tap = kTaps / 2;
+  bench.queue_write(tap, Iq{1234, -4321}, 1);
+  bench.wait_window();
+
+  for (uint64_t offset = 0; offset < 48; ++offset) {
+    const uint64_t first = bench.fed_pairs + 64;
+    for (int k = 0; k < kNumCpg; ++k) {
+      bench.place(2 * (first + k), polar(13000.0, 0.1 * k));
+    }
+    while (bench.fed_pairs < first + offset) {
+      bench.step();
+    }
+    bench.queue_read(tap, 1);
+    bench.wait_window();
+    bench.run(300);
+  }
+  bench.drain();
+  bench.check();
+  expect_stimulus(bench, bench.max_read_cycles >= 120, "a read that found every generator busy");
+  bench.note = "longest window read " + std::to_string(bench.max_read_cycles) + " cycles";
+}
+
 void test_reset_mid_traffic(Bench& bench) {
   bench.reset(2);
   bench.load(smooth_table(30000.0, 0.0), true, kThresh);
@@ -1030,6 +1061,7 @@ const tb::Test<Bench> kTests[] = {
     {"partial_table", test_partial_table, 11, false},
     {"shadow_read", test_shadow_read, 12, false},
     {"reset_mid_traffic", test_reset_mid_traffic, 13, false},
+    {"busy_read", test_busy_read, 17, false},
     {"random_init", test_random, 14, true},
     {"random_traffic", test_random, 15, true},
     {"amplitude_saturation", test_amplitude_saturation, 16, false},
