@@ -184,71 +184,107 @@ Timing by unit
 --------------
 
 Worst setup endpoint by unit after global placement and resize at the slow
-corner (``make timing``, 13.02 ns), on the RTL before the OBS_CTRL.DC_SHIFT
-reset value changed from 12 to 16. The asynchronous group, the reset release
-at the LUT latches timed against the second closing edge of their gates,
-meets with +12.37 ns. Before placement, ``make synth`` gives -1.39 ns at the
-predistorter's LUT read and -1.35 ns in the Gram basis products, and every
-other unit meets. Every failing path below and both paths before placement
-have since been changed in the RTL, as the unit sections of the design
-document describe, and ``make timing`` has not been run on those changes.
+corner (``make timing``, 13.02 ns), at the default sizes and at the sizes of
+the max build (``make timing SYN_CONFIG=max``), both on the RTL with the reset
+leaves and this round's pipelining (tree 83bdc2e), before the narrower CFR
+amplitude, the reciprocal on the shared array, the narrower prescale search
+and the three path fixes named below. Each run took 97 and 114 minutes on the
+shared 8-core machine.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - worst slack (ns)
+     - default build (ns)
      - failing endpoints
-     - path
-   * - CFR stage 2
-     - -4.10
-     - 120
-     - pulse-table write data register into the data pins of the four pulse-table macros
-   * - hmp_gram
-     - -3.00
-     - 55
-     - the array's product negate flag into the lane sums
-   * - hmp_dpd_act
-     - -2.49
-     - 220
-     - active LUT latches through the read multiplexer into the lookup register
+     - max build (ns)
+     - failing endpoints
    * - CFR stage 1
-     - -1.05
-     - 7
-     - interpolator output register into the stage-1 power squares
+     - -1.934
+     - 264
+     - +0.167
+     - 0
+   * - CFR stage 2
+     - -1.343
+     - 164
+     - -1.608
+     - 11
+   * - hmp_dpd_act
+     - -1.275
+     - 49
+     - -0.451
+     - 65
+   * - hmp_gram
+     - +0.271
+     - 0
+     - -1.066
+     - 29
    * - hmp_guard
-     - -0.95
-     - 4
-     - stage data register into the sample power
+     - +0.404
+     - 0
+     - +0.694
+     - 0
    * - hmp_carrier
-     - -0.40
-     - 2
-     - tag pipeline into the weighted gain product
+     - +0.429
+     - 0
+     - +1.413
+     - 0
    * - hmp_solve
-     - +0.11
+     - +0.495
      - 0
-     - 
-   * - hmp_obs (sequencer)
-     - +0.97
+     - +1.384
      - 0
-     - 
    * - hmp_align
-     - +1.23
+     - +1.056
      - 0
-     - 
+     - +1.505
+     - 0
+   * - hmp_obs
+     - +1.597
+     - 0
+     - +1.630
+     - 0
    * - hmp_interp
-     - +1.76
+     - +1.692
      - 0
-     - 
+     - +2.164
+     - 0
    * - hmp_regs
-     - +1.90
+     - +3.566
      - 0
-     - 
+     - +2.525
+     - 0
    * - hmp_lutgen
-     - +5.57
+     - +5.437
      - 0
-     - 
+     - +5.459
+     - 0
+   * - total negative slack
+     - -334.4
+     -
+     - -30.15
+     -
 
+The failing paths and what was changed after these runs:
+
+* CFR stages, default build. The register file's window direction register
+  drove the grant logic of every pulse-table macro and the 255 written-word
+  flags of both stages across the floorplan. The stage now takes the
+  direction into a register of its own in every cycle, because the register
+  file drives it from the cycle before the request, and the written flags are
+  set a clock after the last copy takes the write. The request itself still
+  reaches the macro enables through the grant logic in the same cycle.
+* Predistorter. A sample history register drove the products of every term
+  through about 2.8 ns of buffers before a 16 by 15 product. Every complex
+  product now reads its own kept copy of its sample.
+* Gram unit, max build only. A delayed basis power drove several products
+  through about 6 ns of buffers. Every product now reads its own kept copy
+  of its operands. The same RTL met with +0.271 ns at the default sizes.
+* CFR stage 2, max build only. The pulse-table window read takes the macro
+  output through an eight-way multiplexer across the stage into its
+  register. Registering the macro output first adds a clock to every
+  window read, which takes the worst read at NUM_CPG 2 to 133 access cycles,
+  one over the specification's limit, so it is not built.
 
 Adaptation in every build
 -------------------------
