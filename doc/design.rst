@@ -807,9 +807,16 @@ single-port RAM serves both and no sample is carried through the magnitude
 pipeline. Each of the four slots picks a branch and an order, that is a window
 sample for ``y'``, a power and a sample depth for ``rho``, and the shift of the
 power. Slots 0 and 1 always take the same branch, and so do slots 2 and 3, so
-each pair shares one registered window sample. A slot delays only its own
+each pair selects one window sample. The even slot of a pair multiplies the
+registered sample and the odd slot a kept copy of it (``hmp_keep_reg``), loaded
+from the same next value on the same edge. A slot delays only its own
 power. The power of the row sample enters the slot's delay line at the depth
-of its sample, and the end of the line is the registered operand. No
+of its sample, and the end of the line is the registered operand of the real
+product. The imaginary product reads a kept copy of that register. Every
+operand register thus drives one 18 by 18 multiplier and can be placed beside
+it, because a power register that drove both products of its slot missed the
+clock by 1.07 ns after placement at the max build sizes (``make timing``). The
+Gram checker asserts that every copy equals its original. No
 multiplexer sits between a register and a slot product, because a window
 multiplexer and an 18 by 18 product do not fit one clock after placement. The
 slot sources of a pass are loaded at stage 19, one clock ahead of the lanes,

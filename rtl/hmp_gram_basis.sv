@@ -69,8 +69,15 @@ module hmp_gram_basis
   iq_t y_window[MEM_DEPTH];
   rho_t power_now[CHAIN_POWERS];
 
+  basis_t operand_re_next[PAIRS];
+  basis_t operand_im_next[PAIRS];
   basis_t operand_re_q[PAIRS];
   basis_t operand_im_q[PAIRS];
+  basis_t operand_re_copy_q[PAIRS];
+  basis_t operand_im_copy_q[PAIRS];
+  rho_t rho_next[SLOTS];
+  rho_t rho_delay_q[SLOTS][MEM_DEPTH+1];
+  rho_t rho_copy_q[SLOTS];
   product_t product_re_q[SLOTS];
   product_t product_im_q[SLOTS];
   logic [SHIFT_WIDTH-1:0] product_shift_q[SLOTS];
@@ -178,22 +185,41 @@ module hmp_gram_basis
       end
     end
 
+    assign operand_re_next[pair] = inject ? BASIS_WIDTH'(inject_peak) + BASIS_WIDTH'(1) :
+        BASIS_WIDTH'(y_select.i);
+    assign operand_im_next[pair] = inject ? '0 : BASIS_WIDTH'(y_select.q);
+
     always_ff @(posedge clk) begin
-      if (inject) begin
-        operand_re_q[pair] <= BASIS_WIDTH'(inject_peak) + BASIS_WIDTH'(1);
-        operand_im_q[pair] <= '0;
-      end else begin
-        operand_re_q[pair] <= BASIS_WIDTH'(y_select.i);
-        operand_im_q[pair] <= BASIS_WIDTH'(y_select.q);
-      end
+      operand_re_q[pair] <= operand_re_next[pair];
+      operand_im_q[pair] <= operand_im_next[pair];
     end
+
+    // The odd slot of the pair multiplies a kept copy of each operand, so each operand
+    // register drives one multiplier and can be placed beside it.
+    hmp_keep_reg #(
+        .WIDTH(BASIS_WIDTH)
+    ) u_operand_re_copy (
+        .clk(clk),
+        .d  (operand_re_next[pair]),
+        .q  (operand_re_copy_q[pair])
+    );
+
+    hmp_keep_reg #(
+        .WIDTH(BASIS_WIDTH)
+    ) u_operand_im_copy (
+        .clk(clk),
+        .d  (operand_im_next[pair]),
+        .q  (operand_im_copy_q[pair])
+    );
   end
 
   // slot operands, products, then the rounding
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     rho_t rho_select;
-    rho_t rho_delay_q[MEM_DEPTH+1];
-    basis_t rho_operand;
+    basis_t operand_re;
+    basis_t operand_im;
+    basis_t rho_re_operand;
+    basis_t rho_im_operand;
     logic signed [ROUND_WIDTH-1:0] shifted_re;
     logic signed [ROUND_WIDTH-1:0] shifted_im;
     logic signed [ROUND_WIDTH-1:0] rounded_re;
@@ -211,22 +237,45 @@ module hmp_gram_basis
     // Each slot delays only its own power, which enters at the depth of its sample, so
     // delay entry 0 is the registered operand and no window multiplexer sits in front of
     // the product.
+    assign rho_next[slot] = (slot_sample_rho[slot] == '0) ? rho_select : rho_delay_q[slot][1];
+
     always_ff @(posedge clk) begin
-      rho_delay_q[MEM_DEPTH] <= rho_select;
-      for (int depth = 0; depth < MEM_DEPTH; depth++) begin
+      rho_delay_q[slot][MEM_DEPTH] <= rho_select;
+      for (int depth = 1; depth < MEM_DEPTH; depth++) begin
         if (32'(slot_sample_rho[slot]) == depth) begin
-          rho_delay_q[depth] <= rho_select;
+          rho_delay_q[slot][depth] <= rho_select;
         end else begin
-          rho_delay_q[depth] <= rho_delay_q[depth+1];
+          rho_delay_q[slot][depth] <= rho_delay_q[slot][depth+1];
         end
       end
+      rho_delay_q[slot][0] <= rho_next[slot];
     end
 
-    assign rho_operand = BASIS_WIDTH'(rho_delay_q[0]);
+    // The imaginary product reads a kept copy of the power, so the power register of the
+    // slot drives only the real multiplier.
+    hmp_keep_reg #(
+        .WIDTH(RHO_WIDTH)
+    ) u_rho_copy (
+        .clk(clk),
+        .d  (rho_next[slot]),
+        .q  (rho_copy_q[slot])
+    );
+
+    // operands of the two products
+    if (slot % 2 == 0) begin : g_pair_register
+      assign operand_re = operand_re_q[slot/2];
+      assign operand_im = operand_im_q[slot/2];
+    end else begin : g_pair_copy
+      assign operand_re = operand_re_copy_q[slot/2];
+      assign operand_im = operand_im_copy_q[slot/2];
+    end
+
+    assign rho_re_operand = BASIS_WIDTH'(rho_delay_q[slot][0]);
+    assign rho_im_operand = BASIS_WIDTH'(rho_copy_q[slot]);
 
     always_ff @(posedge clk) begin
-      product_re_q[slot] <= operand_re_q[slot/2] * rho_operand;
-      product_im_q[slot] <= operand_im_q[slot/2] * rho_operand;
+      product_re_q[slot] <= operand_re * rho_re_operand;
+      product_im_q[slot] <= operand_im * rho_im_operand;
       product_shift_q[slot] <= power_shift[slot_power[slot]];
     end
 

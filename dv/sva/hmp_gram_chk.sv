@@ -36,7 +36,15 @@ module hmp_gram_chk
     input logic gram_req,
     input logic gram_ack,
     input logic coef_req,
-    input logic coef_ack
+    input logic coef_ack,
+
+    // product operands of the basis and their kept copies
+    input logic signed [BASIS_WIDTH-1:0] operand_re[MAC_LANES/2],
+    input logic signed [BASIS_WIDTH-1:0] operand_im[MAC_LANES/2],
+    input logic signed [BASIS_WIDTH-1:0] operand_re_copy[MAC_LANES/2],
+    input logic signed [BASIS_WIDTH-1:0] operand_im_copy[MAC_LANES/2],
+    input logic [BASIS_WIDTH-2:0] rho_delay[MAC_LANES][MEM_DEPTH+1],
+    input logic [BASIS_WIDTH-2:0] rho_copy[MAC_LANES]
 );
 
   localparam int unsigned ABORT_LIMIT = 64;
@@ -173,6 +181,19 @@ module hmp_gram_chk
   coef_ack_requested :
   assert property (@(posedge clk) disable iff (!rst_n) coef_ack |-> coef_req);
 
+  // every kept copy equals the register it was split from
+  for (genvar pair = 0; pair < MAC_LANES / 2; pair++) begin : g_pair
+    operand_re_copy_equal :
+    assert property (@(posedge clk) disable iff (!rst_n) operand_re_copy[pair] == operand_re[pair]);
+    operand_im_copy_equal :
+    assert property (@(posedge clk) disable iff (!rst_n) operand_im_copy[pair] == operand_im[pair]);
+  end
+
+  for (genvar slot = 0; slot < MAC_LANES; slot++) begin : g_slot
+    rho_copy_equal :
+    assert property (@(posedge clk) disable iff (!rst_n) rho_copy[slot] == rho_delay[slot][0]);
+  end
+
 endmodule
 
 bind hmp_gram hmp_gram_chk #(
@@ -205,5 +226,11 @@ bind hmp_gram hmp_gram_chk #(
     .gram_req(gram_win.req),
     .gram_ack(gram_win.ack),
     .coef_req(coef_win.req),
-    .coef_ack(coef_win.ack)
+    .coef_ack(coef_win.ack),
+    .operand_re(u_basis.operand_re_q),
+    .operand_im(u_basis.operand_im_q),
+    .operand_re_copy(u_basis.operand_re_copy_q),
+    .operand_im_copy(u_basis.operand_im_copy_q),
+    .rho_delay(u_basis.rho_delay_q),
+    .rho_copy(u_basis.rho_copy_q)
 );
