@@ -30,10 +30,10 @@ gate-nomatch step_pipe
 [collect hmp_cfr_gen]
 group /(.*)/ \1
 
-# reading is an output port, so it stays matched; merging it into the tap partition keeps it from
-# becoming a free input there
+# reading is an output port, so it stays matched; merging it into the partition of the registered
+# taps keeps it from becoming a free input there
 [partition hmp_cfr_gen]
-merge tap reading
+merge tap_q reading
 
 [strategy pdr]
 use sby
