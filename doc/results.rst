@@ -10,178 +10,143 @@ it.
 Area by unit
 ------------
 
-Standard-cell area by unit from ``make synth``, without the synthesis buffers
-and delay cells that the floorplan step removes, against the unit area lines
-of the design document, with the area after placement and resize from the
-same ``make timing`` run as the timing below. The SRAM macros are listed apart in the design document.
+Standard-cell area by unit from the synthesis step of ``make timing`` (the
+same as ``make synth``) on tree 08d3ece, without the synthesis buffers and
+delay cells that the floorplan step removes, against the unit area lines of
+the design document, with the area after placement and resize from the same
+run and the split by cell class (clock gates take 0.010 mm² in all, 0.007 of
+it in the predistorter). The SRAM macros are listed apart in the design
+document (17 macros, 2.534 mm²).
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - area line (mm²)
-     - ``make synth`` (mm²)
+     - synthesis (mm²)
      - after placement (mm²)
+     - flops
+     - latches
+     - multiplexers
+     - logic
    * - ``hmp_regs``
      - 0.08
-     - 0.076
-     - 0.088
+     - 0.077
+     - 0.091
+     - 0.041
+     - 0.000
+     - 0.003
+     - 0.033
    * - ``hmp_carrier``
      - 0.57
-     - 0.594
-     - 0.650
+     - 0.580
+     - 0.637
+     - 0.196
+     - 0.000
+     - 0.009
+     - 0.375
    * - ``hmp_interp``
      - 0.23
-     - 0.212
-     - 0.230
+     - 0.213
+     - 0.231
+     - 0.059
+     - 0.000
+     - 0.007
+     - 0.146
    * - CFR, two stages
      - 1.05
-     - 1.203
-     - 1.389
+     - 1.212
+     - 1.380
+     - 0.352
+     - 0.000
+     - 0.032
+     - 0.827
    * - ``hmp_dpd_act``
      - 1.47
-     - 1.566
-     - 1.718
+     - 1.603
+     - 1.762
+     - 0.251
+     - 0.390
+     - 0.012
+     - 0.942
    * - ``hmp_guard``
      - 0.20
-     - 0.329
-     - 0.360
+     - 0.337
+     - 0.369
+     - 0.099
+     - 0.000
+     - 0.008
+     - 0.231
    * - ``hmp_obs``
      - 0.08
-     - 0.130
-     - 0.151
-   * - ``hmp_gram``
-     - 0.80
-     - 1.008
-     - 1.135
-   * - ``hmp_solve``
-     - 0.18
-     - 0.285
-     - 0.316
+     - 0.140
+     - 0.161
+     - 0.049
+     - 0.000
+     - 0.005
+     - 0.086
    * - ``hmp_align``
      - 0.12
-     - 0.179
-     - 0.200
+     - 0.175
+     - 0.196
+     - 0.073
+     - 0.000
+     - 0.025
+     - 0.077
+   * - ``hmp_gram``
+     - 0.80
+     - 1.018
+     - 1.147
+     - 0.206
+     - 0.000
+     - 0.052
+     - 0.760
+   * - ``hmp_solve``
+     - 0.18
+     - 0.261
+     - 0.289
+     - 0.102
+     - 0.000
+     - 0.034
+     - 0.124
    * - ``hmp_lutgen``
      - 0.08
      - 0.066
-     - 0.075
-   * - the rest (top level, reset tree, rounding)
-     -
-     - 0.001
-     - 0.018
-   * - total
-     - 4.86 (target 4.5)
-     - 5.650
-     - 6.330
-
-The split by cell class from the same ``make synth`` run, in mm². Buffers are
-those of synthesis, before the floorplan removes them:
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - flops
-     - latches
-     - clock gates
-     - multiplexers
-     - buffers
-     - logic
-   * - ``hmp_regs``
-     - 0.041
-     - 0.000
-     - 0.000
-     - 0.002
-     - 0.007
-     - 0.033
-   * - ``hmp_carrier``
-     - 0.195
-     - 0.000
-     - 0.000
-     - 0.009
-     - 0.528
-     - 0.389
-   * - ``hmp_interp``
-     - 0.059
-     - 0.000
-     - 0.000
-     - 0.007
-     - 0.021
-     - 0.146
-   * - CFR stage 1
-     - 0.153
-     - 0.000
-     - 0.000
-     - 0.016
-     - 0.161
-     - 0.439
-   * - CFR stage 2
-     - 0.153
-     - 0.000
-     - 0.000
-     - 0.016
-     - 0.151
-     - 0.426
-   * - ``hmp_dpd_act``
-     - 0.194
-     - 0.390
-     - 0.007
-     - 0.017
-     - 0.808
-     - 0.958
-   * - ``hmp_guard``
-     - 0.095
-     - 0.000
-     - 0.000
-     - 0.009
-     - 0.094
-     - 0.225
-   * - ``hmp_obs``
-     - 0.042
-     - 0.000
-     - 0.000
-     - 0.005
-     - 0.014
-     - 0.083
-   * - ``hmp_align``
-     - 0.073
-     - 0.000
-     - 0.000
-     - 0.025
-     - 0.017
-     - 0.081
-   * - ``hmp_gram``
-     - 0.196
-     - 0.000
-     - 0.000
-     - 0.049
-     - 0.671
-     - 0.763
-   * - ``hmp_solve``
-     - 0.105
-     - 0.000
-     - 0.001
-     - 0.035
-     - 0.030
-     - 0.144
-   * - ``hmp_lutgen``
+     - 0.074
      - 0.034
      - 0.000
-     - 0.000
      - 0.001
-     - 0.006
-     - 0.031
+     - 0.030
+   * - the rest (top level, reset synchronizer)
+     -
+     - 0.000
+     - 0.015
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
    * - total
-     - 1.340
+     - 4.86 (target 4.5)
+     - 5.682
+     - 6.353
+     - 1.462
      - 0.390
-     - 0.010
-     - 0.191
-     - 2.508
-     - 3.718
+     - 0.189
+     - 3.632
 
 Timing by unit
 --------------
+
+On tree 08d3ece, with the narrower CFR amplitude, the reciprocal on the
+shared array and the narrower prescale search, ``make timing`` gives -2.413 ns
+worst and -38.3 ns in total. The failing groups are the Gram array's operand
+registers selected from the sequencer phase in ``hmp_obs`` (-2.413 ns, 46
+endpoints), the predistorter's gain-0 product (-1.330 ns, 6), the alignment
+step counter into the search sums (-0.264 ns, 14) and the CFR stage-1 power
+squares (-0.025 ns, 1). Every other unit meets: CFR stage 2 +0.258 ns,
+``hmp_carrier`` +0.572, ``hmp_guard`` +0.853, ``hmp_obs`` +1.212,
+``hmp_solve`` +1.790, ``hmp_interp`` +2.078, ``hmp_regs`` +2.739 and
+``hmp_lutgen`` +6.107. The run took about 105 minutes beside the max-build run and a CI run.
 
 Worst setup endpoint by unit after global placement and resize at the slow
 corner (``make timing``, 13.02 ns), at the default sizes and at the sizes of

@@ -31,7 +31,7 @@ These work on main and are covered by the tests:
 - Two CFR stages with peak qualification across lanes and clocks, an inverse
   square root from a 24-entry seed table and one Newton step, allocation to
   NUM_CPG pulse generators with a counted hard clip on overflow, 255-tap
-  pulse tables in per-generator SRAM copies used at 11-bit taps and 10-bit
+  pulse tables in per-generator SRAM copies used at 11-bit taps and 9-bit
   amplitudes, and whole-table commits.
 - A predistorter with 2M branches (diagonal and cross-term), latch LUT banks
   of 14-bit entries with a hitless swap between two pairs, linear
@@ -133,23 +133,23 @@ figures.
 
 | quantity | target | measured | measured by |
 |---|---|---|---|
-| ACLR improvement over no predistortion after six adaptation iterations, default PA at 6 dB back-off, one 18 MHz 64-QAM carrier, CFR at 8.0 dB | at least 15 dB | 25.08 dB (-34.48 to -59.56 dBc) | `make test` (test `adapt_one_carrier`) |
-| ACLR against the double-precision model of the same structure, same run | within 2 dB | 0.13 dB (model -59.43 dBc) | `make test` (test `adapt_one_carrier`) |
-| coefficient error against `numpy.linalg.lstsq` of the same regularized problem, every iteration | at most -40 dB | -57.1 to -69.7 dB | `make test` (test `adapt_one_carrier`) |
-| cycles per adaptation iteration, default build, 4,096-sample capture | at most 768,000 | 649,615 (wait 1,025, capture 2,080, alignment 44,487, accumulation 577,030, solve 23,564, build and swap 1,429) | `make test` (tests `adapt_one_carrier`, `adapt_phase_cycles`) |
-| CFR, 0.01 % PAPR at the stage-2 output, one 18 MHz carrier, programmed 8.0 dB | 8.0 dB within 0.3 dB | 8.00 dB | `make test` (test `one_carrier_cfr_target`) |
+| ACLR improvement over no predistortion after six adaptation iterations, default PA at 6 dB back-off, one 18 MHz 64-QAM carrier, CFR at 8.0 dB | at least 15 dB | 25.17 dB (-34.48 to -59.65 dBc) | `make test` (test `adapt_one_carrier`) |
+| ACLR against the double-precision model of the same structure, same run | within 2 dB | 0.18 dB (model -59.47 dBc) | `make test` (test `adapt_one_carrier`) |
+| coefficient error against `numpy.linalg.lstsq` of the same regularized problem, every iteration | at most -40 dB | -57.6 to -70.0 dB | `make test` (test `adapt_one_carrier`) |
+| cycles per adaptation iteration, default build, 4,096-sample capture | at most 768,000 | 649,623 (wait 1,025, capture 2,080, alignment 44,487, accumulation 577,038, solve 23,564, build and swap 1,429) | `make test` (tests `adapt_one_carrier`, `adapt_phase_cycles`) |
+| CFR, 0.01 % PAPR at the stage-2 output, one 18 MHz carrier, programmed 8.0 dB | 8.0 dB within 0.3 dB | 8.01 dB | `make test` (test `one_carrier_cfr_target`) |
 | CFR, rms EVM at the stage-2 output, same run | at most 4 % | 1.89 % | `make test` (test `one_carrier_cfr_target`) |
-| CFR, 0.01 % PAPR and EVM, two 9 MHz carriers at ±6 MHz | as above | 8.02 dB, 1.93 % | `make test` (test `two_carrier_cfr_target`) |
-| CFR, 0.01 % PAPR and EVM after carrier 1 of the two is retuned 1.5 MHz inward at a commit, measured from 256 samples after the marker leaves stage 2 | as above | 8.08 dB, 1.82 % | `make test` (test `two_carrier_retune_cfr_target`) |
-| standard-cell area without synthesis buffers, whole design | at most 4.5 mm² | 5.65 mm² (8.16 mm² with the synthesis buffers and delay cells that the floorplan step removes) | `make synth` |
+| CFR, 0.01 % PAPR and EVM, two 9 MHz carriers at ±6 MHz | as above | 8.03 dB, 1.92 % | `make test` (test `two_carrier_cfr_target`) |
+| CFR, 0.01 % PAPR and EVM after carrier 1 of the two is retuned 1.5 MHz inward at a commit, measured from 256 samples after the marker leaves stage 2 | as above | 8.09 dB, 1.83 % | `make test` (test `two_carrier_retune_cfr_target`) |
+| standard-cell area without synthesis buffers, whole design | at most 4.5 mm² | 5.68 mm² (8.14 mm² with the synthesis buffers and delay cells that the floorplan step removes), on the RTL before the last three path fixes (tree 08d3ece) | `make timing` (its synthesis step, the same as `make synth`) |
 | SRAM macros, reported separately | | 8 x 1P 256x64, 4 x 2P 256x32, 2 x 1P 2048x64 and 3 x 1P 1024x32, 2.534 mm² | `make synth` |
-| worst setup slack after placement and resize, slow corner, 13.02 ns | no negative slack | -4.10 ns (CFR stage 2, pulse-table write data into the macro data pins, 120 endpoints), total negative slack -439 ns | `make timing` |
-| standard-cell area after placement and resize | | 6.33 mm², 0.46 mm² of it buffers added by resize | `make timing` |
+| worst setup slack after placement and resize, slow corner, 13.02 ns | no negative slack | -2.413 ns (Gram array operand select from the sequencer phase, 46 endpoints), total negative slack -38.3 ns, on tree 08d3ece; at the max build's sizes -1.608 ns and -30.15 ns on the earlier tree 83bdc2e (Known issues) | `make timing`, `make timing SYN_CONFIG=max` |
+| standard-cell area after placement and resize | | 6.35 mm², 0.43 mm² of it buffers added by resize (tree 08d3ece) | `make timing` |
 | NCO spur level, tone at 1.8755 MHz | at most -66 dBc (specification) | -72.19 dBc | `make test` (test `nco_spur`) |
-| latency from a carrier slot to the DAC pair | constant | 193 cycles in every mode, printed by `hmp_sim`; the bypass latency is checked by the actuator testbench case `bypass_latency` | `make test` |
+| latency from a carrier slot to the DAC pair | constant | 199 cycles in every mode, printed by `hmp_sim`; the bypass latency is checked by the actuator testbench case `bypass_latency` | `make test` |
 | bit-exact match with the reference model at every stream point | every sample | every sample of every test | `make test` |
-| synthesized whole-design netlist against the reference run, every control output and `prdata` of every cycle and the DAC word with `dac_valid`, from unknown state in Icarus | no difference, every control output known after reset | no difference over the first 7,000 of the 21,059 cycles of the trace (6,995 cycles and 6,796 DAC pairs compared: reset, the LUT, pulse-table and carrier setup, the commit and the first carrier samples through both CFR stages with stage-1 pulses), every control output known from the first cycle after reset; on the `make synth` netlist of main, 8 minutes in Icarus | `make netlist-test` |
-| unit layouts: every net routed, no router DRC or antenna violation, no negative setup or hold slack at the slow and fast corners at 13.02 ns | every unit | met by `u_regs`, `u_interp`, `u_obs`, `u_align`, `u_solve`, `u_guard` and `u_lutgen`; `u_cfr1` at the min sizes routes with no violation but misses setup by 1.259 ns and hold by 0.119 ns; `u_carrier`, `u_dpd_act` and `u_gram` are not laid out | `make pnr` |
+| synthesized whole-design netlist against the reference run, every control output and `prdata` of every cycle and the DAC word with `dac_valid`, from unknown state in Icarus | no difference, every control output known after reset | no difference over the whole 5,281-cycle trace of the scenario `netlist_trace` (5,276 cycles and 5,071 DAC pairs compared, with pulses and hard clips in both CFR stages, saturated samples, a guard trip with its ramp, mute and release, both histograms, the counters and the interrupts), every control output known from the first cycle after reset; on the synthesized netlist of tree 83bdc2e, 24 minutes in Icarus on the loaded machine | `make netlist-test` |
+| unit layouts: every net routed, no router DRC or antenna violation, no negative setup or hold slack at the slow and fast corners at 13.02 ns | every unit | met by `u_regs` and `u_lutgen` on the RTL of main; the other figures were taken on the RTL before the reset leaves (Known issues) | `make pnr` |
 
 Layout by unit (`make pnr UNIT=...`, the stock OpenROAD flow on IHP SG13G2).
 The whole design is 728,861 cells after synthesis (`make synth`), about
@@ -165,10 +165,10 @@ state in Icarus.
 
 | unit | build | die (µm) | standard cells | utilization | macros | setup slack, slow / fast (ns) | hold slack, slow / fast (ns) | unrouted nets, DRC, antenna | reset check | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `u_lutgen` | default | 434.7 x 434.7 | 6,058 | 57.1 % | 0 | +3.615 / +4.714 | +0.260 / +0.185 | 0, 0, 0 | pass | 20 min |
+| `u_lutgen` | default | 434.5 x 434.5 | 6,068 | 57.4 % | 0 | +4.036 / +4.721 | +0.263 / +0.187 | 0, 0, 0 | pass | 57 min |
 | `u_align` | default | 700.3 x 700.3 | 16,259 | 53.9 % | 0 | +1.496 / +6.135 | +0.412 / +0.182 | 0, 0, 0 | pass | 55 min |
 | `u_solve` | default | 873.4 x 873.4 | 26,020 | 52.2 % | 0 | +0.649 / +5.748 | +0.403 / +0.165 | 0, 0, 0 | pass | 1 h 44 min |
-| `u_regs` | default | 618.6 x 618.6 | 8,759 | 35.3 % | 0 | +2.557 / +4.121 | +0.478 / +0.202 | 0, 0, 0 | pass | 23 min |
+| `u_regs` | default | 619.2 x 619.2 | 8,712 | 35.8 % | 0 | +4.074 / +4.948 | +0.482 / +0.199 | 0, 0, 0 | pass | 1 h 12 min |
 | `u_obs` | default | 2,087.2 x 1,268.3 | 15,109 | 47.0 % | 2 | +0.168 / +4.413 | +0.389 / +0.196 | 0, 0, 0 | pass | 1 h 25 min |
 | `u_cfr1` | min | 1,478.7 x 1,478.7 | 40,891 | 43.1 % | 4 | -1.259 / +5.680 | -0.119 / -0.094 | 0, 0, 0 | pass | 2 h 26 min |
 | `u_guard` | default | 1,009.4 x 1,009.4 | 31,356 | 41.3 % | 0 | +1.774 / +4.581 | +0.373 / +0.166 | 0, 0, 0 | pass | 2 h 35 min |
@@ -183,8 +183,12 @@ Utilization is the final standard-cell and macro area over the core area,
 and the core is sized for 45 % of the synthesized area (25 % in `u_regs`).
 The wall times were taken on the shared 8-core machine with up to four
 layouts and a CI run beside them.
-`u_interp` was routed on the same RTL before the routing-layer derating and
-the pin placement of the current configuration (design document, Layout).
+`u_lutgen` and `u_regs` were laid out on the RTL of main, with two timing runs
+and a CI run beside them. Every other row was taken on the RTL before the
+reset leaves (tree 3b91a83), and every unit's RTL has changed since, so those
+rows stand for the layout configuration, not for main. `u_interp` was routed
+before the routing-layer derating and the pin placement of the current
+configuration (design document, Layout).
 
 `.ci/run` (`make lint test elab coverage formal mutants-all`) passed on a
 clean clone of main with an empty HOME in 2,325 s (38.8 minutes) on an
@@ -199,24 +203,25 @@ this one took 1,667 s (27.8 minutes) on the CI machine.
 ## Known issues
 
 Release 1.0 is not declared: standard-cell area and setup timing miss their
-targets, the CFR stage layout misses timing, and three units (`u_carrier`,
-`u_dpd_act` and `u_gram`) are not laid out.
+targets, most unit layouts were taken on the RTL before this round's reset
+tree, and three units (`u_carrier`, `u_dpd_act` and `u_gram`) are not laid
+out.
 
 | issue | reason |
 |---|---|
-| Standard-cell area is over the 4.5 mm² target. | 5.65 mm² without synthesis buffers (`make synth`). The unit area lines of the design document add to 4.86 mm², and no lever is named for the last 0.36 mm². Over their lines: CFR 1.203 mm² against 1.05, `hmp_dpd_act` 1.566 against 1.47 (0.390 of it LUT latches), `hmp_gram` 1.008 against 0.80, `hmp_guard` 0.329 against 0.20, `hmp_solve` 0.285 against 0.18, `hmp_obs` 0.130 against 0.08, `hmp_align` 0.179 against 0.12, `hmp_carrier` 0.594 against 0.57. Under their lines: `hmp_regs` 0.076, `hmp_interp` 0.212, `hmp_lutgen` 0.066. The ABC area script does not count, because timing after placement is worse with it. Not built: the CFR pulse amplitude narrowed from 10 to 9 bits, the reciprocal of the solve on the shared array, a narrower leading-one search of the Gram prescale. |
-| Setup timing fails at 13.02 ns at the slow corner after two attempts at pipelining. | After global placement and resize `make timing` gives -4.10 ns worst slack and -439 ns in total. Failing path groups: the CFR stage-2 pulse-table write data register into the data pins of its four pulse-table macros (-4.10 ns, 120 endpoints; one register drives every macro of the stage across the floorplan, and a copy per macro would cut it), the Gram array's product negate flag into the lane sums (-3.00 ns, 55), the predistorter's active LUT latches through the read multiplexer into the lookup register (-2.49 ns, 220; the copy latches open in the low phase, so this is a half-cycle path, and registering the raw read costs one more clock of latency), the interpolator output register into the CFR stage-1 power squares (-1.05 ns, 7), the guard's stage data into the sample power (-0.95 ns, 4) and the carrier's tag pipeline into the weighted gain product (-0.40 ns, 2). That run was made on the RTL before the OBS_CTRL.DC_SHIFT reset value changed, the only RTL change since. `make synth` on main gives -1.39 ns before placement. |
+| Standard-cell area is over the 4.5 mm² target. | 5.68 mm² without synthesis buffers (synthesis step of `make timing` on tree 08d3ece; 5.65 before this round). The timing work added registers (reset leaves, register copies per macro, lane and product, pipeline stages), and three area levers took out about 0.07 mm²: the CFR pulse amplitude at 9 bits instead of 10 (`make unit-area UNIT=u_cfr1` 484,105 to 465,371 µm² per stage), the solve's reciprocal on the shared array (`u_solve` 251,407 to 235,323 µm²) and a narrower leading-one search in the Gram prescale (`u_gram` 755,284 to 753,137 µm²). By unit without buffers: CFR 1.212 mm² against its line of 1.05, `hmp_dpd_act` 1.603 against 1.47, `hmp_gram` 1.018 against 0.80, `hmp_guard` 0.337 against 0.20, `hmp_solve` 0.261 against 0.18, `hmp_obs` 0.140 against 0.08, `hmp_align` 0.175 against 0.12, `hmp_carrier` 0.580 against 0.57; under their lines `hmp_regs` 0.077, `hmp_interp` 0.213, `hmp_lutgen` 0.066. The ABC area script (`make timing ABC_AREA=1`) was not run, because it counts only at met timing. |
+| Setup timing fails at 13.02 ns at the slow corner. | `make timing` on tree 08d3ece: -2.413 ns worst, -38.3 ns in total (from -4.10 and -439 ns). Failing groups: the Gram array's operand registers, selected from the sequencer phase register in `hmp_obs` across the floorplan (-2.413 ns, 46 endpoints; not changed yet, a registered select per lane decoded from the sequencer's next phase would cut it), the predistorter's operand register into the gain-0 product (-1.330 ns, 6; changed after the run, every product now reads its own kept copy), the alignment step counter into the search sums (-0.264 ns, 14; not changed) and the CFR stage-1 input register into its power squares (-0.025 ns, 1; not changed). The earlier run on tree 83bdc2e failed on the register file's window direction register into the pulse-table grant logic (-1.934 ns, 264 endpoints), which met on tree 08d3ece and has since been given a CFR-side register as well. At the max build's sizes (`make timing SYN_CONFIG=max`, tree 83bdc2e): -1.608 ns and -30.15 ns, in the CFR stage-2 pulse-table window read through an eight-way multiplexer (-1.608 ns, 11), the Gram basis products (-1.066 ns, 29; changed after the run, every product now reads its own operand register) and the predistorter products (-0.451 ns, 65; changed). Registering the pulse-table read before the multiplexer adds a clock to a window read and takes the worst read at NUM_CPG 2 to 133 access cycles, one over the specification's limit, so it is not built. None of the changes after the runs has been timed. |
 | Two mutants are waived. | M41 (carrier output data reset value) and M91 (capture RAM enable during accumulation) survive their tests, and the tool proofs that would show them equivalent did not close: M41 needs the interpolator's gated rate-buffer clocks in a multiclock proof, where `abc pdr` did not finish and k-induction fails on a held clock, and M91 needs `hmp_obs`, `hmp_gram` and `hmp_align` together with their RAM models, which ran past the time limit with the first two alone. They are the two waivers the table allows, each with its reason in the table. |
-| Two saturations have no test, Verilator cannot count a branch that returns, and two points are not covered. | `make coverage` passes: every module has at least 95 % of its lines and 90 % of its branches and every cover bin is hit, with the exclusions and their reasons listed in the verification document. No test saturates the scaled basis of `hmp_gram_basis` or a filtered or normalized sample of `hmp_align`, which needs an aligned observation of 2^15 or more. Verilator 5.052 leaves the counter out of the then-branch of an `if` that returns from a function. The then-arm of `left_overflow` in `hmp_solve_path` (a left shift of 80 bits or more) is neither hit nor excluded, because its reachability is not shown. The loop that delays the Horner value in `hmp_lutgen` runs no step since the array has four stages, so its body (line 285) is counted and never hit (34 of 35 lines). |
-| Not every formal property is proved. | The done or reject of the solve has no proved bound (only its abort acknowledge is bounded), because no elapsed-time function of its nested row, column and inner-product loops has been written. The latch array check is bounded at 24 cycles because the induction step of the two-phase clock model does not advance the clock, and the proofs run at the smallest parameters except the peak allocator, which is proved at NUM_CPG 2, 4 and 8. |
+| Two saturations have no test, Verilator cannot count a branch that returns, and two points are not covered. | `make coverage` passes: every module has at least 95 % of its lines and 90 % of its branches and every cover bin is hit, with the exclusions and their reasons listed in the verification document. No test saturates the scaled basis of `hmp_gram_basis` or a filtered or normalized sample of `hmp_align`, which needs an aligned observation of 2^15 or more. Verilator 5.052 leaves the counter out of the then-branch of an `if` that returns from a function. The then-arm of `left_overflow` in `hmp_solve_path` (a left shift of 80 bits or more) is neither hit nor excluded, because its reachability is not shown. The loop that delays the Horner value in `hmp_lutgen` runs no step since the array has four stages, so its body (line 306) is counted and never hit (34 of 35 lines). |
+| Not every formal property is a full proof. | The latch array check is bounded at 24 cycles because the induction step of the two-phase clock model does not advance the clock, and the proofs run at the smallest parameters except the peak allocator, which is proved at NUM_CPG 2, 4 and 8. The register copies that synthesis keeps (`hmp_keep_reg`) are checked against their originals in simulation only. |
 | Hold and the fast corner are not timed on the whole design. | `make synth` and `make timing` report setup at the slow corner only, before clock-tree synthesis. Hold and the fast corner are timed after routing in each unit layout (`make pnr`). |
-| Some cases have no test. | The position of the swap-grant boundary against a guard trip is found by bisection in `min_adapt_guard_trip_grant` but not checked against a stated cycle, the capture replay after a guard trip is not compared, the sequencer and alignment states carry no named-state assertions (verification document), and `adapt_lut_swap_in_build` aims its LUT_SWAP writes at the BUILD phase, so a write in the SWAP phase of the run happens only by chance (one of 216 at its seed). |
-| Two checkers count the 64-cycle abort bound one cycle looser than the rest. | The specification stops a running phase within 64 cycles of an ABORT. `hmp_adapt_seq_chk` and `hmp_gram_chk` accept an acknowledge 64 cycles after the abort rises, while the formal assumption and the alignment, solve and build checkers require it by 63. Every unit acknowledges within the stricter bound in the tests and proofs. |
+| Some cases have no test. | The sequencer and alignment states carry no named-state assertions (verification document). |
 | Very low captures can reject with COEF_RANGE. | At low drive the high-order coefficients are barely observable and relative loading does not regularize them; a capture of about 800 LSB rms gave cross-term coefficients near ±2000 in the solve testbench. The -13 and -20 dBFS tests pass. |
-| The latch arrays clear in reset through their reset pins. | The LUT latches take the unit reset on their reset pin, an asynchronous clear inside the latch wrapper, because a tied-off pin costs a tie cell per latch after placement. Its release is timed against the second closing edge of the latch gates (a multicycle exception in `syn/constraint.sdc`, with assertions that no gate opens before it). The specification still calls the LUT contents unknown after reset. |
+| The latch arrays clear in reset through their reset pins. | The LUT latches take a reset leaf of the predistorter on their reset pin, an asynchronous clear inside the latch wrapper, because a tied-off pin costs a tie cell per latch after placement. Its release is timed against the second closing edge of the latch gates (a multicycle exception in `syn/constraint.sdc`, with assertions that no gate opens before it). The specification still calls the LUT contents unknown after reset. |
 | The Gram window is not compared after a run. | The solve factors the matrix in place, so the harness checks the coefficients instead; the Gram words are checked bit-exactly in the `hmp_gram` unit testbench. |
-| `hmp_align` (688 non-blank lines), `hmp_dpd_act` (636), `hmp_regs` (619) and `hmp_gram` (606) are at or past the 600-line split guideline. | What `hmp_align` and `hmp_regs` keep is their pass control and decode, most of it declarations and instance connections. `hmp_dpd_act` and `hmp_gram` were not split. |
-| Some test code still repeats itself. | The formal wrappers share their interface instances and unit hookup with the unit testbenches through includes, the unit benches share one C++ base, and the harness scenarios share their counter reads, run folders and reject checks (`duplicates --repo dv` lists 230 pairs, and a shared include is not read by it). Left: the sequencer proof wrapper beside its mutant miters, which must stay self-contained, port lists of the same shape in the unit testbenches, the openings of the adaptation scenarios and the bench loops, which each use their own members and messages, and two identical blocks of phase bins in one cover group. |
-| The CFR stage layout misses setup and hold at the slow corner, and hold at the fast corner. | `make pnr UNIT=u_cfr1 PNR_CONFIG=min`, the first attempt, at the min sizes because the default stage holds 0.6 mm² of logic and six macros: every net is routed with no DRC or antenna violation, but setup fails by 1.259 ns at the slow corner (-8.88 ns in total) from the pulse generator's word pipeline into its common product register, a path that meets after placement in `make timing`, and hold fails by 0.119 ns at the slow corner and 0.094 ns at the fast one (-0.60 and -0.46 ns in total) on register paths into the pulse-table and main-delay macros, left after the flow's hold repair. A second attempt was not made. |
-| Three units are not laid out. | `u_carrier` has run twice. At the default sizes (50,588 placed instances) the run was lost in detailed routing. At the min sizes it is hardly smaller (79,668 synthesized cells against 86,627 at the default, 44,274 placed instances). That run ended its first two detailed-routing iterations with 24,235 and 11,052 violations in three hours, part of it at the lowest priority so that the units that could still finish had the machine, and it was still routing when these figures were taken, so it cannot finish in about four hours. `u_dpd_act` (119,445 synthesized cells at the min sizes) and `u_gram` (171,056) are three to four times the largest unit routed here (`u_cfr1` at the min sizes, 44,847 synthesized cells, 2 h 26 min), so they were not started. A layout of these units split into blocks of their own is not built. |
-| The netlist test replays the start of its run only. | `make netlist-test` replays the first 7,000 of the 21,059 cycles of its trace, because Icarus runs the 728,861 cells at 1 to 3 cycles a second once carrier samples flow, so the whole trace would take one to two and a half hours. The part replayed holds reset, the setup, the commit and 958 carrier DAC pairs with the first stage-1 pulse. Stage 2 cuts no pulse in it, and the histograms and the final counter and interrupt reads at the end of the trace are not replayed. A Verilator build of the netlist did not finish compiling in an hour. No routed netlist of the whole design exists. |
+| `hmp_align` (699 non-blank lines), `hmp_dpd_act` (707), `hmp_regs` (639) and `hmp_gram` (639) are past the 600-line split guideline. | What `hmp_align` and `hmp_regs` keep is their pass control and decode, most of it declarations and instance connections. `hmp_dpd_act` and `hmp_gram` were not split. |
+| Some test code still repeats itself. | The formal wrappers share their interface instances and unit hookup with the unit testbenches through includes, the unit benches share one C++ base, and the harness scenarios share their counter reads, run folders and reject checks. Left: the sequencer proof wrapper beside its mutant miters, which must stay self-contained, port lists of the same shape in the unit testbenches, the openings of the adaptation scenarios and the bench loops, which each use their own members and messages, and two identical blocks of phase bins in one cover group. |
+| Most unit layouts are of the RTL before the reset leaves. | Only `u_lutgen` and `u_regs` were laid out again on the RTL of main. Every other unit took reset leaves and timing changes in this round, so its layout must be taken again. The CFR stage layout at the min sizes (earlier RTL) missed setup by 1.259 ns in the generator's word pipeline, which now has a tap register, and hold by 0.119 ns at the slow corner and 0.094 ns at the fast one on register paths into the pulse-table and main-delay macros, left after the flow's hold repair. |
+| Three units are not laid out. | `u_carrier` at the min sizes (44,274 placed instances) ended its first two detailed-routing iterations with 24,235 and 11,052 violations in three hours and did not finish, and its congestion has not been analysed. `u_dpd_act` (119,445 synthesized cells at the min sizes) and `u_gram` (171,056) are three to four times the largest unit routed here, and the flow's hierarchical mode (`BLOCKS`) has not been set up for them. |
+| The netlist test was replayed on an earlier netlist. | The whole trace of `make netlist-test` was replayed with no difference on the synthesized netlist of tree 83bdc2e. The netlist of main was not synthesized, and no routed netlist of the whole design exists. |
+| `irq` may rise one cycle after IRQ_STATUS. | The port table calls `irq` the OR of the enabled IRQ_STATUS bits. A top-level test saw GUARD_STATUS.TRIPPED and IRQ_STATUS.GUARD_TRIP set in the eighth cycle after the guard write and `irq` in the ninth, going by register reads. Whether the read timing or the line is one cycle off has not been settled. |
