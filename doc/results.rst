@@ -11,7 +11,7 @@ Area by unit
 ------------
 
 Standard-cell area by unit from the synthesis step of ``make timing`` (the
-same as ``make synth``) on tree 08d3ece, without the synthesis buffers and
+same as ``make synth``) on tree 9234ffb, without the synthesis buffers and
 delay cells that the floorplan step removes, against the unit area lines of
 the design document, with the area after placement and resize from the same
 run and the split by cell class (clock gates take 0.010 mm² in all, 0.007 of
@@ -137,7 +137,7 @@ document (17 macros, 2.534 mm²).
 Timing by unit
 --------------
 
-On tree 08d3ece, with the narrower CFR amplitude, the reciprocal on the
+On tree 9234ffb, with the narrower CFR amplitude, the reciprocal on the
 shared array and the narrower prescale search, ``make timing`` gives -2.413 ns
 worst and -38.3 ns in total. The failing groups are the Gram array's operand
 registers selected from the sequencer phase in ``hmp_obs`` (-2.413 ns, 46
@@ -151,7 +151,7 @@ squares (-0.025 ns, 1). Every other unit meets: CFR stage 2 +0.258 ns,
 Worst setup endpoint by unit after global placement and resize at the slow
 corner (``make timing``, 13.02 ns), at the default sizes and at the sizes of
 the max build (``make timing SYN_CONFIG=max``), both on the RTL with the reset
-leaves and this round's pipelining (tree 83bdc2e), before the narrower CFR
+leaves and this round's pipelining (tree 7b17d2a), before the narrower CFR
 amplitude, the reciprocal on the shared array, the narrower prescale search
 and the three path fixes named below. Each run took 97 and 114 minutes on the
 shared 8-core machine.
