@@ -151,7 +151,7 @@ squares (-0.025 ns, 1). Every other unit meets: CFR stage 2 +0.258 ns,
 Worst setup endpoint by unit after global placement and resize at the slow
 corner (``make timing``, 13.02 ns), at the default sizes and at the sizes of
 the max build (``make timing SYN_CONFIG=max``), both on the RTL with the reset
-leaves and this round's pipelining (tree 7b17d2a), before the narrower CFR
+leaves and the register copies and pipeline stages (tree 7b17d2a), before the narrower CFR
 amplitude, the reciprocal on the shared array, the narrower prescale search
 and the three path fixes named below. Each run took 97 and 114 minutes on the
 shared 8-core machine.

@@ -203,13 +203,13 @@ this one took 1,667 s (27.8 minutes) on the CI machine.
 ## Known issues
 
 Release 1.0 is not declared: standard-cell area and setup timing miss their
-targets, most unit layouts were taken on the RTL before this round's reset
+targets, most unit layouts were taken on the RTL before the reset
 tree, and three units (`u_carrier`, `u_dpd_act` and `u_gram`) are not laid
 out.
 
 | issue | reason |
 |---|---|
-| Standard-cell area is over the 4.5 mm² target. | 5.68 mm² without synthesis buffers (synthesis step of `make timing` on tree 9234ffb; 5.65 before this round). The timing work added registers (reset leaves, register copies per macro, lane and product, pipeline stages), and three area levers took out about 0.07 mm²: the CFR pulse amplitude at 9 bits instead of 10 (`make unit-area UNIT=u_cfr1` 484,105 to 465,371 µm² per stage), the solve's reciprocal on the shared array (`u_solve` 251,407 to 235,323 µm²) and a narrower leading-one search in the Gram prescale (`u_gram` 755,284 to 753,137 µm²). By unit without buffers: CFR 1.212 mm² against its line of 1.05, `hmp_dpd_act` 1.603 against 1.47, `hmp_gram` 1.018 against 0.80, `hmp_guard` 0.337 against 0.20, `hmp_solve` 0.261 against 0.18, `hmp_obs` 0.140 against 0.08, `hmp_align` 0.175 against 0.12, `hmp_carrier` 0.580 against 0.57; under their lines `hmp_regs` 0.077, `hmp_interp` 0.213, `hmp_lutgen` 0.066. The ABC area script (`make timing ABC_AREA=1`) was not run, because it counts only at met timing. |
+| Standard-cell area is over the 4.5 mm² target. | 5.68 mm² without synthesis buffers (synthesis step of `make timing` on tree 9234ffb; 5.65 mm² on the RTL before the reset leaves). The timing work added registers (reset leaves, register copies per macro, lane and product, pipeline stages), and three area levers took out about 0.07 mm²: the CFR pulse amplitude at 9 bits instead of 10 (`make unit-area UNIT=u_cfr1` 484,105 to 465,371 µm² per stage), the solve's reciprocal on the shared array (`u_solve` 251,407 to 235,323 µm²) and a narrower leading-one search in the Gram prescale (`u_gram` 755,284 to 753,137 µm²). By unit without buffers: CFR 1.212 mm² against its line of 1.05, `hmp_dpd_act` 1.603 against 1.47, `hmp_gram` 1.018 against 0.80, `hmp_guard` 0.337 against 0.20, `hmp_solve` 0.261 against 0.18, `hmp_obs` 0.140 against 0.08, `hmp_align` 0.175 against 0.12, `hmp_carrier` 0.580 against 0.57; under their lines `hmp_regs` 0.077, `hmp_interp` 0.213, `hmp_lutgen` 0.066. The ABC area script (`make timing ABC_AREA=1`) was not run, because it counts only at met timing. |
 | Setup timing fails at 13.02 ns at the slow corner. | `make timing` on tree 9234ffb: -2.413 ns worst, -38.3 ns in total (from -4.10 and -439 ns). Failing groups: the Gram array's operand registers, selected from the sequencer phase register in `hmp_obs` across the floorplan (-2.413 ns, 46 endpoints; not changed yet, a registered select per lane decoded from the sequencer's next phase would cut it), the predistorter's operand register into the gain-0 product (-1.330 ns, 6; changed after the run, every product now reads its own kept copy), the alignment step counter into the search sums (-0.264 ns, 14; not changed) and the CFR stage-1 input register into its power squares (-0.025 ns, 1; not changed). The earlier run on tree 7b17d2a failed on the register file's window direction register into the pulse-table grant logic (-1.934 ns, 264 endpoints), which met on tree 9234ffb and has since been given a CFR-side register as well. At the max build's sizes (`make timing SYN_CONFIG=max`, tree 7b17d2a): -1.608 ns and -30.15 ns, in the CFR stage-2 pulse-table window read through an eight-way multiplexer (-1.608 ns, 11), the Gram basis products (-1.066 ns, 29; changed after the run, every product now reads its own operand register) and the predistorter products (-0.451 ns, 65; changed). Registering the pulse-table read before the multiplexer adds a clock to a window read and takes the worst read at NUM_CPG 2 to 133 access cycles, one over the specification's limit, so it is not built. None of the changes after the runs has been timed. |
 | Two mutants are waived. | M41 (carrier output data reset value) and M91 (capture RAM enable during accumulation) survive their tests, and the tool proofs that would show them equivalent did not close: M41 needs the interpolator's gated rate-buffer clocks in a multiclock proof, where `abc pdr` did not finish and k-induction fails on a held clock, and M91 needs `hmp_obs`, `hmp_gram` and `hmp_align` together with their RAM models, which ran past the time limit with the first two alone. They are the two waivers the table allows, each with its reason in the table. |
 | Two saturations have no test, Verilator cannot count a branch that returns, and two points are not covered. | `make coverage` passes: every module has at least 95 % of its lines and 90 % of its branches and every cover bin is hit, with the exclusions and their reasons listed in the verification document. No test saturates the scaled basis of `hmp_gram_basis` or a filtered or normalized sample of `hmp_align`, which needs an aligned observation of 2^15 or more. Verilator 5.052 leaves the counter out of the then-branch of an `if` that returns from a function. The then-arm of `left_overflow` in `hmp_solve_path` (a left shift of 80 bits or more) is neither hit nor excluded, because its reachability is not shown. The loop that delays the Horner value in `hmp_lutgen` runs no step since the array has four stages, so its body (line 306) is counted and never hit (34 of 35 lines). |
@@ -221,7 +221,7 @@ out.
 | The Gram window is not compared after a run. | The solve factors the matrix in place, so the harness checks the coefficients instead; the Gram words are checked bit-exactly in the `hmp_gram` unit testbench. |
 | `hmp_align` (699 non-blank lines), `hmp_dpd_act` (707), `hmp_regs` (639) and `hmp_gram` (639) are past the 600-line split guideline. | What `hmp_align` and `hmp_regs` keep is their pass control and decode, most of it declarations and instance connections. `hmp_dpd_act` and `hmp_gram` were not split. |
 | Some test code still repeats itself. | The formal wrappers share their interface instances and unit hookup with the unit testbenches through includes, the unit benches share one C++ base, and the harness scenarios share their counter reads, run folders and reject checks. Left: the sequencer proof wrapper beside its mutant miters, which must stay self-contained, port lists of the same shape in the unit testbenches, the openings of the adaptation scenarios and the bench loops, which each use their own members and messages, and two identical blocks of phase bins in one cover group. |
-| Most unit layouts are of the RTL before the reset leaves. | Only `u_lutgen` and `u_regs` were laid out again on the RTL of main. Every other unit took reset leaves and timing changes in this round, so its layout must be taken again. The CFR stage layout at the min sizes (earlier RTL) missed setup by 1.259 ns in the generator's word pipeline, which now has a tap register, and hold by 0.119 ns at the slow corner and 0.094 ns at the fast one on register paths into the pulse-table and main-delay macros, left after the flow's hold repair. |
+| Most unit layouts are of the RTL before the reset leaves. | Only `u_lutgen` and `u_regs` were laid out again on the RTL of main. Every other unit has taken reset leaves and timing changes since, so its layout must be taken again. The CFR stage layout at the min sizes (earlier RTL) missed setup by 1.259 ns in the generator's word pipeline, which now has a tap register, and hold by 0.119 ns at the slow corner and 0.094 ns at the fast one on register paths into the pulse-table and main-delay macros, left after the flow's hold repair. |
 | Three units are not laid out. | `u_carrier` at the min sizes (44,274 placed instances) ended its first two detailed-routing iterations with 24,235 and 11,052 violations in three hours and did not finish, and its congestion has not been analysed. `u_dpd_act` (119,445 synthesized cells at the min sizes) and `u_gram` (171,056) are three to four times the largest unit routed here, and the flow's hierarchical mode (`BLOCKS`) has not been set up for them. |
 | The netlist test was replayed on an earlier netlist. | The whole trace of `make netlist-test` was replayed with no difference on the synthesized netlist of tree 7b17d2a. The netlist of main was not synthesized, and no routed netlist of the whole design exists. |
 | `irq` may rise one cycle after IRQ_STATUS. | The port table calls `irq` the OR of the enabled IRQ_STATUS bits. A top-level test saw GUARD_STATUS.TRIPPED and IRQ_STATUS.GUARD_TRIP set in the eighth cycle after the guard write and `irq` in the ninth, going by register reads. Whether the read timing or the line is one cycle off has not been settled. |
