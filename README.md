@@ -190,14 +190,21 @@ rows stand for the layout configuration, not for main. `u_interp` was routed
 before the routing-layer derating and the pin placement of the current
 configuration (design document, Layout).
 
-`.ci/run` (`make lint test elab coverage formal mutants-all`) passed on a
-clean clone of main with an empty HOME in 2,325 s (38.8 minutes) on an
-8-core machine that ran four unit layouts beside it: `make lint` 18 s,
-`make coverage` 1,720 s (the harness builds, model checks and unit
-testbenches side by side, then the 98 top-level tests, none known to fail,
-and the coverage figures, which meet their targets), `make elab` 11 s,
-`make formal` 42 s (12 proofs) and `make mutants-all` 514 s (112 rows: 92
-killed, 18 proved equivalent, 2 waived). The CI run of the landing before
+`.ci/run` (`make lint test elab coverage formal mutants-all`) was run on
+clean clones with an empty HOME on the shared 8-core machine, beside two
+`make timing` runs and two unit layouts, in parts. On a tree with every RTL
+change but the last three path fixes, `make lint` and `make coverage` (the
+harness builds, model checks, every unit testbench and the 98 top-level tests
+of that tree, none known to fail) passed in 47 minutes, and the coverage
+script then failed only because `hmp_top` had lost its last statement, which
+the exclusions now list (the figures then meet their targets). On the next
+tree `make elab` took 16 s, `make formal` 175 s (12 proofs) and
+`make mutants-all` 1,180 s, in which the equivalence proofs of 14 rows could
+not read the new register wrapper. With their file lists fixed those rows
+were proved equivalent again, and every other row of the 112 was killed,
+except the two waived. A whole `.ci/run` of main was started last and had
+passed `make lint` and the unit testbenches when these figures were taken,
+so the CI time of main is not recorded here. The CI run of the landing before
 this one took 1,667 s (27.8 minutes) on the CI machine.
 
 ## Known issues
