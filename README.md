@@ -201,8 +201,8 @@ the exclusions now list (the figures then meet their targets). On the next
 tree `make elab` took 16 s, `make formal` 175 s (12 proofs) and
 `make mutants-all` 1,180 s, in which the equivalence proofs of 14 rows could
 not read the new register wrapper. With their file lists fixed those rows
-were proved equivalent again, and every other row of the 112 was killed,
-except the two waived. A whole `.ci/run` of main was started last and had
+were proved equivalent again. Every other row of the 112 was killed or proved
+equivalent as before, and the two waived rows survive with their waivers. A whole `.ci/run` of main was started last and had
 passed `make lint` and the unit testbenches when these figures were taken,
 so the CI time of main is not recorded here. The CI run of the landing before
 this one took 1,667 s (27.8 minutes) on the CI machine.
