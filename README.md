@@ -166,7 +166,7 @@ state in Icarus.
 | unit | build | die (µm) | standard cells | utilization | macros | setup slack, slow / fast (ns) | hold slack, slow / fast (ns) | unrouted nets, DRC, antenna | reset check | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `u_lutgen` | default | 434.5 x 434.5 | 6,068 | 57.4 % | 0 | +4.036 / +4.721 | +0.263 / +0.187 | 0, 0, 0 | pass | 57 min |
-| `u_align` | default | 700.3 x 700.3 | 16,259 | 53.9 % | 0 | +1.496 / +6.135 | +0.412 / +0.182 | 0, 0, 0 | pass | 55 min |
+| `u_align` | default | 693.7 x 693.7 | 15,908 | 54.0 % | 0 | +1.792 / +6.235 | +0.392 / +0.179 | 0, 0, 0 | not run | 2 h (tree 364de3b, the RTL of main, beside two timing runs) |
 | `u_solve` | default | 873.4 x 873.4 | 26,020 | 52.2 % | 0 | +0.649 / +5.748 | +0.403 / +0.165 | 0, 0, 0 | pass | 1 h 44 min |
 | `u_regs` | default | 619.2 x 619.2 | 8,712 | 35.8 % | 0 | +4.074 / +4.948 | +0.482 / +0.199 | 0, 0, 0 | pass | 1 h 12 min |
 | `u_obs` | default | 2,087.2 x 1,268.3 | 15,109 | 47.0 % | 2 | +0.168 / +4.413 | +0.389 / +0.196 | 0, 0, 0 | pass | 1 h 25 min |
@@ -190,22 +190,13 @@ rows stand for the layout configuration, not for main. `u_interp` was routed
 before the routing-layer derating and the pin placement of the current
 configuration (design document, Layout).
 
-`.ci/run` (`make lint test elab coverage formal mutants-all`) was run on
-clean clones with an empty HOME on the shared 8-core machine, beside two
-`make timing` runs and two unit layouts, in parts. On a tree with every RTL
-change but the last three path fixes, `make lint` and `make coverage` (the
-harness builds, model checks, every unit testbench and the 98 top-level tests
-of that tree, none known to fail) passed in 47 minutes, and the coverage
-script then failed only because `hmp_top` had lost its last statement, which
-the exclusions now list (the figures then meet their targets). On the next
-tree `make elab` took 16 s, `make formal` 175 s (12 proofs) and
-`make mutants-all` 1,180 s, in which the equivalence proofs of 14 rows could
-not read the new register wrapper. With their file lists fixed those rows
-were proved equivalent again. Every other row of the 112 was killed or proved
-equivalent as before, and the two waived rows survive with their waivers. A whole `.ci/run` of main was started last and had
-passed `make lint` and the unit testbenches when these figures were taken,
-so the CI time of main is not recorded here. The CI run of the landing before
-this one took 1,667 s (27.8 minutes) on the CI machine.
+`.ci/run` (`make lint test elab coverage formal mutants-all`) passed on the
+CI machine for tree 364de3b, on a clean clone with an empty HOME, in 2,952 s
+(49.2 minutes), past the half hour that the requirements aim at and inside
+the 120-minute limit. That tree has the RTL of main. The run of the landing before
+it took 1,667 s. Every top-level test passed (none is on the known-failure list), coverage
+met its targets, the 12 proofs passed, and every mutant row was killed,
+proved equivalent or waived as the mutant table gives.
 
 ## Known issues
 
@@ -217,7 +208,7 @@ out.
 | issue | reason |
 |---|---|
 | Standard-cell area is over the 4.5 mm² target. | 5.68 mm² without synthesis buffers (synthesis step of `make timing` on tree 9234ffb; 5.65 mm² on the RTL before the reset leaves). The timing work added registers (reset leaves, register copies per macro, lane and product, pipeline stages), and three area levers took out about 0.07 mm²: the CFR pulse amplitude at 9 bits instead of 10 (`make unit-area UNIT=u_cfr1` 484,105 to 465,371 µm² per stage), the solve's reciprocal on the shared array (`u_solve` 251,407 to 235,323 µm²) and a narrower leading-one search in the Gram prescale (`u_gram` 755,284 to 753,137 µm²). By unit without buffers: CFR 1.212 mm² against its line of 1.05, `hmp_dpd_act` 1.603 against 1.47, `hmp_gram` 1.018 against 0.80, `hmp_guard` 0.337 against 0.20, `hmp_solve` 0.261 against 0.18, `hmp_obs` 0.140 against 0.08, `hmp_align` 0.175 against 0.12, `hmp_carrier` 0.580 against 0.57; under their lines `hmp_regs` 0.077, `hmp_interp` 0.213, `hmp_lutgen` 0.066. The ABC area script (`make timing ABC_AREA=1`) was not run, because it counts only at met timing. |
-| Setup timing fails at 13.02 ns at the slow corner. | `make timing` on tree 9234ffb: -2.413 ns worst, -38.3 ns in total (from -4.10 and -439 ns). Failing groups: the Gram array's operand registers, selected from the sequencer phase register in `hmp_obs` across the floorplan (-2.413 ns, 46 endpoints; not changed yet, a registered select per lane decoded from the sequencer's next phase would cut it), the predistorter's operand register into the gain-0 product (-1.330 ns, 6; changed after the run, every product now reads its own kept copy), the alignment step counter into the search sums (-0.264 ns, 14; not changed) and the CFR stage-1 input register into its power squares (-0.025 ns, 1; not changed). The earlier run on tree 7b17d2a failed on the register file's window direction register into the pulse-table grant logic (-1.934 ns, 264 endpoints), which met on tree 9234ffb and has since been given a CFR-side register as well. At the max build's sizes (`make timing SYN_CONFIG=max`, tree 7b17d2a): -1.608 ns and -30.15 ns, in the CFR stage-2 pulse-table window read through an eight-way multiplexer (-1.608 ns, 11), the Gram basis products (-1.066 ns, 29; changed after the run, every product now reads its own operand register) and the predistorter products (-0.451 ns, 65; changed). Registering the pulse-table read before the multiplexer adds a clock to a window read and takes the worst read at NUM_CPG 2 to 133 access cycles, one over the specification's limit, so it is not built. None of the changes after the runs has been timed. |
+| Setup timing fails at 13.02 ns at the slow corner. | `make timing` on tree 364de3b (the RTL of main): -0.676 ns worst, -8.4 ns in total; `make timing SYN_CONFIG=max` on the same tree: -1.948 ns, -131.2 ns. Their failing groups were not yet read out. Earlier runs: `make timing` on tree 9234ffb: -2.413 ns worst, -38.3 ns in total (from -4.10 and -439 ns). Failing groups: the Gram array's operand registers, selected from the sequencer phase register in `hmp_obs` across the floorplan (-2.413 ns, 46 endpoints; not changed yet, a registered select per lane decoded from the sequencer's next phase would cut it), the predistorter's operand register into the gain-0 product (-1.330 ns, 6; changed after the run, every product now reads its own kept copy), the alignment step counter into the search sums (-0.264 ns, 14; not changed) and the CFR stage-1 input register into its power squares (-0.025 ns, 1; not changed). The earlier run on tree 7b17d2a failed on the register file's window direction register into the pulse-table grant logic (-1.934 ns, 264 endpoints), which met on tree 9234ffb and has since been given a CFR-side register as well. At the max build's sizes (`make timing SYN_CONFIG=max`, tree 7b17d2a): -1.608 ns and -30.15 ns, in the CFR stage-2 pulse-table window read through an eight-way multiplexer (-1.608 ns, 11), the Gram basis products (-1.066 ns, 29; changed after the run, every product now reads its own operand register) and the predistorter products (-0.451 ns, 65; changed). Registering the pulse-table read before the multiplexer adds a clock to a window read and takes the worst read at NUM_CPG 2 to 133 access cycles, one over the specification's limit, so it is not built. None of the changes after the runs has been timed. |
 | Two mutants are waived. | M41 (carrier output data reset value) and M91 (capture RAM enable during accumulation) survive their tests, and the tool proofs that would show them equivalent did not close: M41 needs the interpolator's gated rate-buffer clocks in a multiclock proof, where `abc pdr` did not finish and k-induction fails on a held clock, and M91 needs `hmp_obs`, `hmp_gram` and `hmp_align` together with their RAM models, which ran past the time limit with the first two alone. They are the two waivers the table allows, each with its reason in the table. |
 | Two saturations have no test, Verilator cannot count a branch that returns, and two points are not covered. | `make coverage` passes: every module has at least 95 % of its lines and 90 % of its branches and every cover bin is hit, with the exclusions and their reasons listed in the verification document. No test saturates the scaled basis of `hmp_gram_basis` or a filtered or normalized sample of `hmp_align`, which needs an aligned observation of 2^15 or more. Verilator 5.052 leaves the counter out of the then-branch of an `if` that returns from a function. The then-arm of `left_overflow` in `hmp_solve_path` (a left shift of 80 bits or more) is neither hit nor excluded, because its reachability is not shown. The loop that delays the Horner value in `hmp_lutgen` runs no step since the array has four stages, so its body (line 306) is counted and never hit (34 of 35 lines). |
 | Not every formal property is a full proof. | The latch array check is bounded at 24 cycles because the induction step of the two-phase clock model does not advance the clock, and the proofs run at the smallest parameters except the peak allocator, which is proved at NUM_CPG 2, 4 and 8. The register copies that synthesis keeps (`hmp_keep_reg`) are checked against their originals in simulation only. |
