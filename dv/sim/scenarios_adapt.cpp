@@ -2300,6 +2300,134 @@ void trip_capture_replay(Context& context) {
   adapt.finish();
 }
 
+// DPD_CTRL writes that would change ENABLE, written through the phases of a run
+void dpd_ctrl_in_run(Context& context) {
+  Adapt adapt(context);
+  adapt.start(base_setup());
+  Firmware& firmware = context.firmware;
+  Bench& bench = context.bench;
+  const std::string what = "DPD_CTRL with ENABLE changed during a run";
+  checks().expect(firmware.dpd_enable, "scenario", what + ": ENABLE was not set before the run");
+
+  Kept before = keep(context, adapt);
+  uint32_t dpd = firmware.read(HMP_DPD_STATUS);
+  uint32_t control = 0;
+  int refused_tried = 0;
+  int in_build = 0;
+
+  // refused writes, each with ENABLE cleared
+  auto refuse_flipped = [&](uint32_t command, const char* name, const std::string& when, bool expect_phase) {
+    uint32_t phase_before = HMP_ADAPT_PHASE(bench.apb(false, HMP_ADAPT_STATUS, 0).rdata);
+    ApbResult result = firmware.access(true, HMP_DPD_CTRL, command);
+    uint32_t phase_after = HMP_ADAPT_PHASE(bench.apb(false, HMP_ADAPT_STATUS, 0).rdata);
+    refused_tried++;
+    if (expect_phase && phase_before != HMP_PHASE_IDLE && phase_after != HMP_PHASE_IDLE) {
+      checks().expect(result.slverr, "pslverr",
+                      format("%s: %s (0x%08x) in %s, set up in cycle %lld, completed in cycle %lld, was accepted, "
+                             "expected PSLVERR",
+                             what.c_str(), name, command, when.c_str(), static_cast<long long>(result.setup_cycle),
+                             static_cast<long long>(result.complete_cycle)));
+    }
+    uint32_t readback = firmware.read(HMP_DPD_CTRL);
+    checks().expect(readback == control, "side_effect",
+                    format("%s: DPD_CTRL 0x%08x after %s in %s, expected 0x%08x", what.c_str(), readback, name,
+                           when.c_str(), control));
+    uint32_t status = firmware.read(HMP_DPD_STATUS);
+    checks().expect(((status & HMP_DPD_STATUS_ENABLED) != 0) == firmware.dpd_enable, "side_effect",
+                    format("%s: DPD_STATUS 0x%08x after %s in %s, expected ENABLED %d kept", what.c_str(), status,
+                           name, when.c_str(), firmware.dpd_enable));
+  };
+  struct Command {
+    uint32_t value;
+    const char* name;
+  };
+  const Command refused[] = {
+      {HMP_DPD_ADAPT | HMP_DPD_ITER_COUNT(2) | HMP_DPD_MU(0x1234), "ADAPT with ENABLE cleared"},
+      {HMP_DPD_BUILD, "BUILD with ENABLE cleared"},
+      {HMP_DPD_LUT_SWAP, "LUT_SWAP with ENABLE cleared"},
+      {HMP_DPD_ABORT | HMP_DPD_LUT_SWAP, "ABORT and LUT_SWAP with ENABLE cleared"},
+      {HMP_DPD_ABORT | HMP_DPD_BUILD | HMP_DPD_ITER_COUNT(3), "ABORT and BUILD with ENABLE cleared"},
+  };
+
+  // accepted write, ENABLE only
+  auto write_enable = [&](bool enable, const std::string& when) {
+    uint32_t value = (enable ? HMP_DPD_ENABLE : 0u) | HMP_DPD_ITER_COUNT(9) | HMP_DPD_MU(0x0777);
+    ApbResult result = firmware.access(true, HMP_DPD_CTRL, value);
+    if (!checks().expect(!result.slverr, "pslverr",
+                         format("%s: DPD_CTRL 0x%08x with ENABLE %d and no action in %s got PSLVERR", what.c_str(),
+                                value, enable, when.c_str()))) {
+      return;
+    }
+    ActChange change;
+    change.kind = hmp::ActEvent::kEnable;
+    change.enable = enable;
+    change.setup_cycle = result.setup_cycle;
+    change.complete_cycle = result.complete_cycle;
+    firmware.act_changes.push_back(change);
+    firmware.dpd_enable = enable;
+    control = (control & ~HMP_DPD_ENABLE) | (enable ? HMP_DPD_ENABLE : 0u);
+    uint32_t readback = firmware.read(HMP_DPD_CTRL);
+    checks().expect(readback == control, "registers",
+                    format("%s: DPD_CTRL 0x%08x after writing 0x%08x in %s, expected 0x%08x (ENABLE taken, "
+                           "ITER_COUNT and MU kept)",
+                           what.c_str(), readback, value, when.c_str(), control));
+    uint32_t status = firmware.read(HMP_DPD_STATUS);
+    checks().expect(((status & HMP_DPD_STATUS_ENABLED) != 0) == enable, "registers",
+                    format("%s: DPD_STATUS 0x%08x after ENABLE %d in %s", what.c_str(), status, enable, when.c_str()));
+  };
+
+  auto during = [&]() {
+    control = firmware.read(HMP_DPD_CTRL);
+    checks().expect((control & HMP_DPD_ENABLE) != 0 && HMP_DPD_ITER_COUNT(1) == (control & HMP_DPD_ITER_COUNT(0xFF)),
+                    "registers", format("%s: DPD_CTRL 0x%08x at the start of the run", what.c_str(), control));
+    const uint32_t phases[] = {HMP_PHASE_WAIT, HMP_PHASE_CAPTURE, HMP_PHASE_ACCUM};
+    for (uint32_t step : phases) {
+      if (!reach_phase(context, step, what)) return;
+      std::string when = phase_name(step);
+      for (const auto& command : refused) refuse_flipped(command.value, command.name, when, true);
+      if (step == HMP_PHASE_ACCUM) {
+        write_enable(false, when);
+        bench.run(500);
+        for (const auto& command : refused) {
+          refuse_flipped(command.value | HMP_DPD_ENABLE, command.name, when + " with ENABLE low", true);
+        }
+        write_enable(true, when);
+      }
+    }
+
+    // back to back through BUILD
+    if (!reach_phase(context, HMP_PHASE_BUILD, what)) return;
+    for (;;) {
+      ApbResult result = firmware.access(true, HMP_DPD_CTRL, refused[1].value);
+      uint32_t phase = HMP_ADAPT_PHASE(bench.apb(false, HMP_ADAPT_STATUS, 0).rdata);
+      refused_tried++;
+      checks().expect(result.slverr, "pslverr",
+                      format("%s: BUILD with ENABLE cleared, completed in cycle %lld after BUILD was read, was "
+                             "accepted, expected PSLVERR",
+                             what.c_str(), static_cast<long long>(result.complete_cycle)));
+      if (phase != HMP_PHASE_BUILD) break;
+      in_build++;
+    }
+    uint32_t readback = firmware.read(HMP_DPD_CTRL);
+    checks().expect(readback == control, "side_effect",
+                    format("%s: DPD_CTRL 0x%08x after the writes in BUILD, expected 0x%08x", what.c_str(), readback,
+                           control));
+  };
+  bool passed = adapt.checked_iteration(kMuHalf, 1, during);
+
+  checks().note(format("%d refused DPD_CTRL writes, %d of them with BUILD read after them", refused_tried, in_build));
+  checks().expect(in_build > 0, "scenario", what + ": no write lay between two reads of BUILD");
+  uint32_t dpd_after = firmware.read(HMP_DPD_STATUS);
+  checks().expect((dpd_after & HMP_DPD_STATUS_ENABLED) == (dpd & HMP_DPD_STATUS_ENABLED) &&
+                      HMP_DPD_STATUS_LAST_REJECT(dpd_after) == HMP_REJECT_NONE,
+                  "side_effect",
+                  format("%s: DPD_STATUS 0x%08x after the run, 0x%08x before it, expected ENABLED kept and "
+                         "LAST_REJECT NONE",
+                         what.c_str(), dpd_after, dpd));
+  if (passed) expect_accepted(context, adapt, before, what);
+  adapt.finish();
+}
+
 ScenarioRegistration registrations[] = {
     {"adapt_reset", adapt_reset},
     {"adapt_refusals", adapt_refusals},
@@ -2331,6 +2459,7 @@ ScenarioRegistration registrations[] = {
     {"lut_swap_in_swap", lut_swap_in_swap},
     {"guard_grant_cycle", guard_grant_cycle},
     {"trip_capture_replay", trip_capture_replay},
+    {"dpd_ctrl_in_run", dpd_ctrl_in_run},
 };
 
 }  // namespace
