@@ -672,6 +672,14 @@ bit  name            set when
 9    ADAPT_REJECT    an adaptation run or a BUILD was rejected
 ===  ==============  ==========================================================
 
+``irq`` is a register that changes on the same clock edge as IRQ_STATUS and
+IRQ_ENABLE, so in every cycle it is the OR of the bits that are set in both
+registers in that cycle, as a read with its first access cycle there would
+return them. An enabled bit set by an event at the edge that ends cycle *e*
+raises ``irq`` in cycle ``e + 1``. An IRQ_ENABLE write or an IRQ_STATUS
+write-one-to-clear with its setup phase in cycle *s* completes in cycle
+``s + 2`` and changes ``irq`` from cycle ``s + 3`` on.
+
 Requests that meet
 ------------------
 

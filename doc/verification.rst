@@ -205,6 +205,11 @@ hist_gap                   histograms started after a reset in gapped traffic,
                            before the stage-2 output and before the
                            predistorter output are valid, HIST_TS exact
 counters, sample_count     counters, CLEAR_COUNTERS, interrupts, SAMPLE_COUNT
+irq_timing                 ``irq`` cycle by cycle against IRQ_STATUS and
+                           IRQ_ENABLE: an underflow seen at every offset
+                           through three read phases, IRQ_ENABLE off, other
+                           bits and on, W1C, and W1C one edge before, on and
+                           after the edge that sets the bit again
 reset_traffic              reset in mid-traffic, APB access and carrier
                            transfer in the first cycle after reset, reset
                            values of every register and port

@@ -53,6 +53,11 @@ void CarrierDriver::restart(uint64_t seed) {
 }
 
 void CarrierDriver::drive(bool& valid, uint32_t& data) {
+  if (suspended_) {
+    valid = false;
+    data = 0;
+    return;
+  }
   if (!valid_ && gap_left_ == 0) valid_ = !source_.empty();
   if (gap_left_ > 0) gap_left_--;
   valid = valid_;
@@ -289,6 +294,7 @@ void Bench::step() {
 
   observe();
   if (port_trace_ != nullptr) trace_ports();
+  if (on_cycle && cycle_ >= 0) on_cycle(cycle_);
 
   int errors_before = context_->errorCount();
   top_->clk = 1;

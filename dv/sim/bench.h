@@ -36,6 +36,9 @@ class CarrierDriver {
   void set_gaps(double probability, int max_length);
   void restart(uint64_t seed);
 
+  // tvalid held low while suspended, the waiting sample kept
+  void suspend(bool suspended) { suspended_ = suspended; }
+
   // valid and data for the next cycle, and the outcome of the cycle
   void drive(bool& valid, uint32_t& data);
   void complete(bool transferred);
@@ -49,6 +52,7 @@ class CarrierDriver {
   int gap_max_ = 0;
   int gap_left_ = 0;
   bool valid_ = false;
+  bool suspended_ = false;
   uint64_t transfers_ = 0;
   std::mt19937_64 random_;
 };
@@ -127,6 +131,9 @@ class Bench {
   std::function<void(int64_t cycle, bool write, int branch, int entry, uint32_t data, bool mark_stale,
                      bool build_pass, bool swap_req, bool swap_ack)>
       on_lut_port;
+
+  // called after the outputs of every cycle out of reset are seen
+  std::function<void(int64_t cycle)> on_cycle;
 
   // latency in cycles from a carrier slot to the DAC pair holding its samples, -1 if unknown
   int64_t latency() const;
