@@ -101,6 +101,7 @@ module hmp_adapt_seq (
   logic restart_next;
   logic accepted;
   logic guard_unity_q;
+  logic capture_begun_q;
 
   // unit answers
   logic [UNITS-1:0] unit_done;
@@ -147,6 +148,16 @@ module hmp_adapt_seq (
       guard_unity_q <= 1'b0;
     end else begin
       guard_unity_q <= guard_unity;
+    end
+  end
+
+  // The capture engine lowers its running flag in the drain cycles after the last pair, so the
+  // sequencer keeps its own record that the capture has taken its first pair.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capture_begun_q <= 1'b0;
+    end else begin
+      capture_begun_q <= (state_q == SEQ_CAPTURE) && (capture_active || capture_begun_q);
     end
   end
 
@@ -260,7 +271,7 @@ module hmp_adapt_seq (
             unit_next = 2'(UNIT_ALIGN);
             start_next[UNIT_ALIGN] = 1'b1;
           end
-        end else if (!capture_active && !ready) begin
+        end else if (!capture_active && !capture_begun_q && !ready) begin
           // the settle time starts again when the conditions fail before the first pair
           state_next = SEQ_WAIT;
           phase_next = PHASE_WAIT;
