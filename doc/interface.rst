@@ -996,40 +996,41 @@ that passes takes fewer cycles, the same number for every Gram matrix of a
 build: 23,563 in the default build, which CYCLES_SOLVE reads as 23,564. A
 PIVOT or COEF_RANGE reject answers earlier.
 
-The accumulation works on a scaled basis ``phi~_i``, an 18-bit integer per
-component that approximates ``phi_i 2^(E_k - 2)``. Here *k* is the power of
+The accumulation works on a scaled basis ``phi~_i``, a 20-bit integer per
+component that approximates ``phi_i 2^E_k``. Here *k* is the power of
 ``r`` in ``phi_i`` (``o`` for a diagonal branch, ``o + 1`` for a cross-term
 branch) and ``E_k`` from 0 to 15 is PRESCALE field *k*. The scales follow from
 the peak magnitude ``R``, the largest ``r[n]`` for ``n_first <= n <= n_last``,
 and from *L*, the bit length of ``max(R, 1)``:
 
-* ``u = r 2^(17 - L)``, the magnitude normalized below ``2^17``,
-* ``rho_0 = 2^16``, ``rho_1 = u`` and ``rho_k = round(rho_(k-1) u, 17)`` for
+* ``u = r 2^(19 - L)``, the magnitude normalized below ``2^19``,
+* ``rho_0 = 2^18``, ``rho_1 = u`` and ``rho_k = round(rho_(k-1) u, 19)`` for
   *k* from 2 to 4,
 * ``c_0 = 18`` and ``c_k = 19 + k (15 - L)`` for *k* from 1 to 4,
-* ``E_k = min(15, max(0, 17 + c_k - B_k))``, where ``B_k`` is the bit length of
+* ``E_k = min(15, max(0, 19 + c_k - B_k))``, where ``B_k`` is the bit length of
   ``(R + 1) rho_k`` taken at ``r = R``,
 * ``t_k = c_k - E_k``.
 
 ``round(a, s)`` is the rounding of the transmit path, ``round(a, 0) = a``. The
 scaled basis of a sample *y* with the powers ``rho_k`` of a magnitude is
-``sat(round(y rho_k, t_k))`` per component, where ``sat`` clamps to -131071
-and 131071:
+``sat(round(y rho_k, t_k))`` per component, where ``sat`` clamps to -524287
+and 524287:
 
 * ``phi~_{m,o}[n]`` takes ``y'[n-m]`` and the powers of ``r[n-m]``,
 * ``phi~_{M+j,o}[n]`` takes ``y'[n]`` and the powers of ``r[n-j-1]``, with
   ``k = o + 1``.
 
 Because ``|y'| < R + 1`` and ``rho_k`` grows with ``r``, the largest magnitude
-of power *k* lies in ``[2^16, 2^17)`` unless ``E_k`` was clamped, so its
-largest component lies in ``[2^15, 2^17)``. A silent range (``R = 0``) gives
+of power *k* lies in ``[2^18, 2^19)`` unless ``E_k`` was clamped, so its
+largest component lies in ``[2^17, 2^19)``. A silent range (``R = 0``) gives
 ``E_k = 15`` and a zero basis.
 
-The Gram RAM holds ``G~_pq = sum conj(phi~_p) phi~_q`` for ``p <= q`` at word
-``p N - p (p - 1) / 2 + (q - p)``, with ``N = 8 M``, and the cross vector
-``sum conj(phi~_p) v`` at word ``528 + p``, each as a complex 48-bit integer (I
-in bits 47 to 0, Q in bits 95 to 48). The sums are exact over the rows and
-never wrap. When no row is valid (``n_last < n_first + M``) every entry and
+The Gram RAM holds ``G~_pq = round(sum conj(phi~_p) phi~_q, 4)`` for ``p <=
+q`` at word ``p N - p (p - 1) / 2 + (q - p)``, with ``N = 8 M``, and the cross
+vector ``round(sum conj(phi~_p) v, 2)`` at word ``528 + p``, each as a complex
+48-bit integer (I in bits 47 to 0, Q in bits 95 to 48). The sums are exact over
+the rows and never wrap, and each component is rounded once, as it is
+written. When no row is valid (``n_last < n_first + M``) every entry and
 cross-vector word is zero. The solve returns ``c_i = c~_i 2^(E_k - 2)`` from
 the solution ``c~`` of the scaled problem. Coefficient vector *u* is held at
 words ``560 + 32 u + i``, I in bits 31 to 0 and Q in bits 63 to 32. The
