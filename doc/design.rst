@@ -1154,8 +1154,10 @@ HIST_LEN) run on gated clocks instead of enable multiplexers. With
 37,672 µm², 14 clock gates). The read selects and the count one pair ahead then
 brought it to 74,614 µm² (827 flops, 40,514 µm²).
 
-Every PSLVERR case is refused in the decode cycle before any request is
-raised, so an error has no side effect. The commit state machine (idle, armed,
+Every PSLVERR case but one is refused in the decode cycle before any request
+is raised, so an error has no side effect. The exception is a coefficient
+write during the vector reset, which the register file passes to the Gram unit
+and the Gram unit refuses without writing. The commit state machine (idle, armed,
 in flight) drives ``commit_start`` for one clock after the frame strobe edge
 and ends the commit when the marker leaves the predistorter.
 

@@ -120,10 +120,11 @@ falls on counter value 0. Both carriers share the slots.
 
 An enabled carrier drives ``tready`` high in its slots and low elsewhere. A
 transfer happens when ``tvalid`` and ``tready`` are both high. If ``tvalid`` is
-low in a slot, the carrier sample is zero, the carrier's underflow counter
-increments and IRQ_STATUS.UNDERFLOW is set. A disabled carrier holds
-``tready`` low and its sample is zero, without an underflow. With
-NUM_CARRIERS set to 1, carrier 1 is always disabled.
+low in a slot, the carrier sample is zero, and at the edge that ends the cycle
+after the slot the carrier's underflow counter increments and
+IRQ_STATUS.UNDERFLOW is set. A disabled carrier holds ``tready`` low and its sample is zero, without an underflow. With
+NUM_CARRIERS set to 1, carrier 1 is always disabled and CAR_ENABLE bit 1 reads
+0, also in the shadow value.
 
 ``tdata`` is only sampled in a transfer. ``tvalid`` may be high outside slots
 and is then ignored.
@@ -258,7 +259,7 @@ from 0 to 4, with ``s[c] = 0`` before reset ended.
 The first DAC pair after reset (pair 0) holds samples 0 and 1 of this stream.
 From the first ``dac_valid`` on, ``dac_valid`` is high in every cycle, and the
 latency from a carrier slot to the DAC pair holding the samples of that
-composite sample is constant in every mode, 199 cycles in the default build.
+composite sample is constant in every mode and every build, 199 cycles.
 ``hmp_sim`` prints it with every run.
 
 The composite is formed at 30.72 Msample/s, so the occupied bands of the
@@ -383,8 +384,11 @@ changes between pairs only.
 
 When GUARD_CTRL.ENABLE is set, the guard measures ``p[n] = z_I^2 + z_Q^2``
 over windows of ``2^W`` samples (``W`` is GUARD_CTRL.WINDOW_LOG2, from 1 to
-20), taken back to back from the pair in which ENABLE was set or the last
-RELEASE took effect. A WINDOW_LOG2 of 0 acts as 1, and one above 20 as 20.
+20), taken back to back. The first window starts with the first pair that
+enters the guard after the cycle in which the write that sets ENABLE
+completes, or with pair *r* of the last RELEASE. A WINDOW_LOG2 of 0 acts as 1,
+and one above 20 as 20. A write that clears ENABLE and completes in cycle *c*
+stops every trip decided from cycle ``c + 2`` on.
 
 * Power trip: at the end of a window, ``(sum p) >> W`` is compared with
   GUARD_POWER_LIMIT, and the guard trips when it is greater.
@@ -395,14 +399,17 @@ RELEASE took effect. A WINDOW_LOG2 of 0 acts as 1, and one above 20 as 20.
 The conditions of a pair are decided when it reaches the gain stage, six
 cycles after it enters the guard (the cycle in which it is on the
 predistorter output). A trip in pair *j* that entered in cycle *e* sets
-GUARD_STATUS.TRIPPED with its cause from cycle ``e + 7``, increments
-GUARD_TRIP_COUNT and sets IRQ_STATUS.GUARD_TRIP. From pair ``j + 1`` on,
-``g`` falls by GUARD_RAMP_STEP per pair, to no less than zero. ``pa_mute`` rises
-in the cycle in which the first pair with ``g = 0`` is on ``dac_data``, if
-TRIPPED is set in that cycle. While tripped, no further trip is counted. A
-write of GUARD_CTRL.MUTE that completes in cycle *w* does the same as a trip
+GUARD_STATUS.TRIPPED with its cause and increments GUARD_TRIP_COUNT from cycle
+``e + 7``, and sets IRQ_STATUS.GUARD_TRIP from cycle ``e + 8``. From pair
+``j + 1`` on, ``g`` falls by GUARD_RAMP_STEP per pair, to no less than zero.
+``pa_mute`` rises in the cycle in which the first pair with ``g = 0`` from pair
+*j* on is on ``dac_data``, if TRIPPED is set in that cycle. A GUARD_RAMP_STEP
+write that completes in cycle *w* applies from the pair decided in cycle
+``w + 2``. While tripped, no further trip is counted. A write of
+GUARD_CTRL.MUTE that completes in cycle *w* does the same as a trip
 in the first pair that enters the guard in or after cycle ``w - 6``, with
-cause FIRMWARE and without a count, and TRIPPED is set from cycle ``w + 1``.
+cause FIRMWARE and without a count. TRIPPED is set from cycle ``w + 1`` and
+IRQ_STATUS.GUARD_TRIP from cycle ``w + 2``.
 While tripped, every further trip condition and MUTE adds its cause to CAUSE,
 so a power and a peak condition in one window show both causes.
 
@@ -412,8 +419,9 @@ TRIPPED and CAUSE and drops ``pa_mute`` in cycle ``c + 1``. The first pair
 is continuous) starts the new measurement window, and it is the first pair
 whose gain is raised:
 ``g[r] = min(g[r-1] + GUARD_RAMP_STEP, 16384)``, and every later pair adds
-one more step until the gain is 16384. The pairs before *r* keep the gain of
-the ramp to mute. A RELEASE during that ramp therefore turns it around at
+one more step until the gain is 16384. The pairs decided between the RELEASE
+and pair *r* are not measured, so they cannot trip. The pairs before *r* keep
+the gain of the ramp to mute. A RELEASE during that ramp therefore turns it around at
 pair *r* from the gain it has reached, without a step. The gain may still
 reach zero in a pair before *r*, but ``pa_mute`` rises only in a cycle in
 which TRIPPED is set, so a zero-gain pair that is on ``dac_data`` after cycle
@@ -443,8 +451,9 @@ output, which every pair leaves 22 cycles before it is on ``dac_data``.
 Sample *n* goes to bin ``min(p[n] >> HIST_SHIFT, 31)``, with *p* its power.
 Bins are 24-bit and saturate. When the last sample is counted, HIST_DONE is
 set in HIST_STATUS and IRQ_STATUS, and the bins hold until the next
-HIST_START. HIST_START while busy restarts the histogram. HIST_CTRL is meant
-to be written while the histogram is not busy. A write that completes in
+HIST_START. HIST_START while busy restarts the histogram. HIST_START with
+HIST_LEN 0 clears the bins and counts nothing, HIST_TS keeps its value and
+HIST_DONE is set at once. HIST_CTRL is meant to be written while the histogram is not busy. A write that completes in
 cycle *w* during a count applies to every pair that reaches the source after
 cycle *w*, and the bins of the pairs that reach it in cycles ``w - 1`` and
 *w* are not defined.
@@ -496,8 +505,10 @@ LUT swap
 The shadow bank of every branch is written over APB through the LUT window
 (write-only). A write of DPD_CTRL.LUT_SWAP copies every shadow entry into the
 active bank between two pairs. The access is held with wait states until the
-copy is made, SWAP_TS is set when the first new-bank sample leaves the
-predistorter, and IRQ_STATUS.SWAP_DONE is set at that time.
+copy is made, and the first pair computed from the new bank is the one at the
+LUT read stage in the cycle in which ``pready`` is high. SWAP_TS is set when
+the first new-bank sample leaves the predistorter, and IRQ_STATUS.SWAP_DONE is
+set at that time.
 
 The shadow bank is stale after reset. It stays stale until every entry of
 every branch has been written since it became stale. LUT_SWAP gets PSLVERR
@@ -507,7 +518,9 @@ DPD_CTRL.ENABLE while LUT_ACTIVE_VALID is low gets PSLVERR.
 DPD_CTRL.ENABLE takes effect between two pairs, at the same latency in both
 modes. The enable is taken with each pair at the stage that reads the LUTs, so
 every enabled pair was looked up after the write, and never from a bank older
-than the last swap that completed before it.
+than the last swap that completed before it. With the write completing in
+cycle *w*, the first pair switched is the one at the LUT read stage in cycle
+``w + 2``, which leaves the predistorter in cycle ``w + 9``.
 
 APB
 ---
@@ -544,6 +557,11 @@ PSLVERR is given, always with no side effect at all, for:
 * an access to the capture, Gram or coefficient window while it is busy, and
   a write to a read-only window.
 
+A LUT window read, a write to a read-only window and an access to a busy
+window are refused at decode, with ``pready`` in cycle ``s + 2``. A
+coefficient write during the vector reset (Accumulation and solve) is passed
+to the window and refused by it, within the window's limit.
+
 Bits marked W1 are actions: writing 1 starts them, they read as 0.
 
 Register map
@@ -566,7 +584,7 @@ offset   name                 type  reset         fields
 0x014    IRQ_ENABLE           RW    0             same bits
 0x018    SAMPLE_COUNT         RO    0             index of the lane-0 sample leaving the
                                                   predistorter in the completing cycle of the
-                                                  read
+                                                  read, 0 before the first pair leaves it
 0x01C    COMMIT_TS            RO    0             index of the last marked sample
 0x020    SWAP_TS              RO    0             index of the first sample of the last swap
 0x024    CAPTURE_TS           RO    0             index of the first reference sample of the
@@ -713,7 +731,7 @@ ABORT after the grant                                      swap and copy finish,
 guard trip after the grant                                 swap and copy finish, next iteration rejects
 ``tdd_tx_on`` low in cycle *k0*                            capture discarded, restart counted
 capture conditions fail after the settle time, before k0   back to WAIT, no restart
-``tdd_tx_on`` low after the capture, in ALIGN to SWAP      no effect on the iteration
+``tdd_tx_on`` low after the capture's last running cycle   no effect on the iteration
 guard trip or mute during a BUILD                          no effect on the build
 =========================================================  ==================================================
 
@@ -782,11 +800,11 @@ set and the guard is neither tripped nor muted. UNITY is taken one cycle late,
 so the condition in cycle *k* uses the value that GUARD_STATUS.UNITY had in
 cycle *k - 1*, while ``tdd_tx_on``, the trip and the mute are taken in cycle
 *k*. ADAPT_STATUS.PHASE changes to CAPTURE once these conditions have held for
-SETTLE + 1 cycles in a row, and the capture starts with the first valid pair on
-the predistorter's branch-sum output *v* from then on. That pair is on *v* in
-cycle *k0*, and CAPTURE_TS is set to the index of its lane-0 sample, which is
-the value of SAMPLE_COUNT in cycle *k0*. If the conditions fail before *k0*,
-the iteration returns to WAIT without a restart.
+SETTLE + 1 cycles in a row, and the capture starts in cycle *k0*, the first
+cycle in which PHASE reads CAPTURE and the predistorter's branch-sum output *v*
+holds a valid pair. CAPTURE_TS is set to the index of the lane-0 sample of
+that pair, which is the value of SAMPLE_COUNT in cycle *k0*. If the
+conditions fail before *k0*, the iteration returns to WAIT without a restart.
 
 With ``D = OBS_DELAY / 2`` and ``W = CAPTURE_LEN / 2``, the reference capture
 stores the pairs of *v* of cycles *k0* to ``k0 + W - 1``, and the observation
@@ -796,11 +814,15 @@ capture RAM, so observation sample *n* is taken OBS_DELAY samples after
 reference sample *n*. The capture is running from cycle *k0* to cycle
 ``k0 + D + W - 1``.
 
-If ``tdd_tx_on``, ``obs_valid`` or the valid of *v* is low in a cycle in which
-the capture is running, the capture is discarded, RESTART_COUNT increments and
-the iteration returns to WAIT, where the settle time starts again. The restart
-that would be the (RESTART_LIMIT + 1)-th of the iteration rejects it with
-RESTART_LIMIT instead.
+If ``tdd_tx_on``, ``obs_valid`` or the valid of *v* is low in a cycle *X* in
+which the capture is running, the capture is discarded and the restart is made
+in cycle ``X + 1``. PHASE reads WAIT from cycle ``X + 2``, where the settle
+time starts again, so the next capture starts in cycle ``X + SETTLE + 3`` at
+the earliest, and RESTART_COUNT shows the restart from cycle ``X + 3``. An
+ABORT that completes in cycle ``X + 1``, or TRIPPED first set in that cycle,
+rejects the run without counting the restart. The restart that would be the
+(RESTART_LIMIT + 1)-th of the iteration rejects it with RESTART_LIMIT
+instead.
 
 DC removal. A DC estimate ``d`` per component, with 16 fractional bits, is
 zero after reset and held at zero while OBS_CTRL.DC_ENABLE is low. Otherwise
@@ -810,10 +832,11 @@ running updates it once, per component:
 ``d <- d + (((y0 + y1) 2^15 - d) >> DC_SHIFT)``
 
 with an arithmetic shift. The update by the pair of cycle *c* applies from
-the pair of cycle ``c + 1`` on, and the estimate stays frozen while a capture
-runs. A capture that is not discarded runs last in cycle
-``k0 + D + W - 1``. A discarded capture runs last in the cycle in which it is
-discarded (the running cycle with ``tdd_tx_on``, ``obs_valid`` or the valid
+the pair of cycle ``c + 1`` on. An OBS_CTRL write that completes in cycle *w*
+applies its DC_SHIFT and DC_ENABLE to the update by the pair of cycle *w*
+already. The estimate stays frozen while a capture runs. A capture that is
+not discarded runs last in cycle ``k0 + D + W - 1``. A discarded capture
+runs last in the cycle in which it is discarded (the running cycle with ``tdd_tx_on``, ``obs_valid`` or the valid
 of *v* low). A capture ended by ABORT runs last in the cycle in which the
 DPD_CTRL write completes, and one ended by a guard trip or MUTE in the first
 cycle in which GUARD_STATUS.TRIPPED is set. In every case the pair of the
@@ -831,7 +854,9 @@ three registers are cleared in cycle *k0* and hold their final values from
 the end of the capture until the next capture starts. A capture with
 ``CAPTURE_SAT > SAT_LIMIT`` rejects the iteration with SATURATED, and
 otherwise one with ``CAPTURE_POWER < SILENT_LIMIT`` with SILENT. Alignment
-starts six cycles after cycle ``k0 + D + W - 1``.
+starts six cycles after cycle ``k0 + D + W - 1``, and PHASE reads ALIGN from
+that cycle, ``k0 + D + W + 5``. A capture that starts in its first CAPTURE
+cycle therefore counts ``D + W + 5`` cycles in CYCLES_CAPTURE.
 
 Alignment
 ~~~~~~~~~
@@ -1032,9 +1057,11 @@ vector ``round(sum conj(phi~_p) v, 2)`` at word ``528 + p``, each as a complex
 the rows and never wrap, and each component is rounded once, as it is
 written. When no row is valid (``n_last < n_first + M``) every entry and
 cross-vector word is zero. The solve returns ``c_i = c~_i 2^(E_k - 2)`` from
-the solution ``c~`` of the scaled problem. Coefficient vector *u* is held at
-words ``560 + 32 u + i``, I in bits 31 to 0 and Q in bits 63 to 32. The
-other words of the RAM hold no defined value.
+the solution ``c~`` of the scaled problem. The solve factors the loaded matrix
+in place and overwrites every Gram and cross-vector word, and the Gram window
+is busy whenever the RAM holds ``G~``, so the window never shows ``G~``.
+Coefficient vector *u* is held at words ``560 + 32 u + i``, I in bits 31 to 0
+and Q in bits 63 to 32. The other words of the RAM hold no defined value.
 
 The Gram window shows slice *s* of word *w* as bits ``32 s + 31`` to
 ``32 s``:
@@ -1048,9 +1075,13 @@ slice  contents of a Gram or cross-vector word
 =====  ==========================================================
 
 A coefficient word shows I in slice 0 and Q in slice 1.
-The vectors take their reset values in the 96 cycles after reset. A read of a
-vector word in that time, through either window, returns its reset value, and
-a write to the coefficient window gets PSLVERR.
+After reset the 96 vector words take their reset values one at a time, one
+word in each cycle from cycle 0 on in which no window access holds the Gram
+RAM. A window access holds it from the cycle after its first access cycle, a
+read for three cycles and a refused write for two, so without window
+accesses the vectors have their reset values from cycle 96. Until then a read
+of a vector word, through either window, returns its reset value, and a write
+to the coefficient window gets PSLVERR.
 
 LUT build
 ~~~~~~~~~
@@ -1138,8 +1169,8 @@ Windows and refusals
 The capture windows show the reference capture and the observation capture
 (``y'`` after alignment, the stored observation before it), 16-bit I and Q,
 sign-extended from 14 bits before alignment. Samples at or above CAPTURE_LEN
-are not mapped. The Gram window shows the words of the Gram RAM. The capture
-windows are busy during a run, and the Gram and coefficient windows during a
+are not mapped. The Gram window shows the words of the Gram RAM as the solve
+left them. The capture windows are busy during a run, and the Gram and coefficient windows during a
 run or build, because the build reads ``c_new`` from the Gram RAM and writes
 ``c_cur`` into it. A busy window answers PSLVERR, and so does a write to a
 read-only window. Window reads are held with wait states until the owner

@@ -427,8 +427,9 @@ ends. A timing iteration checks these starts against back-to-back reads of
 ADAPT_STATUS, and single reads in further iterations find the first SWAP
 cycle, counted from the start of BUILD. The first TRIPPED cycle of a measured
 peak trip is the completion of its ENABLE write plus a distance found by
-single GUARD_STATUS reads in repeated trips. ``irq`` rises one cycle after
-TRIPPED and IRQ_STATUS.GUARD_TRIP, so it only bounds that distance.
+single GUARD_STATUS reads in repeated trips. IRQ_STATUS.GUARD_TRIP, and
+``irq`` with it, is set one cycle after TRIPPED, so ``irq`` only bounds that
+distance.
 
 =================================  ===========================================
 test                               what it exercises

@@ -222,4 +222,3 @@ out.
 | Most unit layouts are of the RTL before the reset leaves. | Only `u_lutgen` and `u_regs` were laid out again on the RTL of main. Every other unit has taken reset leaves and timing changes since, so its layout must be taken again. The CFR stage layout at the min sizes (earlier RTL) missed setup by 1.259 ns in the generator's word pipeline, which now has a tap register, and hold by 0.119 ns at the slow corner and 0.094 ns at the fast one on register paths into the pulse-table and main-delay macros, left after the flow's hold repair. |
 | Three units are not laid out. | `u_carrier` at the min sizes (44,274 placed instances) ended its first two detailed-routing iterations with 24,235 and 11,052 violations in three hours and did not finish, and its congestion has not been analysed. `u_dpd_act` (119,445 synthesized cells at the min sizes) and `u_gram` (171,056) are three to four times the largest unit routed here, and the flow's hierarchical mode (`BLOCKS`) has not been set up for them. |
 | The netlist test was replayed on an earlier netlist. | The whole trace of `make netlist-test` was replayed with no difference on the synthesized netlist of tree 7b17d2a. The netlist of main was not synthesized, and no routed netlist of the whole design exists. |
-| `irq` may rise one cycle after IRQ_STATUS on a guard trip. | A top-level test saw GUARD_STATUS.TRIPPED and IRQ_STATUS.GUARD_TRIP set in the eighth cycle after the guard write and `irq` in the ninth, going by register reads. The interface specification now gives the cycle of `irq` (Interrupts), and the test `irq_timing` finds it met for UNDERFLOW, IRQ_ENABLE writes and W1C. The guard trip case has not been run again against it. |
