@@ -140,9 +140,10 @@ observation         reset values, the sequencer through a run of two
                     phase, after the grant and with nothing running, a guard
                     trip in a phase, before the wait and after the grant, WAIT
                     held without unity gain, BUILD, the settle time, the
-                    sequencer corners of the coverage table, and a DC estimate
-                    cleared while no pair arrives (CAPTURE_LEN 1,024 and
-                    4,096)
+                    sequencer corners of the coverage table, a DC estimate
+                    cleared while no pair arrives, and ``tdd_tx_on`` low in
+                    one cycle from the last running cycle of a capture to the
+                    alignment start (CAPTURE_LEN 1,024 and 4,096)
 ``tb_regs_adapt``   reset values and field masks of the adaptation registers
                     of the register file, the figures of the units read back,
                     DPD_CTRL refusals while idle and during a run, settings,

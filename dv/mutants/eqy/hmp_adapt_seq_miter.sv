@@ -156,6 +156,7 @@ module hmp_adapt_seq_miter (
       assert (u_gold.u_seq.reject_q == u_gate.u_seq.reject_q);
       assert (u_gold.u_seq.restart_q == u_gate.u_seq.restart_q);
       assert (u_gold.u_seq.guard_unity_q == u_gate.u_seq.guard_unity_q);
+      assert (u_gold.u_seq.capture_begun_q == u_gate.u_seq.capture_begun_q);
       assert (u_gold.u_seq.count_write_q == u_gate.u_seq.count_write_q);
       assert (u_gold.u_seq.phase_cycles_q == u_gate.u_seq.phase_cycles_q);
       assert (u_gold.u_seq.iter_cycles_q == u_gate.u_seq.iter_cycles_q);

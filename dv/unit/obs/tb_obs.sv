@@ -1112,6 +1112,40 @@ module tb_obs #(
     if (grants != 0 || swaps != 0) fail("grant after a rejected build");
   endtask
 
+  // Transmission off in one cycle from the last running cycle of a capture to the alignment
+  // start. Only the running cycle discards, the drain cycles after it leave the capture alone.
+  task automatic test_capture_drain();
+    $display("test capture drain");
+    for (int offset = 0; offset <= 6; offset++) begin
+      longint last_running;
+      clear_events();
+      default_units();
+      pulse_adapt(1);
+      do @(negedge clk); while (capture_starts == 0);
+      last_running = capture_cycle + half_delay + WORDS - 1;
+      while (cycle < last_running + offset) @(negedge clk);
+      tdd_tx_on = 1'b0;
+      @(negedge clk);
+      tdd_tx_on = 1'b1;
+      wait_idle(RUN_LIMIT);
+      expect_outcome("transmission off after the last pair", 1, 0, REJECT_NONE);
+      if (offset == 0) begin
+        if (restarts != 1 || capture_starts != 2)
+          fail("transmission off in the last running cycle must restart the capture");
+      end else begin
+        if (restarts != 0 || capture_starts != 1) begin
+          fail($sformatf(
+               "transmission off %0d cycles after the last pair changed the capture", offset));
+        end
+        if (align_start_cycle != last_running + 6) begin
+          fail($sformatf(
+               "alignment started %0d cycles after the last pair", align_start_cycle - last_running
+               ));
+        end
+      end
+    end
+  endtask
+
   always @(posedge clk) cycle <= cycle + 1;
 
   initial begin
@@ -1157,6 +1191,7 @@ module tb_obs #(
     test_build();
     test_settle();
     test_sequencer_corners();
+    test_capture_drain();
 
     if (errors == 0) begin
       $display("tb_obs CAPTURE_LEN=%0d: PASS", CAPTURE_LEN);
