@@ -161,8 +161,9 @@ module hmp_adapt_seq_chk (
       (late_abort || abort_command) && phase == PHASE_SWAP && swapped
       |=> adapt_reject && last_reason == REJECT_ABORTED);
 
-  // a phase count is written in the cycle after its phase ends, the iteration count in the
-  // cycle after its swap
+  // A phase count is written in the cycle after its phase ends, the iteration count in the
+  // cycle after its swap. The counts are cleared at the first edge of a reset, so the copy
+  // takes their reset value there.
   logic [2:0] count_slot;
   logic [2:0] count_slot_q;
   logic [2:0] count_slot_qq;
@@ -190,13 +191,14 @@ module hmp_adapt_seq_chk (
       count_slot_qq <= 3'd7;
       swapped_q <= 1'b0;
       swapped_qq <= 1'b0;
+      cycles_q <= '0;
     end else begin
       count_slot_q <= count_slot;
       count_slot_qq <= count_slot_q;
       swapped_q <= swapped;
       swapped_qq <= swapped_q;
+      cycles_q <= cycles;
     end
-    cycles_q <= cycles;
   end
 
   assign ended_slot = (count_slot_q != count_slot_qq) ? count_slot_qq : 3'd7;

@@ -11,11 +11,13 @@ module hmp_obs_chk (
     input logic obs_enable,
     input logic obs_write,
 
-    // capture
+    // capture, and the requests that end it
     input logic capture_start,
     input logic capture_discard,
     input logic capture_end,
     input logic capture_arm,
+    input logic abort,
+    input logic guard_tripped,
 
     // dc estimate
     input logic dc_enable,
@@ -57,7 +59,14 @@ module hmp_obs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) capture_start |-> capture_arm);
   assert property (@(posedge clk) disable iff (!rst_n) capture_start |=> !capture_start);
   assert property (@(posedge clk) disable iff (!rst_n) !(capture_discard && capture_end));
-  assert property (@(posedge clk) disable iff (!rst_n) (capture_discard || capture_end) |-> phase == PHASE_CAPTURE);
+  // The end and discard events are registered, so they belong to the capture of the cycle
+  // before. The sequencer may leave CAPTURE in that cycle only for an abort or a trip, and it
+  // then ignores the event.
+  assert property (@(posedge clk) disable iff (!rst_n) (capture_discard || capture_end) |-> $past(
+      phase == PHASE_CAPTURE
+  ) && (phase == PHASE_CAPTURE || $past(
+      abort || guard_tripped
+  )));
 
   // dc estimate, cleared by a low enable even without a pair, held between updates
   assert property (@(posedge clk) disable iff (!rst_n) !dc_enable |=> dc_value == '0);
@@ -75,7 +84,7 @@ endmodule
 
 bind hmp_obs hmp_obs_chk u_obs_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(rst_n && (&leaf_rst_n)),
     .phase(cfg.phase),
     .align_enable(align_ref_ram.enable || align_obs_ram.enable),
     .gram_enable(gram_ref_ram.enable || gram_obs_ram.enable),
@@ -87,6 +96,8 @@ bind hmp_obs hmp_obs_chk u_obs_chk (
     .capture_discard(capture_discard_q),
     .capture_end(capture_end_q),
     .capture_arm(capture_arm),
+    .abort(cfg.abort),
+    .guard_tripped(cfg.guard_tripped),
     .dc_enable(cfg.dc_enable),
     .dc_hold(cfg.dc_enable && !(raw_valid_q && !raw_frozen_q)),
     .dc_value(dc_q),

@@ -229,6 +229,9 @@ module tb_obs #(
         end
         model_span++;
       end
+    end else begin
+      dc_model = '{0, 0};
+      model_running = 1'b0;
     end
   end
 
@@ -1146,6 +1149,69 @@ module tb_obs #(
     end
   endtask
 
+  // rst_n low in exactly one cycle, sampled at one edge
+  task automatic short_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic expect_counts_cleared(string name);
+    for (int slot = 0; slot < 7; slot++) begin
+      if (cfg.cycles[slot] != '0)
+        fail($sformatf("%s: cycle count %0d is %0d after reset", name, slot, cfg.cycles[slot]));
+    end
+    if (cfg.adapt_busy || cfg.build_busy) fail($sformatf("%s: busy after reset", name));
+  endtask
+
+  // One cycle of reset clears the sequencer and the capture, after a BUILD that set its
+  // cycle count, in the middle of a capture, and in the settle time after a discard.
+  task automatic test_short_reset();
+    $display("test short reset");
+    clear_events();
+    default_units();
+    pulse_build();
+    wait_idle(RUN_LIMIT);
+    if (cfg.cycles[5] == '0) fail("the BUILD left CYCLES_BUILD at zero");
+    short_reset();
+    expect_counts_cleared("reset after a BUILD");
+    test_reset_values();
+
+    clear_events();
+    default_units();
+    pulse_adapt(1);
+    wait_phase(PHASE_CAPTURE, RUN_LIMIT);
+    repeat (40) @(posedge clk);
+    short_reset();
+    expect_counts_cleared("reset in a capture");
+    test_reset_values();
+
+    clear_events();
+    default_units();
+    pulse_adapt(1);
+    wait_phase(PHASE_CAPTURE, RUN_LIMIT);
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    tdd_tx_on = 1'b0;
+    @(negedge clk);
+    tdd_tx_on = 1'b1;
+    repeat (2) @(negedge clk);
+    short_reset();
+    expect_counts_cleared("reset after a discard");
+    test_reset_values();
+
+    // a whole run afterwards
+    clear_events();
+    default_units();
+    pulse_adapt(1);
+    wait_idle(RUN_LIMIT);
+    expect_outcome("run after a short reset", 1, 0, REJECT_NONE);
+    if (capture_starts != 1 || restarts != 0 || swaps != 1)
+      fail("the run after a short reset must take one capture and one swap");
+  endtask
+
   always @(posedge clk) cycle <= cycle + 1;
 
   initial begin
@@ -1192,6 +1258,7 @@ module tb_obs #(
     test_settle();
     test_sequencer_corners();
     test_capture_drain();
+    test_short_reset();
 
     if (errors == 0) begin
       $display("tb_obs CAPTURE_LEN=%0d: PASS", CAPTURE_LEN);
