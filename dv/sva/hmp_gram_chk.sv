@@ -121,8 +121,10 @@ module hmp_gram_chk
   valid_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       start |-> (n_first <= n_last) && (32'(n_last) < CAPTURE_LEN));
+  // The vector reset flag is set by a reset leaf, so it rises in the first cycle after the
+  // leaf's reset and in no other.
   init_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !$rose(vec_init));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(vec_init) |-> $past(!rst_n));
 
   // resources are used only in the owning phase
   issue_in_accum :
@@ -201,7 +203,7 @@ bind hmp_gram hmp_gram_chk #(
     .CAPTURE_LEN(CAPTURE_LEN)
 ) u_gram_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(rst_n && control_rst_n),
     .start(phase.start),
     .done(phase.done),
     .reject(phase.reject),

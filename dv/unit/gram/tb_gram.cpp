@@ -251,6 +251,7 @@ class Bench : public tb::BenchBase<Vtb_gram> {
     observe();
     top->clk = 1;
     top->eval();
+    leaves_rst_n = top->rst_n;
     ++cycles;
     if (context->gotError()) {
       fail("assertion failed at cycle " + std::to_string(cycles));
@@ -274,6 +275,13 @@ class Bench : public tb::BenchBase<Vtb_gram> {
     top->rst_n = 1;
   }
 
+  // rst_n low in exactly one cycle
+  void short_reset() {
+    top->rst_n = 0;
+    run(1);
+    top->rst_n = 1;
+  }
+
   void observe() {
     if (top->phase_done) {
       ++done_count;
@@ -284,7 +292,7 @@ class Bench : public tb::BenchBase<Vtb_gram> {
     if (top->phase_abort_ack) {
       ++abort_ack_count;
     }
-    if (top->rst_n && top->capture_write) {
+    if (leaves_rst_n && top->capture_write) {
       fail_once(capture_write_reported, "capture ram written or addressed out of range at cycle " +
                                             std::to_string(cycles));
     }
@@ -413,6 +421,8 @@ class Bench : public tb::BenchBase<Vtb_gram> {
   int reject_count = 0;
   int abort_ack_count = 0;
   bool capture_write_reported = false;
+  // the unit's reset leaves, rst_n a cycle late, unknown and so taken as low before the first clock
+  bool leaves_rst_n = false;
   std::function<void()> observer;
 };
 
@@ -862,6 +872,30 @@ void test_random_init(Bench& bench) {
   run_signal(bench, Signal::uniform, 9, kCapture - 10, "random initial state");
 }
 
+// One cycle of reset is a complete reset: as the first reset from random initial state, once the
+// vectors are set and again while they are being set.
+void test_short_reset(Bench& bench) {
+  bench.short_reset();
+  bench.wait_init();
+  for (int round = 0; round < 2; ++round) {
+    const auto written = bench.window(false, true, bench.coef_addr(1, 0, 0), 0x1234);
+    bench.expect(!written.err, "c_new write refused before the reset");
+    bench.run(150);
+    bench.short_reset();
+    if (round == 1) {
+      bench.run(20);
+      bench.short_reset();
+    }
+    bench.run(2);
+    bench.expect(bench.top->cfg_vec_init, "one cycle of reset did not start the vector reset");
+    bench.wait_init();
+    const auto value = bench.window(false, false, bench.coef_addr(1, 0, 0));
+    bench.expect(!value.err && value.data == (1u << 24), "c_new[0].I after one cycle of reset is " +
+                                                            std::to_string(value.data));
+  }
+  run_signal(bench, Signal::uniform, 9, kCapture - 10, "after one cycle of reset");
+}
+
 const tb::Test<Bench> kTests[] = {
     {"reset_vectors", test_reset_vectors, 1, false},
     {"windows", test_windows, 2, false},
@@ -873,6 +907,7 @@ const tb::Test<Bench> kTests[] = {
     {"accum_degenerate", test_accum_degenerate, 8, false},
     {"abort", test_abort, 9, false},
     {"random_init", test_random_init, 10, true},
+    {"short_reset", test_short_reset, 11, true},
 };
 
 }  // namespace
