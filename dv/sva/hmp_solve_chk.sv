@@ -72,10 +72,14 @@ module hmp_solve_chk #(
     end
   end
 
-  // phase handshake
+  // Answers are single pulses. An abort that meets a done or reject is still acknowledged in
+  // the next cycle, because the sequencer discards that answer and waits for the acknowledge.
   answer_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (done || reject || abort_ack) |=> !(done || reject || abort_ack));
+      (done || reject || abort_ack) |=> !(done || reject) &&
+      (!abort_ack || $past(
+      abort && (done || reject)
+  )));
 
   one_answer :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({done, reject, abort_ack}));

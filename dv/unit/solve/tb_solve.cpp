@@ -705,6 +705,41 @@ void test_solve_abort(Bench& bench) {
   bench.note = "abort acknowledged within " + std::to_string(worst) + " cycles";
 }
 
+// An abort that rises in the cycle of the solve's done or reject, as the sequencer raises it when ABORT or a
+// guard trip meets that answer, is acknowledged in the next cycle.
+void test_abort_at_answer(Bench& bench) {
+  const auto y = ofdm_like(bench.rng, 2048, 6000.0, 0.6);
+  const Problem solvable = build_problem(y, pa_inverse(bench.rng, y));
+  const auto tone = constant_envelope(bench.rng, 4096, 12000.0);
+  const Problem collinear = build_problem(tone, pa_inverse(bench.rng, tone));
+  bench.top->cfg_lambda = 14;
+  bench.top->cfg_pivot_log2 = 1;
+  bench.top->cfg_mu = 0x4000;
+  for (int round = 0; round < 2; ++round) {
+    const std::string what = (round == 0) ? "done" : "PIVOT reject";
+    bench.load_problem(round == 0 ? solvable : collinear);
+    bench.top->cfg_phase = kPhaseSolve;
+    bench.top->solve_start = 1;
+    bench.tick();
+    bench.top->solve_start = 0;
+    int cycles = 1;
+    while (!(bench.top->solve_done || bench.top->solve_reject) && cycles < 4 * kSolveBudget) {
+      bench.tick();
+      ++cycles;
+    }
+    bench.expect(round == 0 ? bench.top->solve_done : bench.top->solve_reject, "the solve did not answer with " + what);
+    bench.top->solve_abort = 1;
+    bench.tick();
+    bench.expect(bench.top->solve_abort_ack && !bench.top->solve_done && !bench.top->solve_reject,
+                 "an abort that met the " + what + " was not acknowledged in the next cycle");
+    bench.top->solve_abort = 0;
+    bench.tick();
+    bench.expect(!bench.top->solve_abort_ack, "the abort acknowledge lasted more than one cycle");
+    bench.top->cfg_phase = kPhaseIdle;
+    bench.tick();
+  }
+}
+
 // lambda and pivot sweep behind the defaults in the register map
 void test_sweep(Bench& bench) {
   std::string text;
@@ -1368,6 +1403,7 @@ const Test kTests[] = {
     {"lambda_limit", test_lambda_limit, 16},
     {"build_idle_abort", test_build_idle_abort, 17},
     {"vector_range", test_vector_range, 18},
+    {"abort_at_answer", test_abort_at_answer, 19},
 };
 
 const Test kMeasurements[] = {
