@@ -23,7 +23,7 @@ endmodule
 
 bind hmp_top hmp_adapt_own_chk u_adapt_own_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(block_rst_n && (&u_obs.leaf_rst_n)),
     .phase(adapt_cfg.phase),
     .align_mac(align_mac.enable),
     .solve_mac(solve_mac.enable),

@@ -148,7 +148,7 @@ bind hmp_align hmp_align_chk #(
     .CAPTURE_LEN(CAPTURE_LEN)
 ) u_align_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(rst_n && control_rst_n),
     .phase(cfg.phase),
     .idle(state == STATE_IDLE),
     .start(phase.start),

@@ -31,6 +31,7 @@ module hmp_top_chk #(
 
   logic passed;
   logic acked;
+  logic checked_rst_n;
 
   function automatic logic in_current(logic [GRAM_ADDR_WIDTH-1:0] addr);
     return (32'(addr) >= CUR_FIRST) && (32'(addr) < CUR_FIRST + COEFS);
@@ -54,9 +55,13 @@ module hmp_top_chk #(
   assert property (@(posedge clk) history_filled_q[SYNC_DELAY] && !port_history_q[SYNC_DELAY] |->
                    leaves_low == '1);
 
+  // The units reset from their leaves, a cycle after rst_n, so the checks of their state
+  // follow the leaves.
+  assign checked_rst_n = rst_n && (&leaves_high);
+
   // a passing build not yet followed by a reject or abort, and its swap acknowledge
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       passed <= 1'b0;
       acked  <= 1'b0;
     end else begin
@@ -78,25 +83,25 @@ module hmp_top_chk #(
   // Every output sample comes from one bank: the active bank is copied whole in one cycle,
   // and never in a cycle in which either source writes the shadow bank.
   copy_without_write :
-  assert property (@(posedge clk) disable iff (!rst_n) copy |-> !(build_write || window_write));
+  assert property (@(posedge clk) disable iff (!checked_rst_n) copy |-> !(build_write || window_write));
 
   one_shadow_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(build_write && window_write));
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !(build_write && window_write));
 
   // a rejected update never reaches the actuator
   swap_only_after_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) build_swap_req |-> passed);
+  assert property (@(posedge clk) disable iff (!checked_rst_n) build_swap_req |-> passed);
 
   no_stale_swap :
-  assert property (@(posedge clk) disable iff (!rst_n) mark_stale |=> !build_swap_req);
+  assert property (@(posedge clk) disable iff (!checked_rst_n) mark_stale |=> !build_swap_req);
 
   current_after_swap :
-  assert property (@(posedge clk) disable iff (!rst_n) (lutgen_ram_enable && lutgen_ram_write && in_current(
+  assert property (@(posedge clk) disable iff (!checked_rst_n) (lutgen_ram_enable && lutgen_ram_write && in_current(
       lutgen_ram_addr
   )) |-> acked);
 
   solve_keeps_current :
-  assert property (@(posedge clk) disable iff (!rst_n) (solve_ram_enable && solve_ram_write) |-> !in_current(
+  assert property (@(posedge clk) disable iff (!checked_rst_n) (solve_ram_enable && solve_ram_write) |-> !in_current(
       solve_ram_addr
   ));
 
