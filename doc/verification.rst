@@ -30,7 +30,9 @@ generator allocation and the pulse-table writes. They are compiled into every
 simulation. The top-level checker asserts that every unit's reset input is
 ``rst_n`` two cycles late and that every reset leaf of every unit is ``rst_n``
 three cycles late.
-A checker bound to a unit takes its reset from a leaf of that unit.
+A checker bound to a unit takes its reset from the unit's reset leaves, alone or
+together with the unit's reset input, so it is disabled in every cycle in which
+the leaves take a reset.
 
 ``dv/model`` also holds the signal models: a 64-QAM OFDM source, the CFR
 pulse routine, a generalized memory polynomial PA with compression and AM/PM
@@ -110,8 +112,10 @@ accumulation        reset values of the vectors with an access right after
                     and a silent capture, every Gram and cross-vector word and
                     the prescales bit-exact against the specified arithmetic,
                     the cycle count within 5 % of the MAC minimum, aborts
-                    while idle and in a pass, random initial state (MEM_DEPTH
-                    2 to 4, CAPTURE_LEN 1,024 to 4,096)
+                    while idle and in a pass, random initial state, one cycle
+                    of reset as the first reset from random initial state,
+                    after the vector reset and during it (MEM_DEPTH 2 to 4,
+                    CAPTURE_LEN 1,024 to 4,096)
 solve and build     healthy and narrow-band Gram matrices within -40 dB of
                     the double-precision solution of the loaded problem and
                     within the cycle budget, the exact damped update, a
@@ -122,8 +126,9 @@ solve and build     healthy and narrow-band Gram matrices within -40 dB of
                     identity, random, overflowing and gain-bound builds
                     against the specified Horner arithmetic, the hold above
                     the capture peak, build aborts, an abort that meets the
-                    idle build unit (MEM_DEPTH 2 and 4, LUT_ENTRIES 16 and
-                    32)
+                    idle build unit, an abort that rises with the solve's done
+                    and with its PIVOT reject (MEM_DEPTH 2 and 4, LUT_ENTRIES
+                    16 and 32)
 alignment           integer and fractional delays up to ±63 samples, rejects
                     at ±64 and beyond, complex gains and a saturated gain,
                     every result and aligned sample bit-exact against the
@@ -141,9 +146,11 @@ observation         reset values, the sequencer through a run of two
                     trip in a phase, before the wait and after the grant, WAIT
                     held without unity gain, BUILD, the settle time, the
                     sequencer corners of the coverage table, a DC estimate
-                    cleared while no pair arrives, and ``tdd_tx_on`` low in
-                    one cycle from the last running cycle of a capture to the
-                    alignment start (CAPTURE_LEN 1,024 and 4,096)
+                    cleared while no pair arrives, ``tdd_tx_on`` low in one
+                    cycle from the last running cycle of a capture to the
+                    alignment start, and one cycle of reset after a BUILD, in
+                    a capture and after a discard (CAPTURE_LEN 1,024 and
+                    4,096)
 ``tb_regs_adapt``   reset values and field masks of the adaptation registers
                     of the register file, the figures of the units read back,
                     DPD_CTRL refusals while idle and during a run, settings,
