@@ -134,10 +134,11 @@ alignment           integer and fractional delays up to ±63 samples, rejects
                     every result and aligned sample bit-exact against the
                     specified alignment and close to the double-precision
                     one, aborts in every pass and on consecutive cycles of
-                    the filter pass, reset in mid-run, back-to-back runs,
-                    random scenes from random initial state (CAPTURE_LEN
-                    1,024 and 4,096, with a model of the array and with the
-                    shared array)
+                    the filter pass, reset in mid-run, one cycle of reset as
+                    the first reset and in mid-run, back-to-back runs, random
+                    scenes from random initial state (CAPTURE_LEN 1,024 and
+                    4,096, with a model of the array and with the shared
+                    array)
 observation         reset values, the sequencer through a run of two
                     iterations with its phase counts, the capture windows,
                     restarts and the restart limit, saturated and silent

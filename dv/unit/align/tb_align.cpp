@@ -796,6 +796,17 @@ void test_reset_mid_run(Bench& bench) {
   align_once(bench, scene_at(-21.7));
 }
 
+// one cycle of reset as the first reset from random initial state, and in the middle of a run
+void test_short_reset(Bench& bench) {
+  bench.reset(1);
+  bench.load(make_capture(scene_at(-9.3), bench.rng));
+  bench.start();
+  bench.run(20000 * kLen / 4096);
+  bench.reset(1);
+  bench.expect_quiet(10);
+  align_once(bench, scene_at(17.6));
+}
+
 void test_back_to_back(Bench& bench) {
   bench.reset(2);
   std::string summary;
@@ -849,6 +860,7 @@ const tb::Test<Bench> kTests[] = {
     {"abort", test_abort, 16, false},
     {"abort_filter", test_abort_filter, 21, false},
     {"reset_mid_run", test_reset_mid_run, 17, true},
+    {"short_reset", test_short_reset, 22, true},
     {"back_to_back", test_back_to_back, 18, false},
     {"random_init", test_random, 19, true},
     {"random", test_random, 20, true},
