@@ -642,7 +642,10 @@ coefficient vectors after reset waits in init with the phase idle, because
 an abort or a guard trip raises the unit's abort, and the state then waits
 only for the acknowledge, so an answer that crosses the abort is ignored. A
 unit that answers in the cycle the abort rises is idle and acknowledges in the
-next cycle. After the build's done the build phase still runs until
+next cycle. In capture the sequencer returns to wait when the wait conditions fail
+only before the capture's first pair. It keeps its own flag of that pair, because
+the engine's running flag is low again in the four drain cycles before the end
+event. After the build's done the build phase still runs until
 ``swapped``, and an abort or trip before the grant aborts it. After the grant
 an abort is only remembered. One phase counter and one iteration counter count
 every cycle of an iteration into exactly one of the six phase slots (BUILD and
