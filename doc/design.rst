@@ -639,11 +639,7 @@ swap, abort) with a separate phase register for ADAPT_STATUS.PHASE. Its next
 value is also an output, from which the RAM source registers are decoded. A command that arrives while ``hmp_gram`` still sets the
 coefficient vectors after reset waits in init with the phase idle, because
 ``hmp_gram`` writes the vectors only in the idle phase. Start, abort and grant are registered outputs.
-A failed wait condition sends the capture state back to wait only before the
-capture's first pair. The capture engine lowers its running flag again in the
-drain cycles between the last pair and the end event, so the sequencer keeps
-its own flag that the first pair was taken. In a unit phase
-an abort or a guard trip raises the unit's abort, and the state then waits
+In a unit phase an abort or a guard trip raises the unit's abort, and the state then waits
 only for the acknowledge, so an answer that crosses the abort is ignored. A
 unit that answers in the cycle the abort rises is idle and acknowledges in the
 next cycle. In capture the sequencer returns to wait when the wait conditions fail
