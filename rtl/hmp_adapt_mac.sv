@@ -4,20 +4,26 @@ module hmp_adapt_mac
     input logic clk,
     input logic rst_n,
 
+    // a clear issued with clear_bias high starts the accumulators at half an LSB of a Gram word
+    input logic clear_bias,
+
     hmp_mac_if.array mac
 );
 
-  localparam int unsigned PRODUCT_WIDTH = 2 * MAC_WIDTH;
+  localparam int unsigned PRODUCT_WIDTH = 2 * ARRAY_WIDTH;
   localparam int unsigned SUM_WIDTH = PRODUCT_WIDTH + 1;
 
-  typedef logic signed [MAC_WIDTH-1:0] operand_t;
+  typedef logic signed [ARRAY_WIDTH-1:0] operand_t;
   typedef logic signed [PRODUCT_WIDTH-1:0] product_t;
   typedef logic signed [SUM_WIDTH-1:0] sum_t;
-  typedef logic signed [ACC_WIDTH-1:0] acc_t;
+  typedef logic signed [ARRAY_ACC_WIDTH-1:0] acc_t;
+
+  localparam acc_t ROUND_BIAS = acc_t'(1) <<< (GRAM_ROUND_SHIFT - 1);
 
   // operand stage
   logic operand_enable_q;
   logic [MAC_LANES-1:0] operand_clear_q;
+  logic operand_bias_q;
   logic operand_negate_im_q;
   logic operand_negate_re_q;
   operand_t operand_a_re_q[MAC_LANES];
@@ -31,6 +37,7 @@ module hmp_adapt_mac
   product_t product[MAC_LANES][4];
   logic product_enable_q;
   logic [MAC_LANES-1:0] product_clear_q;
+  logic product_bias_q;
   logic [MAC_LANES-1:0] product_negate_im_q;
   logic [MAC_LANES-1:0] product_negate_re_q;
   product_t product_q[MAC_LANES][4];
@@ -38,6 +45,7 @@ module hmp_adapt_mac
   // sum stage
   logic sum_enable_q;
   logic [MAC_LANES-1:0] sum_clear_q;
+  logic sum_bias_q;
   sum_t sum_re_q[MAC_LANES];
   sum_t sum_im_q[MAC_LANES];
 
@@ -64,10 +72,13 @@ module hmp_adapt_mac
 
   always_ff @(posedge clk) begin
     operand_clear_q <= mac.clear;
+    operand_bias_q <= clear_bias;
     operand_negate_re_q <= (mac.op == MAC_MUL);
     operand_negate_im_q <= (mac.op == MAC_MUL_CONJ);
     product_clear_q <= operand_clear_q;
+    product_bias_q <= operand_bias_q;
     sum_clear_q <= product_clear_q;
+    sum_bias_q <= product_bias_q;
   end
 
   // The accumulators hold between issues, so they run on a gated clock instead of an enable
@@ -100,8 +111,8 @@ module hmp_adapt_mac
     assign product[lane][2] = operand_a_re_q[lane] * operand_x_re_q[lane];
     assign product[lane][3] = operand_a_im_q[lane] * operand_x_im_q[lane];
 
-    // The products are registered before their sums because a product and a 37-bit adder do
-    // not fit one clock after placement.
+    // The products are registered before their sums because a product and its sum do not fit
+    // one clock after placement.
     always_ff @(posedge clk) begin
       for (int term = 0; term < 4; term++) begin
         product_q[lane][term] <= product[lane][term];
@@ -132,15 +143,18 @@ module hmp_adapt_mac
       end
     end
 
-    // accumulate
+    // accumulate, after a clear from zero or the bias
+    acc_t acc_start;
+    acc_t acc_re_base;
+    acc_t acc_im_base;
+
+    assign acc_start   = sum_bias_q ? ROUND_BIAS : '0;
+    assign acc_re_base = sum_clear_q[lane] ? acc_start : acc_re_q[lane];
+    assign acc_im_base = sum_clear_q[lane] ? acc_start : acc_im_q[lane];
+
     always_ff @(posedge acc_clk) begin
-      if (sum_clear_q[lane]) begin
-        acc_re_q[lane] <= ACC_WIDTH'(sum_re_q[lane]);
-        acc_im_q[lane] <= ACC_WIDTH'(sum_im_q[lane]);
-      end else begin
-        acc_re_q[lane] <= acc_re_q[lane] + ACC_WIDTH'(sum_re_q[lane]);
-        acc_im_q[lane] <= acc_im_q[lane] + ACC_WIDTH'(sum_im_q[lane]);
-      end
+      acc_re_q[lane] <= acc_re_base + ARRAY_ACC_WIDTH'(sum_re_q[lane]);
+      acc_im_q[lane] <= acc_im_base + ARRAY_ACC_WIDTH'(sum_im_q[lane]);
     end
 
     assign mac.acc_re[lane] = acc_re_q[lane];

@@ -25,11 +25,11 @@ module hmp_gram
   localparam int unsigned SLOTS = MAC_LANES;
   localparam int unsigned PAIRS = SLOTS / 2;
   localparam int unsigned SHIFT_WIDTH = 6;
-  localparam int unsigned SHIFT_LIMIT = 2 * BASIS_WIDTH;
+  localparam int unsigned PRODUCT_WIDTH = SAMPLE_WIDTH + BASIS_WIDTH;
+  localparam int unsigned SHIFT_LIMIT = PRODUCT_WIDTH;
   localparam int unsigned SAMPLE_SELECT_WIDTH = $clog2(MEM_DEPTH + 1);
   localparam int unsigned POWER_SELECT_WIDTH = $clog2(POWERS);
   localparam int unsigned SLOT_SELECT_WIDTH = $clog2(SLOTS);
-  localparam int unsigned PRODUCT_WIDTH = 2 * BASIS_WIDTH;
   localparam int unsigned INDEX_WIDTH = CAP_ADDR_WIDTH + 1;
   localparam int unsigned COEFS = COEF_PER_BRANCH * 2 * MEM_DEPTH;
   localparam int unsigned VECTORS = 3;
@@ -40,8 +40,9 @@ module hmp_gram
   localparam int unsigned SCALE_CYCLES = 10;
   localparam int unsigned RHO_BITS = BASIS_WIDTH - 1;
   localparam int unsigned PEAK_WIDTH = SAMPLE_WIDTH + 1;
-  localparam int unsigned LEADING_LOW = 13;
-  localparam int unsigned LEADING_HIGH = 32;
+  localparam int unsigned LEADING_LOW = 16;
+  localparam int unsigned LEADING_HIGH = 34;
+  localparam int unsigned REFERENCE_SHIFT = GRAM_ROUND_SHIFT - CROSS_ROUND_SHIFT;
   localparam int unsigned LEAF_CONTROL = 0;
   localparam int unsigned LEAF_SCHEDULE = 1;
   localparam int unsigned LEAF_ARRAY = 2;
@@ -125,7 +126,10 @@ module hmp_gram
   logic write_enable;
 
   // array
-  hmp_mac_if array_bus (
+  hmp_mac_if #(
+      .OPERAND_WIDTH(ARRAY_WIDTH),
+      .ACCUMULATOR_WIDTH(ARRAY_ACC_WIDTH)
+  ) array_bus (
       .clk  (clk),
       .rst_n(array_rst_n)
   );
@@ -334,7 +338,7 @@ module hmp_gram
     end
   end
 
-  // E_k = clamp(17 + c_k - B_k, 0, 15) and t_k = c_k - E_k
+  // E_k = clamp(19 + c_k - B_k, 0, 15) and t_k = c_k - E_k
   always_comb begin
     int length;
     int offset;
@@ -345,12 +349,12 @@ module hmp_gram
       int bits;
       if (power == 0) begin
         offset = 18;
-        bits   = peak_length((PEAK_WIDTH)'(peak_q) + (PEAK_WIDTH)'(1)) + 16;
+        bits   = peak_length((PEAK_WIDTH)'(peak_q) + (PEAK_WIDTH)'(1)) + int'(RHO_BITS) - 1;
       end else begin
         offset = 19 + power * (15 - length);
         bits   = product_length(slot_product[power-1]);
       end
-      exponent = 17 + offset - bits;
+      exponent = int'(RHO_BITS) + offset - bits;
       if (exponent < 0) begin
         exponent = 0;
       end
@@ -377,9 +381,9 @@ module hmp_gram
     return length;
   endfunction
 
-  // In the last prescale cycle the product (R + 1) rho_k is zero or lies in [2^13, 2^33),
-  // because rho_k is at least 2^(17 - k) for a peak above zero, so its leading one is searched
-  // in bits 13 to 32 only.
+  // In the last prescale cycle the product (R + 1) rho_k is zero or lies in [2^16, 2^35),
+  // because rho_k is at least 2^(19 - k) for a peak above zero, so its leading one is searched
+  // in bits 16 to 34 only.
   function automatic int product_length(logic [PRODUCT_WIDTH-1:0] value);
     int length;
     length = 0;
@@ -438,43 +442,44 @@ module hmp_gram
         array_bus.enable = align_mac.enable;
         array_bus.op = align_mac.op;
         array_bus.clear = align_mac.clear;
-        array_bus.a_re = align_mac.a_re;
-        array_bus.a_im = align_mac.a_im;
-        array_bus.b_re = align_mac.b_re;
-        array_bus.b_im = align_mac.b_im;
-        array_bus.c_re = align_mac.c_re;
-        array_bus.c_im = align_mac.c_im;
+        array_bus.a_re = widen(align_mac.a_re);
+        array_bus.a_im = widen(align_mac.a_im);
+        array_bus.b_re = widen(align_mac.b_re);
+        array_bus.b_im = widen(align_mac.b_im);
+        array_bus.c_re = widen(align_mac.c_re);
+        array_bus.c_im = widen(align_mac.c_im);
       end
       OWNER_SOLVE: begin
         array_bus.enable = solve_mac.enable;
         array_bus.op = solve_mac.op;
         array_bus.clear = solve_mac.clear;
-        array_bus.a_re = solve_mac.a_re;
-        array_bus.a_im = solve_mac.a_im;
-        array_bus.b_re = solve_mac.b_re;
-        array_bus.b_im = solve_mac.b_im;
-        array_bus.c_re = solve_mac.c_re;
-        array_bus.c_im = solve_mac.c_im;
+        array_bus.a_re = widen(solve_mac.a_re);
+        array_bus.a_im = widen(solve_mac.a_im);
+        array_bus.b_re = widen(solve_mac.b_re);
+        array_bus.b_im = widen(solve_mac.b_im);
+        array_bus.c_re = widen(solve_mac.c_re);
+        array_bus.c_im = widen(solve_mac.c_im);
       end
       OWNER_LUTGEN: begin
         array_bus.enable = lutgen_mac.enable;
         array_bus.op = lutgen_mac.op;
         array_bus.clear = lutgen_mac.clear;
-        array_bus.a_re = lutgen_mac.a_re;
-        array_bus.a_im = lutgen_mac.a_im;
-        array_bus.b_re = lutgen_mac.b_re;
-        array_bus.b_im = lutgen_mac.b_im;
-        array_bus.c_re = lutgen_mac.c_re;
-        array_bus.c_im = lutgen_mac.c_im;
+        array_bus.a_re = widen(lutgen_mac.a_re);
+        array_bus.a_im = widen(lutgen_mac.a_im);
+        array_bus.b_re = widen(lutgen_mac.b_re);
+        array_bus.b_im = widen(lutgen_mac.b_im);
+        array_bus.c_re = widen(lutgen_mac.c_re);
+        array_bus.c_im = widen(lutgen_mac.c_im);
       end
       OWNER_GRAM: begin
-        // column (or reference) times the conjugate of the row
+        // Column (or reference) times the conjugate of the row. The reference enters scaled by
+        // 2^REFERENCE_SHIFT, so every Gram and cross-vector word is rounded by the same shift.
         array_bus.enable = issue;
         array_bus.clear  = {MAC_LANES{issue_clear}};
         for (int lane = 0; lane < MAC_LANES; lane++) begin
           if (lane_reference[lane]) begin
-            array_bus.a_re[lane] = MAC_WIDTH'(reference.i);
-            array_bus.a_im[lane] = MAC_WIDTH'(reference.q);
+            array_bus.a_re[lane] = ARRAY_WIDTH'(reference.i) <<< REFERENCE_SHIFT;
+            array_bus.a_im[lane] = ARRAY_WIDTH'(reference.q) <<< REFERENCE_SHIFT;
           end else begin
             array_bus.a_re[lane] = basis_re[lane_column[lane]];
             array_bus.a_im[lane] = basis_im[lane_column[lane]];
@@ -488,10 +493,32 @@ module hmp_gram
     endcase
   end
 
+  // client operands are sign-extended into the array
+  function automatic logic [MAC_LANES-1:0][ARRAY_WIDTH-1:0] widen(
+      logic [MAC_LANES-1:0][MAC_WIDTH-1:0] operand);
+    logic [MAC_LANES-1:0][ARRAY_WIDTH-1:0] wide;
+    for (int lane = 0; lane < MAC_LANES; lane++) begin
+      wide[lane] = ARRAY_WIDTH'($signed(operand[lane]));
+    end
+    return wide;
+  endfunction
+
+  // Clients read the low ACC_WIDTH bits of each accumulator, which are exact because the array
+  // only adds to them.
+  function automatic logic [MAC_LANES-1:0][ACC_WIDTH-1:0] narrow(
+      logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] accumulator);
+    logic [MAC_LANES-1:0][ACC_WIDTH-1:0] low;
+    for (int lane = 0; lane < MAC_LANES; lane++) begin
+      low[lane] = accumulator[lane][ACC_WIDTH-1:0];
+    end
+    return low;
+  endfunction
+
   hmp_adapt_mac u_mac (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(array_rst_n),
-      .mac  (array_bus)
+      .clear_bias(owner == OWNER_GRAM),
+      .mac(array_bus)
   );
 
   // results go to every client, the valid only to the one that issued
@@ -509,14 +536,14 @@ module hmp_gram
   end
 
   assign align_mac.acc_valid = array_bus.acc_valid && (owner_q[MAC_LATENCY-1] == OWNER_ALIGN);
-  assign align_mac.acc_re = array_bus.acc_re;
-  assign align_mac.acc_im = array_bus.acc_im;
+  assign align_mac.acc_re = narrow(array_bus.acc_re);
+  assign align_mac.acc_im = narrow(array_bus.acc_im);
   assign solve_mac.acc_valid = array_bus.acc_valid && (owner_q[MAC_LATENCY-1] == OWNER_SOLVE);
-  assign solve_mac.acc_re = array_bus.acc_re;
-  assign solve_mac.acc_im = array_bus.acc_im;
+  assign solve_mac.acc_re = narrow(array_bus.acc_re);
+  assign solve_mac.acc_im = narrow(array_bus.acc_im);
   assign lutgen_mac.acc_valid = array_bus.acc_valid && (owner_q[MAC_LATENCY-1] == OWNER_LUTGEN);
-  assign lutgen_mac.acc_re = array_bus.acc_re;
-  assign lutgen_mac.acc_im = array_bus.acc_im;
+  assign lutgen_mac.acc_re = narrow(array_bus.acc_re);
+  assign lutgen_mac.acc_im = narrow(array_bus.acc_im);
 
   // coefficient vectors, identity c_cur and c_new, zero c_ls
   assign init_write = init_q && (cfg.phase == PHASE_IDLE) && !window_take && (window_q == WINDOW_IDLE);
@@ -627,10 +654,14 @@ module hmp_gram
           ram_write  = 1'b1;
           ram_addr   = zero_addr_q;
         end else if (write_enable) begin
+          // the accumulators start at half an LSB of the word, so the shift rounds half up
           ram_enable = '1;
-          ram_write  = 1'b1;
-          ram_addr   = write_addr;
-          ram_wdata  = {array_bus.acc_im[write_lane], array_bus.acc_re[write_lane]};
+          ram_write = 1'b1;
+          ram_addr = write_addr;
+          ram_wdata = {
+            array_bus.acc_im[write_lane][GRAM_ROUND_SHIFT+:ACC_WIDTH],
+            array_bus.acc_re[write_lane][GRAM_ROUND_SHIFT+:ACC_WIDTH]
+          };
         end
       end
       PHASE_SOLVE: begin

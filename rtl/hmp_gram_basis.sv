@@ -7,7 +7,7 @@ module hmp_gram_basis
     localparam int unsigned PAIRS = SLOTS / 2,
     localparam int unsigned SAMPLE_SELECT_WIDTH = $clog2(MEM_DEPTH + 1),
     localparam int unsigned POWER_SELECT_WIDTH = $clog2(POWERS),
-    localparam int unsigned PRODUCT_WIDTH = 2 * BASIS_WIDTH
+    localparam int unsigned PRODUCT_WIDTH = SAMPLE_WIDTH + BASIS_WIDTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,6 +35,7 @@ module hmp_gram_basis
 );
 
   localparam int unsigned RHO_WIDTH = BASIS_WIDTH - 1;
+  localparam int unsigned OPERAND_WIDTH = SAMPLE_WIDTH + 1;
   localparam int unsigned RHO_PRODUCT_WIDTH = 2 * RHO_WIDTH;
   localparam int unsigned RHO_FRAC = RHO_WIDTH;
   localparam int unsigned ROUND_WIDTH = PRODUCT_WIDTH + 1;
@@ -45,6 +46,8 @@ module hmp_gram_basis
   typedef logic [RHO_WIDTH-1:0] rho_t;
   typedef logic [RHO_WIDTH:0] rho_high_t;
   typedef logic signed [BASIS_WIDTH-1:0] basis_t;
+  typedef logic signed [OPERAND_WIDTH-1:0] operand_t;
+  typedef logic signed [RHO_WIDTH:0] rho_operand_t;
   typedef logic signed [PRODUCT_WIDTH-1:0] product_t;
 
   iq_t early_q;
@@ -69,12 +72,12 @@ module hmp_gram_basis
   iq_t y_window[MEM_DEPTH];
   rho_t power_now[CHAIN_POWERS];
 
-  basis_t operand_re_next[PAIRS];
-  basis_t operand_im_next[PAIRS];
-  basis_t operand_re_q[PAIRS];
-  basis_t operand_im_q[PAIRS];
-  basis_t operand_re_copy_q[PAIRS];
-  basis_t operand_im_copy_q[PAIRS];
+  operand_t operand_re_next[PAIRS];
+  operand_t operand_im_next[PAIRS];
+  operand_t operand_re_q[PAIRS];
+  operand_t operand_im_q[PAIRS];
+  operand_t operand_re_copy_q[PAIRS];
+  operand_t operand_im_copy_q[PAIRS];
   rho_t rho_next[SLOTS];
   rho_t rho_delay_q[SLOTS][MEM_DEPTH+1];
   rho_t rho_copy_q[SLOTS];
@@ -123,7 +126,7 @@ module hmp_gram_basis
   assign magnitude = root;
 
   // normalized magnitude and its powers
-  assign root_scaled = {1'b0, inject ? inject_peak : root} << norm_shift;
+  assign root_scaled = RHO_WIDTH'(inject ? inject_peak : root) << norm_shift;
 
   // Every power takes one stage for its product and the next for its rounding, so no stage
   // holds a product and its rounding add together. The bits below the rounding bit cannot
@@ -185,9 +188,9 @@ module hmp_gram_basis
       end
     end
 
-    assign operand_re_next[pair] = inject ? BASIS_WIDTH'(inject_peak) + BASIS_WIDTH'(1) :
-        BASIS_WIDTH'(y_select.i);
-    assign operand_im_next[pair] = inject ? '0 : BASIS_WIDTH'(y_select.q);
+    assign operand_re_next[pair] = inject ? OPERAND_WIDTH'(inject_peak) + OPERAND_WIDTH'(1) :
+        OPERAND_WIDTH'(y_select.i);
+    assign operand_im_next[pair] = inject ? '0 : OPERAND_WIDTH'(y_select.q);
 
     always_ff @(posedge clk) begin
       operand_re_q[pair] <= operand_re_next[pair];
@@ -197,7 +200,7 @@ module hmp_gram_basis
     // The odd slot of the pair multiplies a kept copy of each operand, so each operand
     // register drives one multiplier and can be placed beside it.
     hmp_keep_reg #(
-        .WIDTH(BASIS_WIDTH)
+        .WIDTH(OPERAND_WIDTH)
     ) u_operand_re_copy (
         .clk(clk),
         .d  (operand_re_next[pair]),
@@ -205,7 +208,7 @@ module hmp_gram_basis
     );
 
     hmp_keep_reg #(
-        .WIDTH(BASIS_WIDTH)
+        .WIDTH(OPERAND_WIDTH)
     ) u_operand_im_copy (
         .clk(clk),
         .d  (operand_im_next[pair]),
@@ -216,10 +219,10 @@ module hmp_gram_basis
   // slot operands, products, then the rounding
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     rho_t rho_select;
-    basis_t operand_re;
-    basis_t operand_im;
-    basis_t rho_re_operand;
-    basis_t rho_im_operand;
+    operand_t operand_re;
+    operand_t operand_im;
+    rho_operand_t rho_re_operand;
+    rho_operand_t rho_im_operand;
     logic signed [ROUND_WIDTH-1:0] shifted_re;
     logic signed [ROUND_WIDTH-1:0] shifted_im;
     logic signed [ROUND_WIDTH-1:0] rounded_re;
@@ -270,8 +273,8 @@ module hmp_gram_basis
       assign operand_im = operand_im_copy_q[slot/2];
     end
 
-    assign rho_re_operand = BASIS_WIDTH'(rho_delay_q[slot][0]);
-    assign rho_im_operand = BASIS_WIDTH'(rho_copy_q[slot]);
+    assign rho_re_operand = {1'b0, rho_delay_q[slot][0]};
+    assign rho_im_operand = {1'b0, rho_copy_q[slot]};
 
     always_ff @(posedge clk) begin
       product_re_q[slot] <= operand_re * rho_re_operand;
@@ -295,7 +298,7 @@ module hmp_gram_basis
     assign basis_im[slot] = basis_im_q[slot];
   end
 
-  // the rounded power stays below 2^17 because both factors are below 2^17
+  // the rounded power stays below 2^19 because both factors are below 2^19
   function automatic rho_t rho_round(rho_high_t value);
     return RHO_WIDTH'((value + rho_high_t'(1)) >> 1);
   endfunction

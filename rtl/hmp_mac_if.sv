@@ -1,27 +1,28 @@
-interface hmp_mac_if (
+interface hmp_mac_if #(
+    parameter int unsigned OPERAND_WIDTH = hmp_pkg::MAC_WIDTH,
+    parameter int unsigned ACCUMULATOR_WIDTH = hmp_pkg::ACC_WIDTH
+) (
     input logic clk,
     input logic rst_n
 );
 
   import hmp_pkg::MAC_LANES;
-  import hmp_pkg::MAC_WIDTH;
-  import hmp_pkg::ACC_WIDTH;
 
   // operation issued in a cycle with enable high
   logic enable;
   hmp_pkg::mac_op_e op;
   logic [MAC_LANES-1:0] clear;
-  logic signed [MAC_LANES-1:0][MAC_WIDTH-1:0] a_re;
-  logic signed [MAC_LANES-1:0][MAC_WIDTH-1:0] a_im;
-  logic signed [MAC_LANES-1:0][MAC_WIDTH-1:0] b_re;
-  logic signed [MAC_LANES-1:0][MAC_WIDTH-1:0] b_im;
-  logic signed [MAC_LANES-1:0][MAC_WIDTH-1:0] c_re;
-  logic signed [MAC_LANES-1:0][MAC_WIDTH-1:0] c_im;
+  logic signed [MAC_LANES-1:0][OPERAND_WIDTH-1:0] a_re;
+  logic signed [MAC_LANES-1:0][OPERAND_WIDTH-1:0] a_im;
+  logic signed [MAC_LANES-1:0][OPERAND_WIDTH-1:0] b_re;
+  logic signed [MAC_LANES-1:0][OPERAND_WIDTH-1:0] b_im;
+  logic signed [MAC_LANES-1:0][OPERAND_WIDTH-1:0] c_re;
+  logic signed [MAC_LANES-1:0][OPERAND_WIDTH-1:0] c_im;
 
   // accumulators, updated MAC_LATENCY cycles after the issue
   logic acc_valid;
-  logic signed [MAC_LANES-1:0][ACC_WIDTH-1:0] acc_re;
-  logic signed [MAC_LANES-1:0][ACC_WIDTH-1:0] acc_im;
+  logic signed [MAC_LANES-1:0][ACCUMULATOR_WIDTH-1:0] acc_re;
+  logic signed [MAC_LANES-1:0][ACCUMULATOR_WIDTH-1:0] acc_im;
 
   modport client(
       output enable,

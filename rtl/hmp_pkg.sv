@@ -49,13 +49,19 @@ package hmp_pkg;
   localparam int unsigned MAX_COEFS = COEF_PER_BRANCH * MAX_BRANCHES;
   localparam int unsigned VEC_WIDTH = 32;
   localparam int unsigned VEC_FRAC = 24;
-  localparam int unsigned BASIS_WIDTH = 18;
+  localparam int unsigned BASIS_WIDTH = 20;
   localparam int unsigned MAC_LANES = 4;
   localparam int unsigned MAC_WIDTH = 18;
   localparam int unsigned ACC_WIDTH = 48;
   localparam int unsigned RAM_READ_LATENCY = 2;
   localparam int unsigned CAP_DATA_WIDTH = LANES * IQ_WIDTH;
   localparam int unsigned CAP_ADDR_WIDTH = 11;
+  // Array sums of 4,096 complex products of basis operands never wrap. Clients issue MAC_WIDTH
+  // operands and read the low ACC_WIDTH bits of each accumulator.
+  localparam int unsigned ARRAY_WIDTH = BASIS_WIDTH;
+  localparam int unsigned ARRAY_ACC_WIDTH = 2 * ARRAY_WIDTH + CAP_ADDR_WIDTH + 1;
+  localparam int unsigned GRAM_ROUND_SHIFT = 4;
+  localparam int unsigned CROSS_ROUND_SHIFT = 2;
   localparam int unsigned GRAM_WORDS = 1024;
   localparam int unsigned GRAM_ADDR_WIDTH = 10;
   localparam int unsigned GRAM_DATA_WIDTH = 96;

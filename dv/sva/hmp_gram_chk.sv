@@ -39,10 +39,10 @@ module hmp_gram_chk
     input logic coef_ack,
 
     // product operands of the basis and their kept copies
-    input logic signed [BASIS_WIDTH-1:0] operand_re[MAC_LANES/2],
-    input logic signed [BASIS_WIDTH-1:0] operand_im[MAC_LANES/2],
-    input logic signed [BASIS_WIDTH-1:0] operand_re_copy[MAC_LANES/2],
-    input logic signed [BASIS_WIDTH-1:0] operand_im_copy[MAC_LANES/2],
+    input logic signed [SAMPLE_WIDTH:0] operand_re[MAC_LANES/2],
+    input logic signed [SAMPLE_WIDTH:0] operand_im[MAC_LANES/2],
+    input logic signed [SAMPLE_WIDTH:0] operand_re_copy[MAC_LANES/2],
+    input logic signed [SAMPLE_WIDTH:0] operand_im_copy[MAC_LANES/2],
     input logic [BASIS_WIDTH-2:0] rho_delay[MAC_LANES][MEM_DEPTH+1],
     input logic [BASIS_WIDTH-2:0] rho_copy[MAC_LANES]
 );
