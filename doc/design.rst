@@ -770,20 +770,45 @@ Accumulation and the arithmetic array
 
 ``hmp_gram`` holds the one arithmetic array of the adaptation path
 (``hmp_adapt_mac``), the Gram RAM and the Gram accumulation. The array has four
-complex lanes of four 18 by 18 multipliers and runs four stages
+complex lanes of four 20 by 20 multipliers and runs four stages
 (MAC_LATENCY): the operand registers, with the ``MAC_CORR`` selection in front
-of them, the four products, their two 37-bit sums, and the 48-bit
-accumulators. The products are registered before the sums because a product
-and its sum in one clock missed the clock by 3.1 ns after placement
-(``make timing``). Every lane takes its own registered copy of the two negate
-flags of the sum stage (``hmp_keep_reg``), because one flag register that drove
-the sums of all four lanes missed the clock by 3.00 ns after placement.
+of them, the four products, their two 41-bit sums, and the 52-bit
+accumulators. A Gram or cross-vector sum of 4,096 rows of 20-bit basis
+components stays below 2^51 in magnitude, so it never wraps. The products are
+registered before the sums because a product and its sum in one clock missed
+the clock by 3.1 ns after placement (``make timing``). Every lane takes its
+own registered copy of the two negate flags of the sum stage
+(``hmp_keep_reg``), because one flag register that drove the sums of all four
+lanes missed the clock by 3.00 ns after placement.
 The accumulators hold between issues on a clock gated by the issue, so they
 need no enable multiplexer. The operands come from
 the unit whose phase runs (``cfg.phase``), and the owner code travels with the
 issue, so ``acc_valid`` reaches only the client that issued even when the
 phase changes while results are in flight. The accumulators are shared by all
 clients.
+
+The client ports (``hmp_mac_if`` at its default widths) keep 18-bit operands
+and 48-bit accumulators, and only the bus inside ``hmp_gram`` is built at the
+array widths. A client operand is sign-extended into the array, and a client
+reads the low 48 bits of each accumulator. These bits are exactly the 48-bit
+sums that a 48-bit accumulator would hold, because every operation of the
+array (``MAC_MUL``, ``MAC_MUL_CONJ`` and ``MAC_CORR``) only clears and adds,
+and none shifts or saturates an accumulator.
+
+=============  ========  ============  ============================================
+bus            operands  accumulators  users
+=============  ========  ============  ============================================
+client ports   18 bits   48 bits       ``hmp_align``, ``hmp_solve``, ``hmp_lutgen``
+array bus      20 bits   52 bits       ``hmp_adapt_mac`` and the Gram lanes
+=============  ========  ============  ============================================
+
+A Gram word is stored as ``round(sum, 4)`` and a cross-vector word as
+``round(sum, 2)``, with no adder between the accumulators and the RAM. A
+clear issued by the Gram unit starts the accumulators at 2^3 instead of zero
+(``clear_bias`` of ``hmp_adapt_mac``), and the reference enters the array
+multiplied by 4, which fits its 20-bit operand. The sum of a cross-vector lane
+is then four times the cross-vector sum, every accumulator holds its sum plus
+2^3, and bits 51 to 4 of it are the rounded 48-bit word.
 
 The accumulation streams the aligned range one sample a clock through
 ``hmp_gram_basis``:
@@ -793,7 +818,7 @@ step                 cycle   contents
 ===================  ======  ====================================================
 early read           0       observation word, every other clock
 magnitude            3-13    ``hmp_magnitude`` on the early sample
-normalization        14      ``u = r 2^(17 - L)``
+normalization        14      ``u = r 2^(19 - L)``
 powers               15-20   ``rho_2``, ``rho_3``, ``rho_4``, a product and its
                              rounding in two stages each
 late read            15      the same word again, for ``y'``, one clock in a delay
@@ -806,9 +831,10 @@ issue                23      array operands, result visible at 27
 ===================  ======  ====================================================
 
 Each power takes a product stage and a rounding stage, so no stage of the basis
-holds more than one product of about 18 by 18 bits or a short add. Only the 18
-bits of a power product from its rounding bit upwards are registered, because
-the bits below cannot reach the rounded power.
+holds more than one product of about 20 by 20 bits or a short add. The powers
+are 19-bit unsigned numbers, and only the 20 bits of a power product from its
+rounding bit upwards are registered, because the bits below cannot reach the
+rounded power.
 
 The early and late reads of a word fall on clocks of opposite parity, so one
 single-port RAM serves both and no sample is carried through the magnitude
@@ -817,23 +843,27 @@ sample for ``y'``, a power and a sample depth for ``rho``, and the shift of the
 power. Slots 0 and 1 always take the same branch, and so do slots 2 and 3, so
 each pair selects one window sample. The even slot of a pair multiplies the
 registered sample and the odd slot a kept copy of it (``hmp_keep_reg``), loaded
-from the same next value on the same edge. A slot delays only its own
+from the same next value on the same edge. The sample registers are 17 bits
+wide, which holds ``y'`` and the ``R + 1`` of the prescale cycles, so a slot
+product is 17 by 20 bits (the power with a zero sign bit) and the 20-bit
+width of the basis appears only after the rounding. A slot delays only its own
 power. The power of the row sample enters the slot's delay line at the depth
 of its sample, and the end of the line is the registered operand of the real
 product. The imaginary product reads a kept copy of that register. Every
-operand register thus drives one 18 by 18 multiplier and can be placed beside
+operand register thus drives one 17 by 20 multiplier and can be placed beside
 it, because a power register that drove both products of its slot missed the
 clock by 1.07 ns after placement at the max build sizes (``make timing``). The
 Gram checker asserts that every copy equals its original. No
 multiplexer sits between a register and a slot product, because a window
-multiplexer and an 18 by 18 product do not fit one clock after placement. The
+multiplexer and an 18 by 18 product did not fit one clock after placement. The
 slot sources of a pass are loaded at stage 19, one clock ahead of the lanes,
 so that the power of the pass's first sample already enters with them. The
 lanes then take ``conj`` of a row slot times a column slot or the reference,
 with ``MAC_MUL_CONJ``. The five worst paths of ``make unit-timing UNIT=u_gram``
-(slow corner, before placement) are the array's products into their own
-registers, from 4.15 ns of slack. The worst basis path is a slot product, with
-4.56 ns. ``make timing`` has not been run on these registers.
+(slow corner, before placement) are the array's 20 by 20 products into their
+own registers and one accumulator, from 3.66 ns of slack. The accumulators
+have 3.72 ns, and the worst basis path is a slot product, with 4.00 ns.
+``make timing`` has not been run on these registers.
 
 A pass computes exactly four entries over the valid rows and writes them to
 the Gram RAM once. Two kinds of pass cover the triangle:
@@ -867,8 +897,10 @@ Before the passes, one pass streams the range through the magnitude alone to
 find ``R``. For ten clocks ``R`` is then forced into the normalization and
 ``R + 1`` into the slot samples, so the slot products give
 ``(R + 1) rho_k(R)`` and with them ``E_k`` and ``t_k``. For a peak above
-zero ``rho_k`` is at least ``2^(17 - k)``, so a slot product is zero or lies
-between 2^13 and 2^33, and its leading one is searched in bits 13 to 32 only. With no valid row the
+zero ``rho_k`` is at least ``2^(19 - k)``, so a slot product is zero or lies
+between 2^16 and 2^35, and its leading one is searched in bits 16 to 34 only.
+A shift ``t_k`` above 36 is held at 36, the width of a slot product, which
+rounds every product to zero as the larger shift would. With no valid row the
 accumulation writes zero to words 0 to 559 instead.
 
 =============================  =========  ===============
@@ -885,9 +917,9 @@ the unit testbench over the whole capture.
 =====================  ===========  ==================================
 multipliers            count        size
 =====================  ===========  ==================================
-array                  16           18 by 18
-slot products          8            18 by 18 (``y'`` by ``rho``)
-power chain            3            17 by 17
+array                  16           20 by 20
+slot products          8            17 by 20 (``y'`` by ``rho``)
+power chain            3            19 by 19
 magnitude              2            16 by 16 squares
 total                  29
 =====================  ===========  ==================================
