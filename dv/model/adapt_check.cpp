@@ -7,6 +7,7 @@
 
 #include "hmp_adapt_ref.h"
 #include "hmp_align_ref.h"
+#include "hmp_basis_ref.h"
 #include "hmp_pa.h"
 
 namespace {
@@ -410,6 +411,77 @@ void reference_range() {
   }
 }
 
+// scaled basis ranges and word widths of the specification for every peak magnitude of a 16-bit y'
+void basis_ranges() {
+  constexpr int64_t kLargestPeak = 46340;
+  constexpr int64_t kRows = 4096 - 2;
+  constexpr int64_t kReferenceMagnitude = 46341;
+  const int64_t low = int64_t{1} << (hmp::kBasisPowerBits - 2);
+  const int64_t high = int64_t{1} << hmp::kBasisPowerBits;
+  const hmp::BasisScale silent = hmp::basis_scale(0);
+  bool silent_ok = true;
+  for (int k = 0; k < hmp::kBasisPowers; ++k) silent_ok &= silent.exponent[k] == 15;
+  expect(silent_ok, "a silent range does not give E_k = 15");
+
+  int component_misses = 0;
+  int magnitude_misses = 0;
+  std::string first_magnitude_miss;
+  double widest_gram = 0.0;
+  double widest_cross = 0.0;
+  for (int64_t peak = 1; peak <= kLargestPeak; ++peak) {
+    const hmp::BasisScale scale = hmp::basis_scale(peak);
+    const auto rho = hmp::basis_powers(peak, scale.length);
+
+    // the sample with floor(|y|) = R whose larger component is smallest
+    int64_t least = static_cast<int64_t>(std::floor(peak / std::sqrt(2.0))) - 1;
+    for (;; ++least) {
+      const int64_t rest = std::max<int64_t>(0, peak * peak - least * least);
+      int64_t other = static_cast<int64_t>(std::ceil(std::sqrt(static_cast<double>(rest))));
+      while (other > 0 && (other - 1) * (other - 1) >= rest) --other;
+      while (other * other < rest) ++other;
+      if (other <= least && least * least + other * other < (peak + 1) * (peak + 1)) break;
+    }
+
+    std::array<double, hmp::kBasisPowers> largest{};
+    for (int k = 0; k < hmp::kBasisPowers; ++k) {
+      auto scaled = [&](int64_t component) {
+        return std::min(std::llabs(hmp::basis_component(component, rho[k], scale.shift[k])),
+                        std::llabs(hmp::basis_component(-component, rho[k], scale.shift[k])));
+      };
+      largest[k] = static_cast<double>((peak + 1) * rho[k]) / std::ldexp(1.0, scale.shift[k]) + 1.0;
+      if (scale.clamped[k]) continue;
+      const int64_t smallest_top = scale.shift[k] >= 0 ? scaled(least) : 0;
+      const int64_t unclamped_top = hmp::basis_round(peak * rho[k], scale.shift[k]);
+      if (smallest_top < low || unclamped_top >= high) {
+        if (++component_misses <= 4) {
+          expect(false, "R " + std::to_string(peak) + " power " + std::to_string(k) + ": largest component " +
+                            std::to_string(smallest_top) + " to " + std::to_string(unclamped_top) +
+                            ", outside [2^17, 2^19)");
+        }
+      }
+      if (unclamped_top < 2 * low && ++magnitude_misses == 1) {
+        first_magnitude_miss = "R " + std::to_string(peak) + " power " + std::to_string(k) + " with the peak at (R, 0) "
+                               "gives " + std::to_string(unclamped_top);
+      }
+    }
+    for (int p = 0; p < hmp::kBasisPowers; ++p) {
+      widest_cross = std::max(widest_cross, kRows * largest[p] * kReferenceMagnitude / 4.0);
+      for (int q = 0; q < hmp::kBasisPowers; ++q) {
+        widest_gram = std::max(widest_gram, kRows * largest[p] * largest[q] / 16.0);
+      }
+    }
+  }
+  expect(component_misses == 0, std::to_string(component_misses) + " peak magnitudes put the largest scaled "
+                                "component of an unclamped power outside [2^17, 2^19)");
+  expect(widest_gram < std::ldexp(1.0, 47) && widest_cross < std::ldexp(1.0, 47),
+         "a Gram or cross-vector word can exceed 48 bits");
+  std::printf("basis ranges: every unclamped power puts its largest component in [2^17, 2^19); widest Gram word "
+              "%.2f bits and cross-vector word %.2f bits with the sign; %d cases of R and power leave the largest "
+              "magnitude below 2^18%s%s\n",
+              std::log2(widest_gram) + 1.0, std::log2(widest_cross) + 1.0, magnitude_misses,
+              magnitude_misses ? ", first " : "", first_magnitude_miss.c_str());
+}
+
 int main() {
   streams();
   lut_builds();
@@ -417,6 +489,7 @@ int main() {
   reference_range();
   fits();
   alignment();
+  basis_ranges();
   std::printf(failures ? "adapt_check: %d failures\n" : "adapt_check: passed\n", failures);
   return failures ? 1 : 0;
 }

@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <cstdlib>
 
+#include "hmp_basis_ref.h"
+
 namespace hmp {
 
 namespace {
@@ -172,19 +174,7 @@ uint32_t prescale_of(const std::vector<Iq>& aligned, int n_first, int n_last) {
   for (int n = std::max(0, n_first); n <= n_last && n < static_cast<int>(aligned.size()); ++n) {
     peak = std::max<uint64_t>(peak, magnitude(aligned[static_cast<size_t>(n)]));
   }
-  const int length = bit_length(std::max<uint64_t>(peak, 1));
-  const int64_t u = static_cast<int64_t>(peak) << (17 - length);
-  int64_t rho = int64_t{1} << 16;
-  uint32_t fields = 0;
-  for (int k = 0; k <= 4; ++k) {
-    if (k == 1) rho = u;
-    if (k >= 2) rho = round_shift(rho * u, 17);
-    const int c = k == 0 ? 18 : 19 + k * (15 - length);
-    const int bits = bit_length(static_cast<uint64_t>((static_cast<int64_t>(peak) + 1) * rho));
-    const int exponent = std::min(15, std::max(0, 17 + c - bits));
-    fields |= static_cast<uint32_t>(exponent) << (4 * k);
-  }
-  return fields;
+  return basis_prescale(basis_scale(static_cast<int64_t>(peak)));
 }
 
 }  // namespace hmp

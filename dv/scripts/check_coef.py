@@ -21,10 +21,11 @@ otherwise. An accepted iteration fails on 1. With "rejected" set in
 coef.json the iteration ended with COEF_RANGE, c_ls still holds an earlier
 solution and is not compared, and the check fails on 0.
 
-The Gram RAM and cross vector are compared with the same sums in double
-precision and printed only, since the specification fixes their scaling but
-not the rounding of the scaled basis, so that a failing solve can be told
-from a failing accumulation.
+The Gram RAM and cross vector, when read, are compared with the same sums
+in double precision and printed only, so that a failing solve can be told
+from a failing accumulation. The accumulation's unit testbench checks every
+word bit for bit. The smallest pivot of the loaded problem over its loading
+term is printed as well.
 """
 
 import argparse
@@ -40,6 +41,11 @@ COEF_FRAC = 24
 CROSS_WORD = 528
 COEF_LOW = -(2 ** 31)
 COEF_HIGH = 2 ** 31 - 1
+# largest scaled basis component of a power, and the rounding of the Gram and cross-vector words
+BASIS_LOW = 17
+BASIS_HIGH = 19
+GRAM_ROUND = 4
+CROSS_ROUND = 2
 
 
 def read_iq16(path):
@@ -83,6 +89,19 @@ def regularized_lstsq(phi, v, loading_log2):
     target = np.concatenate((v, np.zeros(phi.shape[1], dtype=np.complex128)))
     solution, _, _, _ = np.linalg.lstsq(matrix, target, rcond=None)
     return solution
+
+
+def pivot_ratio(phi, loading_log2):
+    """Smallest pivot of the LDL^H of the loaded Gram matrix over its loading term."""
+    gram = phi.conj().T @ phi
+    loading = np.diag(gram).real * 2.0 ** -loading_log2
+    if np.min(loading) <= 0:
+        return float("nan")
+    try:
+        factor = np.linalg.cholesky(gram + np.diag(loading))
+    except np.linalg.LinAlgError:
+        return float("nan")
+    return float(np.min(np.abs(np.diag(factor)) ** 2 / loading))
 
 
 def coefficients(pairs):
@@ -136,16 +155,16 @@ def gram_word(slices):
 
 
 def prescale_ok(phi_all, powers, prescale, label):
-    """Every PRESCALE field puts the largest scaled component of its power in [2^15, 2^17) where it can."""
+    """Every PRESCALE field puts the largest scaled component of its power in [2^17, 2^19) where it can."""
     failures = []
     for power in range(ORDERS + 1):
         exponent = (prescale >> (4 * power)) & 0xF
         columns = [index for index, value in enumerate(powers) if value == power]
         largest = max(np.max(np.abs(phi_all[:, columns].real)), np.max(np.abs(phi_all[:, columns].imag)))
-        scaled = largest * 2.0 ** (exponent - 2)
-        fits = 2.0 ** 15 <= scaled < 2.0 ** 17
-        fits |= exponent == 15 and scaled < 2.0 ** 17
-        fits |= exponent == 0 and scaled >= 2.0 ** 15
+        scaled = largest * 2.0 ** exponent
+        fits = 2.0 ** BASIS_LOW <= scaled < 2.0 ** BASIS_HIGH
+        fits |= exponent == 15 and scaled < 2.0 ** BASIS_HIGH
+        fits |= exponent == 0 and scaled >= 2.0 ** BASIS_LOW
         if not fits:
             failures.append(f"power {power}: E {exponent} scales the largest component {largest:.4g} "
                             f"of the {label} to {scaled:.4g}")
@@ -181,6 +200,7 @@ def check(directory, limit_db):
     print(f"rows {rows.size}")
     print(f"c_ref_peak {peak:.4f}")
     print(f"coef_range_expected {expected_range}")
+    print(f"pivot_ratio {pivot_ratio(phi, loading_log2):.4g}")
     c_ref_text = " ".join(f"{value.real:.6f}{value.imag:+.6f}j" for value in c_ref[:4])
     print(f"# c_ref[0..3] {c_ref_text}")
     failures = []
@@ -211,10 +231,10 @@ def check(directory, limit_db):
 
         if "gram" in meta:
             words = [gram_word(entry) for entry in meta["gram"]]
-            scale = np.array([2.0 ** (((prescale >> (4 * power)) & 0xF) - 2) for power in powers])
+            scale = np.array([2.0 ** ((prescale >> (4 * power)) & 0xF) for power in powers])
             scaled = phi * scale
-            gram = scaled.conj().T @ scaled
-            cross = scaled.conj().T @ v
+            gram = scaled.conj().T @ scaled / 2.0 ** GRAM_ROUND
+            cross = scaled.conj().T @ v / 2.0 ** CROSS_ROUND
             seen = np.zeros_like(gram)
             for p in range(columns):
                 for q in range(p, columns):
@@ -300,16 +320,16 @@ def selftest():
     for power in range(ORDERS + 1):
         columns = [index for index, value in enumerate(powers) if value == power]
         largest = max(np.max(np.abs(phi[:, columns].real)), np.max(np.abs(phi[:, columns].imag)))
-        exponent = int(np.clip(np.floor(np.log2(2.0 ** 17 / largest)) + 2, 0, 15))
+        exponent = int(np.clip(np.floor(np.log2(2.0 ** BASIS_HIGH / largest)), 0, 15))
         prescale |= exponent << (4 * power)
-    scale = np.array([2.0 ** (((prescale >> (4 * power)) & 0xF) - 2) for power in powers])
+    scale = np.array([2.0 ** ((prescale >> (4 * power)) & 0xF) for power in powers])
     scaled = phi * scale
-    scaled_gram = scaled.conj().T @ scaled
+    scaled_gram = scaled.conj().T @ scaled / 2.0 ** GRAM_ROUND
     words = [[0, 0, 0]] * (CROSS_WORD + 8 * depth)
     for p in range(8 * depth):
         for q in range(p, 8 * depth):
             words[p * 8 * depth - p * (p - 1) // 2 + (q - p)] = gram_slices(scaled_gram[p, q])
-        words[CROSS_WORD + p] = gram_slices((scaled.conj().T @ v_rows)[p])
+        words[CROSS_WORD + p] = gram_slices((scaled.conj().T @ v_rows)[p] / 2.0 ** CROSS_ROUND)
 
     def fixed(values):
         return [[int(round(value.real * 2 ** COEF_FRAC)), int(round(value.imag * 2 ** COEF_FRAC))] for value in values]

@@ -14,6 +14,7 @@
 
 #include "Vtb_gram.h"
 #include "../common/tb_common.h"
+#include "hmp_basis_ref.h"
 #include "verilated.h"
 
 #ifndef HMP_MEM_DEPTH
@@ -33,7 +34,7 @@ constexpr int kCoefs = 4 * kBranches;
 constexpr int kGramEntries = kCoefs * (kCoefs + 1) / 2;
 constexpr int kCrossBase = 528;
 constexpr int kVectorBase = 560;
-constexpr int kPowers = 5;
+constexpr int kPowers = hmp::kBasisPowers;
 constexpr int kLanes = 4;
 constexpr int kMacWidth = 18;
 constexpr int kAccWidth = 48;
@@ -41,7 +42,6 @@ constexpr int kMacLatency = 4;
 constexpr int kWindowLimit = 8;
 // the latest abort acknowledge, 63 cycles after the cycle in which the abort rises
 constexpr int kAbortLimit = 63;
-constexpr int kBasisMax = 131071;
 constexpr uint64_t kDefaultBudget = 600000;
 
 // phase codes of the specification
@@ -76,27 +76,6 @@ std::string text(const Complex& value) {
 // ---------------------------------------------------------------------------
 // fixed-point basis and Gram matrix, written from the specification
 
-int bit_length(uint64_t value) {
-  int length = 0;
-  while (value != 0) {
-    ++length;
-    value >>= 1;
-  }
-  return length;
-}
-
-int64_t round_shift(int64_t value, int shift) {
-  if (shift == 0) {
-    return value;
-  }
-  if (shift > 40) {
-    return 0;
-  }
-  return (value + (int64_t{1} << (shift - 1))) >> shift;
-}
-
-int64_t saturate_basis(int64_t value) { return std::clamp<int64_t>(value, -kBasisMax, kBasisMax); }
-
 uint32_t floor_sqrt(uint64_t value) {
   uint64_t root = static_cast<uint64_t>(std::sqrt(static_cast<double>(value)));
   while (root * root > value) {
@@ -110,43 +89,8 @@ uint32_t floor_sqrt(uint64_t value) {
 
 using Sample = hmp::Iq;
 
-struct Scale {
-  int peak = 0;
-  int length = 1;
-  std::array<int, kPowers> exponent{};
-  std::array<int, kPowers> shift{};
-};
-
-// rho_0 = 2^16, rho_1 = u, rho_k = round(rho_(k-1) u, 17)
-std::array<int64_t, kPowers> powers_of(int magnitude, int length) {
-  std::array<int64_t, kPowers> rho{};
-  const int64_t unit = static_cast<int64_t>(magnitude) << (17 - length);
-  rho[0] = 1 << 16;
-  rho[1] = unit;
-  for (int k = 2; k < kPowers; ++k) {
-    rho[k] = round_shift(rho[k - 1] * unit, 17);
-  }
-  return rho;
-}
-
-Scale choose_scale(const std::vector<uint32_t>& magnitude, int first, int last) {
-  Scale scale;
-  for (int n = first; n <= last; ++n) {
-    scale.peak = std::max<int>(scale.peak, static_cast<int>(magnitude[n]));
-  }
-  scale.length = bit_length(static_cast<uint64_t>(std::max(scale.peak, 1)));
-  const auto rho = powers_of(scale.peak, scale.length);
-  for (int k = 0; k < kPowers; ++k) {
-    const int offset = (k == 0) ? 18 : 19 + k * (15 - scale.length);
-    const int bits = bit_length(static_cast<uint64_t>(scale.peak + 1) * static_cast<uint64_t>(rho[k]));
-    scale.exponent[k] = std::clamp(17 + offset - bits, 0, 15);
-    scale.shift[k] = offset - scale.exponent[k];
-  }
-  return scale;
-}
-
 struct Reference {
-  Scale scale;
+  hmp::BasisScale scale;
   std::vector<Complex> gram;   // upper triangle, word order
   std::vector<Complex> cross;  // per coefficient
   int rows = 0;
@@ -160,13 +104,17 @@ Reference reference_model(const std::vector<Sample>& y, const std::vector<Sample
   for (size_t n = 0; n < y.size(); ++n) {
     magnitude[n] = floor_sqrt(static_cast<uint64_t>(int64_t{y[n].i} * y[n].i + int64_t{y[n].q} * y[n].q));
   }
-  result.scale = choose_scale(magnitude, first, last);
-  const Scale& scale = result.scale;
+  int64_t peak = 0;
+  for (int n = first; n <= last; ++n) {
+    peak = std::max<int64_t>(peak, magnitude[n]);
+  }
+  result.scale = hmp::basis_scale(peak);
+  const hmp::BasisScale& scale = result.scale;
   result.gram.assign(kGramEntries, Complex{});
   result.cross.assign(kCoefs, Complex{});
   std::vector<std::array<int64_t, kPowers>> rho(y.size());
   for (int n = first; n <= last; ++n) {
-    rho[n] = powers_of(static_cast<int>(magnitude[n]), scale.length);
+    rho[n] = hmp::basis_powers(magnitude[n], scale.length);
   }
   std::vector<Complex> phi(kCoefs);
   for (int n = first + kDepth; n <= last; ++n) {
@@ -184,8 +132,8 @@ Reference reference_model(const std::vector<Sample>& y, const std::vector<Sample
           power = o + 1;
         }
         const int64_t factor = rho[rho_sample][power];
-        phi[4 * b + o].re = saturate_basis(round_shift(y[sample].i * factor, scale.shift[power]));
-        phi[4 * b + o].im = saturate_basis(round_shift(y[sample].q * factor, scale.shift[power]));
+        phi[4 * b + o].re = hmp::basis_component(y[sample].i, factor, scale.shift[power]);
+        phi[4 * b + o].im = hmp::basis_component(y[sample].q, factor, scale.shift[power]);
       }
     }
     for (int p = 0; p < kCoefs; ++p) {
@@ -200,6 +148,14 @@ Reference reference_model(const std::vector<Sample>& y, const std::vector<Sample
       cross.re += a.re * v[n].i + a.im * v[n].q;
       cross.im += a.re * v[n].q - a.im * v[n].i;
     }
+  }
+
+  // every component rounded once as it is written
+  for (auto& entry : result.gram) {
+    entry = {hmp::basis_round(entry.re, hmp::kGramRound), hmp::basis_round(entry.im, hmp::kGramRound)};
+  }
+  for (auto& entry : result.cross) {
+    entry = {hmp::basis_round(entry.re, hmp::kCrossRound), hmp::basis_round(entry.im, hmp::kCrossRound)};
   }
   return result;
 }

@@ -13,6 +13,7 @@
 
 #include "Vtb_solve.h"
 #include "../common/tb_coverage.h"
+#include "hmp_basis_ref.h"
 #include "verilated.h"
 
 #ifndef HMP_MEM_DEPTH
@@ -98,6 +99,8 @@ struct Problem {
   std::vector<Cint> gram;  // full N x N, Hermitian
   std::vector<Cint> cross;
   int prescale[5] = {0, 0, 0, 0, 0};
+  std::vector<Complex> y;  // the capture, empty for a matrix made directly
+  std::vector<Complex> v;
 };
 
 int basis_power(int index) {
@@ -106,27 +109,38 @@ int basis_power(int index) {
   return branch < kDepth ? order : order + 1;
 }
 
-// power-of-two prescale so the largest component of the scaled basis lies in [2^15, 2^17)
+int64_t floor_sqrt(int64_t value) {
+  int64_t root = static_cast<int64_t>(std::sqrt(static_cast<double>(value)));
+  while (root * root > value) {
+    --root;
+  }
+  while ((root + 1) * (root + 1) <= value) {
+    ++root;
+  }
+  return root;
+}
+
+// the specification's scaled basis over every row of the capture, and the words as they are written
 Problem build_problem(const std::vector<Complex>& y, const std::vector<Complex>& v) {
   const int length = static_cast<int>(y.size());
-  std::vector<double> r(length);
+  std::vector<Cint> sample(length);
+  std::vector<int64_t> r(length);
+  int64_t peak = 0;
   for (int n = 0; n < length; ++n) {
-    const double yi = std::round(y[n].real());
-    const double yq = std::round(y[n].imag());
-    r[n] = std::floor(std::sqrt(yi * yi + yq * yq));
+    sample[n] = Cint(std::llround(y[n].real()), std::llround(y[n].imag()));
+    r[n] = floor_sqrt(std::norm(sample[n]));
+    peak = std::max(peak, r[n]);
   }
+  const hmp::BasisScale scale = hmp::basis_scale(peak);
   Problem problem;
+  problem.y = y;
+  problem.v = v;
   for (int power = 0; power < 5; ++power) {
-    double largest = 0.0;
-    for (int n = 0; n < length; ++n) {
-      const Complex value = y[n] * std::pow(r[n] / 32768.0, power);
-      largest = std::max({largest, std::abs(value.real()), std::abs(value.imag())});
-    }
-    int exponent = 15;
-    while (exponent > 0 && largest * std::ldexp(1.0, exponent - 2) >= 131072.0) {
-      --exponent;
-    }
-    problem.prescale[power] = exponent;
+    problem.prescale[power] = scale.exponent[power];
+  }
+  std::vector<std::array<int64_t, hmp::kBasisPowers>> rho(length);
+  for (int n = 0; n < length; ++n) {
+    rho[n] = hmp::basis_powers(r[n], scale.length);
   }
   const int count = kCoefs;
   problem.gram.assign(count * count, Cint(0, 0));
@@ -135,16 +149,12 @@ Problem build_problem(const std::vector<Complex>& y, const std::vector<Complex>&
   for (int n = kDepth; n < length; ++n) {
     for (int index = 0; index < count; ++index) {
       const int branch = index / 4;
-      const int order = index % 4;
       const int power = basis_power(index);
-      Complex value;
-      if (branch < kDepth) {
-        value = y[n - branch] * std::pow(r[n - branch] / 32768.0, order);
-      } else {
-        value = y[n] * std::pow(r[n - (branch - kDepth) - 1] / 32768.0, order + 1);
-      }
-      value *= std::ldexp(1.0, problem.prescale[power] - 2);
-      phi[index] = Cint(clamp_bits(std::llround(value.real()), 18), clamp_bits(std::llround(value.imag()), 18));
+      const int tap = branch < kDepth ? n - branch : n;
+      const int magnitude_tap = branch < kDepth ? n - branch : n - (branch - kDepth) - 1;
+      const int64_t factor = rho[magnitude_tap][power];
+      phi[index] = Cint(hmp::basis_component(sample[tap].real(), factor, scale.shift[power]),
+                        hmp::basis_component(sample[tap].imag(), factor, scale.shift[power]));
     }
     const Cint target(std::llround(v[n].real()), std::llround(v[n].imag()));
     for (int p = 0; p < count; ++p) {
@@ -155,12 +165,49 @@ Problem build_problem(const std::vector<Complex>& y, const std::vector<Complex>&
       problem.cross[p] += conj_p * target;
     }
   }
+  auto round_word = [](Cint value, int shift) {
+    return Cint(hmp::basis_round(value.real(), shift), hmp::basis_round(value.imag(), shift));
+  };
+  for (int p = 0; p < count; ++p) {
+    for (int q = p; q < count; ++q) {
+      problem.gram[p * count + q] = round_word(problem.gram[p * count + q], hmp::kGramRound);
+    }
+    problem.cross[p] = round_word(problem.cross[p], hmp::kCrossRound);
+  }
   for (int p = 0; p < count; ++p) {
     for (int q = 0; q < p; ++q) {
       problem.gram[p * count + q] = std::conj(problem.gram[q * count + p]);
     }
   }
   return problem;
+}
+
+// double-precision solution of the loaded problem on the unscaled basis of the same capture, the reference of
+// the specification's bound for the whole accumulation and solve
+std::vector<Complex> capture_solution(const std::vector<Complex>& y, const std::vector<Complex>& v, int lambda) {
+  const int length = static_cast<int>(y.size());
+  const int count = kCoefs;
+  const int rows = length - kDepth;
+  std::vector<double> r(length);
+  for (int n = 0; n < length; ++n) {
+    r[n] = static_cast<double>(floor_sqrt(std::norm(Cint(std::llround(y[n].real()), std::llround(y[n].imag())))));
+  }
+  Eigen::MatrixXcd matrix = Eigen::MatrixXcd::Zero(rows + count, count);
+  Eigen::VectorXcd target = Eigen::VectorXcd::Zero(rows + count);
+  for (int n = kDepth; n < length; ++n) {
+    for (int index = 0; index < count; ++index) {
+      const int branch = index / 4;
+      const int tap = branch < kDepth ? n - branch : n;
+      const int magnitude_tap = branch < kDepth ? n - branch : n - (branch - kDepth) - 1;
+      matrix(n - kDepth, index) = y[tap] * std::pow(r[magnitude_tap] / 32768.0, basis_power(index));
+    }
+    target(n - kDepth) = Complex(std::round(v[n].real()), std::round(v[n].imag()));
+  }
+  for (int index = 0; index < count; ++index) {
+    matrix(rows + index, index) = std::sqrt(std::ldexp(matrix.col(index).head(rows).squaredNorm(), -lambda));
+  }
+  const Eigen::VectorXcd solution = matrix.colPivHouseholderQr().solve(target);
+  return std::vector<Complex>(solution.data(), solution.data() + count);
 }
 
 // double-precision solution of the same regularized problem, in coefficient units
@@ -565,7 +612,9 @@ struct SolveOutcome {
   bool rejected = false;
   int reason = 0;
   int cycles = 0;
-  double error = 0.0;
+  double error = 0.0;          // against the double-precision solution of the words given to the solve
+  double capture_error = 0.0;  // against the double-precision solution on the unscaled basis of the capture
+  bool from_capture = false;
   double min_pivot_ratio = 0.0;
 };
 
@@ -589,6 +638,10 @@ SolveOutcome solve_case(Bench& bench, const Problem& problem, int lambda, int pi
     solved[i] = Complex(static_cast<double>(ls[i].real()), static_cast<double>(ls[i].imag())) / 16777216.0;
   }
   outcome.error = error_db(solved, reference);
+  outcome.from_capture = !problem.y.empty();
+  if (outcome.from_capture) {
+    outcome.capture_error = error_db(solved, capture_solution(problem.y, problem.v, lambda));
+  }
   double largest = 0.0;
   for (const auto& value : reference) {
     largest = std::max(largest, std::abs(value));
@@ -623,11 +676,15 @@ void expect_solved(Bench& bench, const SolveOutcome& outcome, const std::string&
     return;
   }
   bench.expect(outcome.error <= kErrorLimitDb, what + ": normalized error " + db_text(outcome.error));
+  bench.expect(!outcome.from_capture || outcome.capture_error <= kErrorLimitDb,
+               what + ": normalized error " + db_text(outcome.capture_error) +
+                   " against the solution on the unscaled basis of the capture");
   bench.expect(outcome.cycles <= kSolveBudget, what + ": " + std::to_string(outcome.cycles) + " cycles");
 }
 
 void test_healthy(Bench& bench) {
   double worst = -1000.0;
+  double worst_capture = -1000.0;
   int slowest = 0;
   for (int round = 0; round < 3; ++round) {
     const auto y = ofdm_like(bench.rng, 4096, 5000.0 + 2000.0 * round, 0.6);
@@ -635,13 +692,16 @@ void test_healthy(Bench& bench) {
     const SolveOutcome outcome = solve_case(bench, problem, 14, 1, 0x4000 + 0x1000 * round, true);
     expect_solved(bench, outcome, "capture " + std::to_string(round));
     worst = std::max(worst, outcome.error);
+    worst_capture = std::max(worst_capture, outcome.capture_error);
     slowest = std::max(slowest, outcome.cycles);
   }
-  bench.note = "worst " + db_text(worst) + ", " + std::to_string(slowest) + " cycles";
+  bench.note = "worst " + db_text(worst) + ", " + db_text(worst_capture) + " against the capture, " +
+               std::to_string(slowest) + " cycles";
 }
 
 void test_ill_conditioned(Bench& bench) {
   double worst = -1000.0;
+  double worst_capture = -1000.0;
   for (int round = 0; round < 2; ++round) {
     // a narrow band makes the memory taps nearly collinear
     const auto y = ofdm_like(bench.rng, 4096, 2500.0 + 2500.0 * round, 0.12);
@@ -649,8 +709,9 @@ void test_ill_conditioned(Bench& bench) {
     const SolveOutcome outcome = solve_case(bench, problem, 14, 0, 0x8000, true);
     expect_solved(bench, outcome, "narrowband " + std::to_string(round));
     worst = std::max(worst, outcome.error);
+    worst_capture = std::max(worst_capture, outcome.capture_error);
   }
-  bench.note = "worst " + db_text(worst);
+  bench.note = "worst " + db_text(worst) + ", " + db_text(worst_capture) + " against the capture";
 }
 
 void test_constant_envelope(Bench& bench) {
@@ -722,30 +783,36 @@ void test_sweep(Bench& bench) {
   const Problem degenerate = build_problem(flat, pa_inverse(bench.rng, flat));
   for (int lambda : {8, 10, 12, 14, 16, 18, 20, 24}) {
     double worst = -1000.0;
+    double worst_capture = -1000.0;
     double ratio_healthy = 1e300;
     double bias = -1000.0;
     for (const Problem& problem : healthy) {
       const SolveOutcome outcome = solve_case(bench, problem, lambda, 0, 0x8000, false);
       worst = std::max(worst, outcome.rejected ? 0.0 : outcome.error);
+      worst_capture = std::max(worst_capture, outcome.rejected ? 0.0 : outcome.capture_error);
       ratio_healthy = std::min(ratio_healthy, outcome.min_pivot_ratio);
       const auto loaded = reference_solution(problem, lambda, nullptr);
       const auto plain = reference_solution(problem, 60, nullptr);
       bias = std::max(bias, error_db(loaded, plain));
     }
     double worst_narrow = -1000.0;
+    double worst_narrow_capture = -1000.0;
     double ratio_narrow = 1e300;
     for (const Problem& problem : narrow) {
       const SolveOutcome outcome = solve_case(bench, problem, lambda, 0, 0x8000, false);
       worst_narrow = std::max(worst_narrow, outcome.rejected ? 0.0 : outcome.error);
+      worst_narrow_capture = std::max(worst_narrow_capture, outcome.rejected ? 0.0 : outcome.capture_error);
       ratio_narrow = std::min(ratio_narrow, outcome.min_pivot_ratio);
     }
     double ratio_flat = 0.0;
     reference_solution(degenerate, lambda, &ratio_flat);
-    char line[300];
+    char line[400];
     std::snprintf(line, sizeof line,
-                  "LAMBDA %2d: error %.1f dB wideband, %.1f dB narrowband, loading bias %.1f dB, smallest pivot over "
-                  "loading %.3g wideband, %.3g narrowband, %.4g constant envelope\n",
-                  lambda, worst, worst_narrow, bias, ratio_healthy, ratio_narrow, ratio_flat);
+                  "LAMBDA %2d: error %.1f dB wideband, %.1f dB narrowband, against the capture %.1f dB wideband, "
+                  "%.1f dB narrowband, loading bias %.1f dB, smallest pivot over loading %.3g wideband, %.3g "
+                  "narrowband, %.4g constant envelope\n",
+                  lambda, worst, worst_narrow, worst_capture, worst_narrow_capture, bias, ratio_healthy, ratio_narrow,
+                  ratio_flat);
     text += line;
   }
   std::printf("%s", text.c_str());

@@ -4,7 +4,7 @@ UNIT_SOLVE_SRCS = -F rtl/common.f rtl/hmp_solve_pkg.sv rtl/hmp_recip.sv rtl/hmp_
   rtl/hmp_lutgen.sv $(if $(wildcard dv/sva/hmp_solve_chk.sv),dv/sva/hmp_solve_chk.sv) \
   $(if $(wildcard dv/sva/hmp_lutgen_chk.sv),dv/sva/hmp_lutgen_chk.sv) \
   $(UNIT_SOLVE_DIR)/tb_solve_mac_model.sv $(UNIT_SOLVE_DIR)/tb_solve_ram_model.sv +incdir+dv/include $(UNIT_SOLVE_DIR)/tb_solve.sv
-UNIT_SOLVE_CXXFLAGS := -std=c++17 -O2 -I/usr/include/eigen3
+UNIT_SOLVE_CXXFLAGS := -std=c++17 -O2 -I/usr/include/eigen3 -I$(abspath dv/model)
 
 $(foreach depth,2 4,$(foreach entries,16 32 64,\
   $(eval UNIT_G_solve_m$(depth)_l$(entries) := -GMEM_DEPTH=$(depth) -GLUT_ENTRIES=$(entries))\

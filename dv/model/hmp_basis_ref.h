@@ -1,0 +1,82 @@
+#ifndef HMP_BASIS_REF_H
+#define HMP_BASIS_REF_H
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+
+namespace hmp {
+
+// scaled Gram basis of the specification
+constexpr int kBasisPowers = 5;
+constexpr int kBasisPowerBits = 19;
+constexpr int kBasisBits = 20;
+constexpr int64_t kBasisMax = (int64_t{1} << (kBasisBits - 1)) - 1;
+constexpr int kGramRound = 4;
+constexpr int kCrossRound = 2;
+
+inline int basis_bit_length(uint64_t value) {
+  int bits = 0;
+  while (value != 0) {
+    ++bits;
+    value >>= 1;
+  }
+  return bits;
+}
+
+// round half up by shift bits, round(a, 0) = a
+inline int64_t basis_round(int64_t value, int shift) {
+  if (shift == 0) return value;
+  if (shift > 62) return 0;
+  return (value + (int64_t{1} << (shift - 1))) >> shift;
+}
+
+// rho_0 = 2^18, rho_1 = u = r 2^(19 - L), rho_k = round(rho_(k-1) u, 19)
+inline std::array<int64_t, kBasisPowers> basis_powers(int64_t magnitude, int length) {
+  std::array<int64_t, kBasisPowers> rho{};
+  const int64_t unit = magnitude << (kBasisPowerBits - length);
+  rho[0] = int64_t{1} << (kBasisPowerBits - 1);
+  rho[1] = unit;
+  for (int k = 2; k < kBasisPowers; ++k) rho[k] = basis_round(rho[k - 1] * unit, kBasisPowerBits);
+  return rho;
+}
+
+struct BasisScale {
+  int64_t peak = 0;
+  int length = 1;
+  std::array<int, kBasisPowers> exponent{};  // E_k, PRESCALE field k
+  std::array<int, kBasisPowers> shift{};     // t_k
+  std::array<bool, kBasisPowers> clamped{};  // E_k limited to 0 or 15
+};
+
+// E_k and t_k from the peak magnitude R of the aligned range
+inline BasisScale basis_scale(int64_t peak) {
+  BasisScale scale;
+  scale.peak = peak;
+  scale.length = basis_bit_length(static_cast<uint64_t>(std::max<int64_t>(peak, 1)));
+  const auto rho = basis_powers(peak, scale.length);
+  for (int k = 0; k < kBasisPowers; ++k) {
+    const int offset = k == 0 ? 18 : 19 + k * (15 - scale.length);
+    const int bits = basis_bit_length(static_cast<uint64_t>(peak + 1) * static_cast<uint64_t>(rho[k]));
+    const int wanted = kBasisPowerBits + offset - bits;
+    scale.exponent[k] = std::clamp(wanted, 0, 15);
+    scale.clamped[k] = wanted != scale.exponent[k];
+    scale.shift[k] = offset - scale.exponent[k];
+  }
+  return scale;
+}
+
+inline uint32_t basis_prescale(const BasisScale& scale) {
+  uint32_t fields = 0;
+  for (int k = 0; k < kBasisPowers; ++k) fields |= static_cast<uint32_t>(scale.exponent[k]) << (4 * k);
+  return fields;
+}
+
+// one component of the scaled basis, sat(round(y rho_k, t_k))
+inline int64_t basis_component(int64_t component, int64_t power, int shift) {
+  return std::clamp<int64_t>(basis_round(component * power, shift), -kBasisMax, kBasisMax);
+}
+
+}  // namespace hmp
+
+#endif
