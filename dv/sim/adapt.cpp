@@ -8,6 +8,7 @@
 
 #include "check.h"
 #include "hmp_regs.h"
+#include "hmp_stimulus.h"
 #include "signals.h"
 
 namespace sim {
@@ -396,6 +397,9 @@ bool Adapt::start(const AdaptSetup& setup) {
     widths[0] = widths[1] = 9e6;
     subcarriers = 600;
     rms_dbfs -= 3.0;
+  } else if (setup.occupied_hz > 0.0) {
+    subcarriers = 2 * static_cast<int>(std::lround(setup.occupied_hz / (2.0 * hmp::kSubcarrierSpacing)));
+    widths[0] = subcarriers * hmp::kSubcarrierSpacing;
   }
   carrier_text_.clear();
   int64_t length = setup.composite_samples > 0 ? setup.composite_samples : 400000;
@@ -424,7 +428,7 @@ bool Adapt::start(const AdaptSetup& setup) {
     }
     for (const hmp::Iq& sample : interp_model.step(carrier_model.step(input))) interp.push_back(sample);
   }
-  threshold_ = make_threshold(setup.papr_db, rms(interp, 1000));
+  threshold_ = setup.cfr ? make_threshold(setup.papr_db, rms(interp, 1000)) : 0xFFFFu;
   std::vector<double> offset_list(offsets, offsets + carriers);
   std::vector<double> width_list(widths, widths + carriers);
   hmp::PulseTable pulse = make_pulse(offset_list, width_list);
@@ -434,7 +438,7 @@ bool Adapt::start(const AdaptSetup& setup) {
   event.table_flip = true;
   event.table = pulse;
   std::vector<hmp::Iq> stage = interp;
-  for (int index = 0; index < 2; index++) stage = hmp::run_cfr_stage(params, stage, {event}).out;
+  for (int index = 0; index < 2 && setup.cfr; index++) stage = hmp::run_cfr_stage(params, stage, {event}).out;
   drive_rms_ = rms(stage, 1000) * setup.gain_out / static_cast<double>(hmp::kUnityGain);
   for (int carrier = 0; carrier < carriers; carrier++) {
     carrier_text_ += format(" --carrier %.0f:%.0f", offsets[carrier], widths[carrier]);
@@ -472,10 +476,11 @@ bool Adapt::start(const AdaptSetup& setup) {
   // traffic
   for (int carrier = 0; carrier < carriers; carrier++) {
     firmware.set_carrier(carrier, config.freq[carrier], config.gain[carrier]);
+    if (!setup.cfr) continue;
     firmware.load_pulse(0, pulse);
     firmware.load_pulse(1, pulse);
   }
-  firmware.set_cfr(3, threshold_, threshold_);
+  firmware.set_cfr(setup.cfr ? 3u : 0u, threshold_, threshold_);
   if (setup.gain_out != hmp::kUnityGain) firmware.set_gain_out(setup.gain_out);
   firmware.set_carrier_enable(carriers == 2 ? 3u : 1u);
   firmware.commit();
@@ -1095,6 +1100,10 @@ bool Adapt::check_readback(const CoefVector& before, uint32_t mu, int number, bo
   check_budgets(record.cycles, number, restarted);
   bool observation_ok = check_observation(report, reference, observation, number);
 
+  if (values.count("pivot_ratio")) {
+    checks().note(format("iteration %d: smallest loaded pivot %.3g times its loading term in double precision",
+                         number, values["pivot_ratio"]));
+  }
   checks().note(format("iteration %d: coefficient error %.2f dB, ALIGN_DELAY %.3f (bench %.3f), ALIGN_GAIN "
                        "%.4f%+.4fj, rows %d to %d, R %lld, PRESCALE 0x%05x, y' against v %.1f dB, CAPTURE_TS %u, "
                        "capture power %u peak %u sat %u, restarts %u",

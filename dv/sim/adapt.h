@@ -78,6 +78,8 @@ struct BuildRecord {
 struct AdaptSetup {
   int carriers = 1;                 // one 18 MHz carrier at 0 Hz, or two 9 MHz carriers at +-6 MHz
   double papr_db = 8.0;             // CFR threshold for this 0.01 % PAPR
+  bool cfr = true;                  // both CFR stages enabled at that threshold, else disabled
+  double occupied_hz = 0.0;         // occupied band of one carrier, 0 for 18 MHz
   int32_t gain_out = hmp::kUnityGain;
   std::string pa = "default";       // PA model at the start
   double backoff_db = 6.0;          // PA 1 dB compression above the drive rms without predistortion

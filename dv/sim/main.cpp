@@ -28,6 +28,10 @@ int main(int argc, char** argv) {
     std::printf("hmp_sim: --drive sets the level of an adaptation run and needs --adapt\n");
     return 2;
   }
+  if (options.lambda >= 0 && options.scenario != "wideband_capture") {
+    std::printf("hmp_sim: --lambda sets SOLVE_CTRL of the wideband_capture scenario only\n");
+    return 2;
+  }
   if (options.companion_gain_out > 0 && options.adapt == 0) {
     std::printf("hmp_sim: --compare-gout runs a second adaptation and needs --adapt\n");
     return 2;

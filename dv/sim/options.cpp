@@ -147,6 +147,9 @@ std::string parse_options(int argc, char** argv, Options& options) {
         return "bad --drive: " + value;
       }
       options.drive_set = true;
+    } else if (name == "--lambda") {
+      if (!parse_int(value, number) || number < 0 || number > 31) return "bad --lambda: " + value;
+      options.lambda = static_cast<int>(number);
     } else if (name == "--samples") {
       if (!parse_int(value, number) || number <= 0) return "bad --samples: " + value;
       options.samples = number;
@@ -186,6 +189,7 @@ std::string Options::text() const {
   }
   if (dc_shift >= 0) text += format(" dc-shift=%d", dc_shift);
   if (drive_set) text += format(" drive=%.1f", drive_dbfs);
+  if (lambda >= 0) text += format(" lambda=%d", lambda);
   if (samples > 0) text += format(" samples=%lld", static_cast<long long>(samples));
   if (!dump.empty()) text += " dump=" + dump;
   if (!port_trace.empty()) text += " port-trace=" + port_trace;

@@ -30,6 +30,7 @@ struct Options {
   int dc_shift = -1;  // OBS_CTRL.DC_SHIFT written before the adaptation, -1 keeps the reset value
   double drive_dbfs = -10.0;  // composite rms of the adaptation scenarios
   bool drive_set = false;
+  int lambda = -1;  // SOLVE_CTRL.LAMBDA of the wideband capture scenario, -1 keeps the reset value
   int64_t samples = 0;
   std::string dump;
   std::string port_trace;  // every port value in every cycle, for the netlist test

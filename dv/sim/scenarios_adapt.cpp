@@ -2,10 +2,12 @@
 #include <array>
 #include <cmath>
 #include <map>
+#include <random>
 
 #include "adapt.h"
 #include "check.h"
 #include "hmp_regs.h"
+#include "hmp_stimulus.h"
 #include "signals.h"
 #include "scenarios.h"
 
@@ -13,6 +15,7 @@ namespace sim {
 namespace {
 
 constexpr uint32_t kMuHalf = 0x4000;
+constexpr uint32_t kMuQuarter = 0x2000;
 constexpr int32_t kOne = 1 << HMP_COEF_FRAC;
 constexpr int64_t kRunWatchdog = 1500000;
 constexpr int64_t kBuildWatchdog = 20000;
@@ -1648,6 +1651,48 @@ void coef_range(Context& context) {
   adapt.finish();
 }
 
+// wideband capture without CFR
+void wideband_capture(Context& context) {
+  const Options& options = context.options;
+  if (!checks().expect(options.adapt <= 1, "options", "wideband_capture runs one iteration, --adapt 1 or none")) {
+    return;
+  }
+  Adapt adapt(context);
+  AdaptSetup setup;
+  setup.cfr = false;
+  setup.identity = AdaptSetup::Identity::kNone;
+  setup.occupied_hz = 0.55 * hmp::kCarrierRate;
+  setup.rms_dbfs = 20.0 * std::log10(9000.0 / 32767.0);
+  setup.backoff_db = options.backoff_db;
+
+  // observation path under the seed, OBS_DELAY within 16 samples of the loop delay
+  std::mt19937_64 random(options.seed * 31 + 5);
+  std::uniform_int_distribution<int> delay(24, 59);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::uniform_int_distribution<int> lag(-16, 16);
+  setup.obs.delay = delay(random);
+  setup.obs.fraction = 0.1 + 0.8 * unit(random);
+  setup.obs.dc_offset = std::polar(200.0 + 200.0 * unit(random), 2.0 * M_PI * unit(random));
+  setup.obs.noise_rms = 0.5;
+  setup.obs.seed = options.seed * 13 + 1;
+  setup.residual_lag = lag(random);
+  if (!adapt.start(setup)) return;
+
+  Firmware& firmware = context.firmware;
+  uint32_t lambda = options.lambda >= 0 ? static_cast<uint32_t>(options.lambda) : HMP_SOLVE_LAMBDA_DEFAULT;
+  firmware.write(HMP_SOLVE_CTRL, HMP_SOLVE_LAMBDA(lambda) | HMP_SOLVE_PIVOT_LOG2(HMP_SOLVE_PIVOT_LOG2_DEFAULT));
+  adapt.run(20000);
+  std::string what = format("wideband capture at LAMBDA %u", lambda);
+  checks().expect(adapt.checked_iteration(kMuQuarter, 1), "adapt_end", what + ": iteration failed");
+  if (!adapt.iterations().empty()) {
+    const Adapt::Iteration& iteration = adapt.iterations().back();
+    checks().note(format("%s: coefficient error %.2f dB against the regularized lstsq solution%s", what.c_str(),
+                         iteration.coef_error_db, iteration.coef_checked ? "" : " (not checked)"));
+  }
+  adapt.run(20000);
+  adapt.finish();
+}
+
 // residual lag after OBS_DELAY
 double set_lag(Adapt& adapt, hmp::ObsConfig& config, int lag, double fraction) {
   config.fraction = fraction;
@@ -2455,6 +2500,7 @@ ScenarioRegistration registrations[] = {
     {"align_range", align_range},
     {"phase_cycles", phase_cycles},
     {"coef_range", coef_range},
+    {"wideband_capture", wideband_capture},
     {"build_at_commit", build_at_commit},
     {"lut_swap_in_swap", lut_swap_in_swap},
     {"guard_grant_cycle", guard_grant_cycle},
