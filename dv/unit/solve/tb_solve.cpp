@@ -1363,7 +1363,9 @@ void test_lambda_limit(Bench& bench) {
   }
   const SolveOutcome exact = solve_case(bench, diagonal, 31, 0, 0x4000, true);
   expect_solved(bench, exact, "diagonal Gram matrix at LAMBDA 31");
-  bench.note = (outcome.rejected ? std::string("rejected") : db_text(outcome.error)) + ", diagonal " +
+  bench.note = (outcome.rejected ? std::string("rejected")
+                                 : db_text(outcome.error) + ", " + db_text(outcome.capture_error) + " against the capture") +
+               ", diagonal " +
                (exact.rejected ? std::string("rejected") : db_text(exact.error));
 }
 
