@@ -41,8 +41,10 @@ fitted offline by indirect learning, the specified DC removal, capture
 statistics and alignment (``hmp_align_ref``), and a double-precision model of
 the on-chip adaptation (``hmp_adapt_ref``). ``make adapt-check`` checks the
 streaming PA and observation models against the whole-vector ones, the LUT
-build, damped update, alignment and DC removal against known answers, and
-``check_coef.py`` on synthetic captures. ``dv/scripts/analyze.py`` computes ACLR
+build, damped update, alignment and DC removal against known answers, the
+ranges of the scaled Gram basis and the widths of the Gram and cross-vector
+words for every peak magnitude of a 16-bit ``y'``, and ``check_coef.py`` on
+synthetic captures. ``dv/scripts/analyze.py`` computes ACLR
 (E-UTRA definition, adjacent channels at ±B/0.9 over the occupied bandwidth
 B), EVM and the PAPR at a CCDF of 0.01 % with ``scipy.signal.welch`` and
 NumPy, and ``dv/scripts/check_filters.py`` checks the composite and the
@@ -108,13 +110,17 @@ accumulation        reset values of the vectors with an access right after
                     random operands, uniform, full-scale, small and Gaussian
                     captures with odd and even range ends, one row, no rows
                     and a silent capture, every Gram and cross-vector word and
-                    the prescales bit-exact against the specified arithmetic,
+                    the prescales bit-exact against the specified arithmetic
+                    (the 20-bit scaled basis, each word rounded as it is
+                    written),
                     the cycle count within 5 % of the MAC minimum, aborts
                     while idle and in a pass, random initial state (MEM_DEPTH
                     2 to 4, CAPTURE_LEN 1,024 to 4,096)
-solve and build     healthy and narrow-band Gram matrices within -40 dB of
-                    the double-precision solution of the loaded problem and
-                    within the cycle budget, the exact damped update, a
+solve and build     healthy and narrow-band Gram matrices, written from
+                    captures by the specified scaled basis, within -40 dB of
+                    the double-precision solution of the loaded problem, both
+                    on the words given to the solve and on the unscaled basis
+                    of the capture, and within the cycle budget, the exact damped update, a
                     constant envelope and a zero basis rejected with PIVOT,
                     aborts, COEF_RANGE of a solution, of low-level captures,
                     of the damped update at both ends of the format and of a
@@ -297,7 +303,7 @@ observation         the harness keeps every pair it drove on ``obs_data``,
                     replay across one fails.
 PRESCALE            equal to the fields that the peak of ``y'`` over
                     ALIGN_RANGE gives, and each field puts the largest scaled
-                    component of its power in [2^15, 2^17) where the range
+                    component of its power in [2^17, 2^19) where the range
                     allows it
 bench               ALIGN_DELAY within 2.5 samples of the delay the bench
                     applies beyond OBS_DELAY, ALIGN_GAIN within 15 % of half
@@ -362,6 +368,17 @@ With ``--dc-shift N`` the firmware writes OBS_CTRL with DC_ENABLE and
 DC_SHIFT N right after reset, so the DC estimate of every capture in the run
 averages over about 2^N pairs. The companion runs take the same value.
 
+The scenario ``wideband_capture`` takes one iteration of a capture without
+CFR. One carrier of 64-QAM OFDM occupies 55 % of the carrier rate at 9,000
+LSB rms complex magnitude, both CFR stages are disabled and the predistorter
+stays in bypass, so the aligned capture keeps the crest factor of the
+uncut signal after the PA. The observation delay (24 to 59 samples with a
+fraction), the DC offset (200 to 400 LSB) and the residual lag after
+OBS_DELAY (up to 16 samples either way) are drawn from the seed, with 0.5 LSB
+of noise. The iteration runs at MU 0.25 and is checked in full, the
+coefficients against ``lstsq`` at -40 dB. ``--lambda N`` writes
+SOLVE_CTRL.LAMBDA before it, with PIVOT_LOG2 at its reset value.
+
 ==============================  ===================================================
 test                            what it exercises
 ==============================  ===================================================
@@ -392,6 +409,15 @@ max_adapt_one_carrier           64 entries, two iterations
 adapt_low_drive                 composite at -13 dBFS (``--drive``), six checked
                                 iterations, LUT entries above the hold point held
 adapt_very_low_drive            composite at -20 dBFS, six checked iterations
+adapt_wideband_capture          ``wideband_capture`` on the default PA at 10 dB
+                                back-off, LAMBDA 14, seeds 130 to 132 (the
+                                aligned capture peaks near 23,000)
+adapt_wideband_capture_seed131
+adapt_wideband_capture_seed132
+min_adapt_wideband_capture      the same on the smallest build, seeds 133 to 135
+min_adapt_wideband_capture_*
+min_adapt_wideband_lambda31     the same on the smallest build at LAMBDA 31, the
+min_adapt_wideband_lambda31_*   largest that SOLVE_CTRL accepts, seeds 135 to 138
 adapt_pa_step                   the requirements' third command: the PA changes
                                 from the default to the strong model halfway
                                 through the observation capture of iteration 4 of
@@ -777,7 +803,8 @@ The reasons in full:
   tests (``read_position`` of a diagonal branch), ``hist_saturation`` and the
   CFR stage's ``amplitude_saturation``, whose bit-exact outputs include the
   saturated amplitudes ±255 that the model gives. No test is known to
-  saturate the scaled basis or an alignment sample (see Not yet covered).
+  reach the saturation of the scaled basis or of an alignment sample (see Not
+  yet covered).
 * One partial sum, every group full. The 58 digits of the channel filter pack
   into exactly TREE_RADIX (8) groups, so its sum tree has one full group and
   one partial sum. The filter is the same in every build.
@@ -1055,11 +1082,14 @@ Two trips of both causes in one window, and an IRQ_STATUS write-one-to-clear
 in the same cycle as a new event, cannot be placed at an exact cycle from the
 ports, so the guard and register file testbenches place them.
 
-No test is known to saturate the scaled basis of ``hmp_gram_basis`` or a
-filtered or normalized alignment sample of ``hmp_align``. Both need an
-aligned observation with a magnitude of 2^15 or more, which only a capture
-near full scale gives, and Verilator cannot count those branches either (see
-the coverage exclusions). The sequencer and alignment state machines have no
+The saturation of the scaled basis in ``hmp_gram_basis`` is never reached.
+No component of ``y'`` exceeds the peak magnitude *R*, so by the
+specification's arithmetic no scaled component reaches 2^19, which ``make
+adapt-check`` confirms for every *R*. No test is known to saturate a filtered
+or normalized alignment sample of ``hmp_align``, which needs an aligned
+observation with a magnitude of 2^15 or more, as only a capture near full
+scale gives. Verilator cannot count either branch (see the coverage
+exclusions). The sequencer and alignment state machines have no
 assertion that their state register holds a named state.
 
 No test is known to give the solve's result shifter a left shift of 80 bits

@@ -416,8 +416,8 @@ void basis_ranges() {
   constexpr int64_t kLargestPeak = 46340;
   constexpr int64_t kRows = 4096 - 2;
   constexpr int64_t kReferenceMagnitude = 46341;
-  const int64_t low = int64_t{1} << (hmp::kBasisPowerBits - 2);
-  const int64_t high = int64_t{1} << hmp::kBasisPowerBits;
+  const int64_t low = int64_t{1} << 17;
+  const int64_t high = int64_t{1} << 19;
   const hmp::BasisScale silent = hmp::basis_scale(0);
   bool silent_ok = true;
   for (int k = 0; k < hmp::kBasisPowers; ++k) silent_ok &= silent.exponent[k] == 15;
@@ -449,10 +449,14 @@ void basis_ranges() {
                         std::llabs(hmp::basis_component(-component, rho[k], scale.shift[k])));
       };
       largest[k] = static_cast<double>((peak + 1) * rho[k]) / std::ldexp(1.0, scale.shift[k]) + 1.0;
-      if (scale.clamped[k]) continue;
-      const int64_t smallest_top = scale.shift[k] >= 0 ? scaled(least) : 0;
       const int64_t unclamped_top = hmp::basis_round(peak * rho[k], scale.shift[k]);
-      if (smallest_top < low || unclamped_top >= high) {
+      if (unclamped_top >= high && ++component_misses <= 4) {
+        expect(false, "R " + std::to_string(peak) + " power " + std::to_string(k) + ": a component of R scales to " +
+                          std::to_string(unclamped_top) + ", which saturates");
+      }
+      if (scale.clamped[k]) continue;
+      const int64_t smallest_top = scaled(least);
+      if (smallest_top < low) {
         if (++component_misses <= 4) {
           expect(false, "R " + std::to_string(peak) + " power " + std::to_string(k) + ": largest component " +
                             std::to_string(smallest_top) + " to " + std::to_string(unclamped_top) +
@@ -471,14 +475,14 @@ void basis_ranges() {
       }
     }
   }
-  expect(component_misses == 0, std::to_string(component_misses) + " peak magnitudes put the largest scaled "
-                                "component of an unclamped power outside [2^17, 2^19)");
+  expect(component_misses == 0, std::to_string(component_misses) + " cases of R and power saturate a scaled "
+                                "component or put the largest one of an unclamped power outside [2^17, 2^19)");
   expect(widest_gram < std::ldexp(1.0, 47) && widest_cross < std::ldexp(1.0, 47),
          "a Gram or cross-vector word can exceed 48 bits");
-  std::printf("basis ranges: every unclamped power puts its largest component in [2^17, 2^19); widest Gram word "
-              "%.2f bits and cross-vector word %.2f bits with the sign; %d cases of R and power leave the largest "
-              "magnitude below 2^18%s%s\n",
-              std::log2(widest_gram) + 1.0, std::log2(widest_cross) + 1.0, magnitude_misses,
+  std::printf("basis ranges: %d cases of R and power outside the component range, widest Gram word %.2f bits and "
+              "cross-vector word %.2f bits with the sign, %d cases of R and power with the largest magnitude below "
+              "2^18%s%s\n",
+              component_misses, std::log2(widest_gram) + 1.0, std::log2(widest_cross) + 1.0, magnitude_misses,
               magnitude_misses ? ", first " : "", first_magnitude_miss.c_str());
 }
 
