@@ -1076,7 +1076,11 @@ Not yet covered
 ---------------
 
 A test that fails stays in the suite and is listed in
-``dv/tests/known_failures.txt`` with its reason. The list is empty.
+``dv/tests/known_failures.txt`` with its reason. It holds one test,
+``min_adapt_wideband_lambda31_seed135``. At LAMBDA 31 on the smallest build
+the specified 20-bit scaled basis of that capture, solved in double
+precision, already lies -38.2 dB from the regularized ``lstsq`` solution,
+and the design gives -38.05 dB, so the -40 dB bound is not met there.
 
 Two trips of both causes in one window, and an IRQ_STATUS write-one-to-clear
 in the same cycle as a new event, cannot be placed at an exact cycle from the
