@@ -120,8 +120,9 @@ solve and build     healthy and narrow-band Gram matrices, written from
                     captures by the specified scaled basis, within -40 dB of
                     the double-precision solution of the loaded problem, both
                     on the words given to the solve and on the unscaled basis
-                    of the capture, and within the cycle budget, the exact damped update, a
-                    constant envelope and a zero basis rejected with PIVOT,
+                    of the capture, and within the cycle budget, the exact
+                    damped update, a constant envelope and a zero basis
+                    rejected with PIVOT,
                     aborts, COEF_RANGE of a solution, of low-level captures,
                     of the damped update at both ends of the format and of a
                     solution beyond its word, LAMBDA 31 with PIVOT_LOG2 0,
