@@ -536,6 +536,47 @@ min_adapt_coef_range               beyond ±128, at LAMBDA 14 and at LAMBDA 0
                                    raise irq with only ADAPT_REJECT enabled
                                    and leave the three vectors, SWAP_TS and
                                    the DAC stream on the identity bank
+min_adapt_tdd_after_capture,       ``tdd_tx_on`` low in one cycle, one run for
+adapt_tdd_after_capture            each cycle from the last running cycle of a
+                                   capture to the alignment start, SETTLE 20:
+                                   the last running cycle discards the capture
+                                   with a restart counted, and every later one
+                                   leaves CAPTURE_TS and RESTART_COUNT, PHASE
+                                   reads ALIGN at the alignment start and the
+                                   iteration is accepted on its first capture
+                                   (in the default build the runs other than
+                                   the one low two cycles after the capture are
+                                   aborted 200 cycles into ALIGN)
+min_adapt_capture_end_requests     MUTE and ABORT completing in each cycle from
+                                   the last running cycle of a capture to the
+                                   alignment start, and ABORT completing in the
+                                   cycle of a discard in the middle and at the
+                                   end of a capture: GUARD or ABORTED, no
+                                   restart and no further capture, then a whole
+                                   iteration
+min_adapt_solve_answer_requests    ABORT completing three, two and one cycle
+                                   before the first BUILD cycle, and MUTE
+                                   setting TRIPPED in those cycles, placed from
+                                   the run's phase counts and CYCLES_SOLVE of a
+                                   first iteration: ABORTED or GUARD with no
+                                   swap, then an accepted iteration after each
+                                   group (the stale mark is only noted for the
+                                   ABORT one cycle before, which the sequencer
+                                   sees in the first BUILD cycle)
+min_adapt_pivot_answer_abort       tone captures rejected with PIVOT, every
+                                   ADAPT in the same phase of the tone, and
+                                   ABORT completing three to zero cycles before
+                                   the end of the solve: ABORTED at three and
+                                   two, ABORTED or PIVOT at one and zero, then
+                                   an accepted iteration on noise
+min_adapt_one_cycle_reset,         ``rst_n`` low in exactly one cycle as the
+random_init_one_cycle_reset\*      first reset, 150 cycles after a reset and
+                                   after an identity BUILD that ended with
+                                   SWAP_DONE, each followed by the reset values
+                                   of the adaptation registers, then an
+                                   accepted run whose own reset is one cycle
+                                   long, and the same from random initial
+                                   state on five seeds
 =================================  ===========================================
 
 Planted one at a time in a copy of the source as deliberate test bugs outside
@@ -1049,7 +1090,10 @@ Not yet covered
 ---------------
 
 A test that fails stays in the suite and is listed in
-``dv/tests/known_failures.txt`` with its reason. The list is empty.
+``dv/tests/known_failures.txt`` with its reason. The list holds the
+capture-end, solve-answer and one-cycle reset tests of the adaptation
+controls. In each of them bound checkers fire on legal input, while the
+outcomes at the ports and registers are the specified ones.
 
 Two trips of both causes in one window, and an IRQ_STATUS write-one-to-clear
 in the same cycle as a new event, cannot be placed at an exact cycle from the

@@ -378,7 +378,7 @@ bool Adapt::start(const AdaptSetup& setup) {
   Bench& bench = context_.bench;
   Firmware& firmware = context_.firmware;
   const hmp::Params& params = context_.params;
-  bench.reset(8);
+  bench.reset(setup.reset_cycles);
   firmware.check_identity(context_.options.params_text);
   firmware.write(HMP_IRQ_ENABLE, kAllInterrupts);
   firmware.irq_enable = kAllInterrupts;

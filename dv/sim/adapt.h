@@ -89,6 +89,7 @@ struct AdaptSetup {
   enum class Identity { kBuild, kApb, kNone };
   Identity identity = Identity::kBuild;  // identity LUT by BUILD of the reset c_new or over APB, then ENABLE
   int64_t composite_samples = 0;    // stimulus length, 0 picks one for the run
+  int reset_cycles = 8;             // cycles with rst_n sampled low at the start
 };
 
 enum class ObsForce { kNone, kSaturate, kSilent };

@@ -408,13 +408,17 @@ CoefVector read_vector(Context& context, uint32_t vector, const std::string& wha
   return values;
 }
 
-void expect_reset_state(Context& context, const std::string& when) {
+void expect_reset_registers(Context& context, const std::string& when) {
   for (const auto& entry : kAdaptResetValues) {
     uint32_t value = context.firmware.read(entry.address);
     checks().expect(value == entry.value, "reset",
                     format("%s: 0x%04x reads 0x%08x, expected 0x%08x", when.c_str(), entry.address, value,
                            entry.value));
   }
+}
+
+void expect_reset_state(Context& context, const std::string& when) {
+  expect_reset_registers(context, when);
   CoefVector zero(static_cast<size_t>(coefficient_count(context)));
   expect_vector(read_vector(context, HMP_VEC_CUR, when), identity_vector(context), "reset", when + ", c_cur");
   expect_vector(read_vector(context, HMP_VEC_NEW, when), identity_vector(context), "reset", when + ", c_new");
@@ -2428,6 +2432,426 @@ void dpd_ctrl_in_run(Context& context) {
   adapt.finish();
 }
 
+// Settle time of the capture-edge tests, so that a capture thrown away after its end is followed by a second one
+// well inside the alignment time.
+constexpr uint32_t kShortSettle = 20;
+
+// the running capture, from CAPTURE_TS once it has moved on from the stamp of the capture before
+struct CaptureWindow {
+  uint32_t stamp = 0;
+  int64_t k0 = -1;
+  int64_t last = -1;   // last running cycle, k0 + D + W - 1
+  int64_t align = -1;  // first alignment cycle
+};
+
+bool capture_window(Context& context, Adapt& adapt, uint32_t previous, CaptureWindow& window,
+                    const std::string& what) {
+  if (!reach_phase(context, HMP_PHASE_CAPTURE, what)) return false;
+  Firmware& firmware = context.firmware;
+  uint32_t stamp = previous;
+  for (int read = 0; read < 16 && stamp == previous; read++) stamp = firmware.read(HMP_CAPTURE_TS);
+  if (!checks().expect(stamp != previous, "capture_ts",
+                       format("%s: CAPTURE_TS still %u after PHASE read CAPTURE", what.c_str(), stamp))) {
+    return false;
+  }
+  adapt.record_capture_stamp();
+  window.stamp = stamp;
+  window.k0 = output_cycle(context, stamp);
+  window.last = window.k0 + (firmware.read(HMP_OBS_DELAY) & 0xFFEu) / 2 + context.params.capture_len / 2 - 1;
+  window.align = window.last + 6;
+  return true;
+}
+
+// a register write placed to complete in `cycle`
+bool write_in(Context& context, int64_t cycle, const std::function<void()>& write, const std::string& what) {
+  if (!place_access(context, cycle - 1, what)) return false;
+  write();
+  return checks().expect(context.bench.cycle() == cycle, "scenario",
+                         format("%s: the write completed in cycle %lld, placed for %lld", what.c_str(),
+                                static_cast<long long>(context.bench.cycle()), static_cast<long long>(cycle)));
+}
+
+// ADAPT_REJECT within the abort bound of an ABORT write that completed in `written`
+void expect_abort_irq(Context& context, int64_t written, const std::string& what) {
+  Bench& bench = context.bench;
+  int64_t seen = -1;
+  while (bench.cycle() - written <= 4 * kAbortIrqCycles) {
+    ApbResult result = bench.apb(false, HMP_IRQ_STATUS, 0);
+    if (result.rdata & HMP_IRQ_ADAPT_REJECT) {
+      seen = result.complete_cycle;
+      break;
+    }
+  }
+  checks().expect(seen >= 0 && seen - written <= kAbortIrqCycles + 2, "abort",
+                  format("%s: ADAPT_REJECT %s %lld cycles after the ABORT write, the bound is %lld", what.c_str(),
+                         seen >= 0 ? "seen" : "not seen",
+                         static_cast<long long>((seen >= 0 ? seen : bench.cycle()) - written),
+                         static_cast<long long>(kAbortIrqCycles)));
+}
+
+// A reject in whose cycle the specification does not say whether the build had started, so the stale mark
+// is read and noted, and everything else is checked as for any reject.
+void expect_reject_mark_open(Context& context, Adapt& adapt, const RunEnd& end, uint32_t reason, const Kept& before,
+                             const std::string& what) {
+  Kept seen = before;
+  seen.stale = (context.firmware.read(HMP_STATUS) & HMP_STATUS_LUT_STALE) != 0;
+  checks().note(format("%s: LUT_STALE %d after the reject", what.c_str(), seen.stale));
+  expect_reject(context, adapt, end, reason, seen, false, what);
+  if (seen.stale && !before.stale) shadow_stale(context);
+}
+
+// tdd_tx_on low in one cycle, from the last running cycle of a capture to the first alignment cycle. Only a
+// running cycle discards the capture, so the last running cycle restarts it, and in every later cycle the
+// iteration goes on with its first capture. Where a capture is longer than 1,024 samples, every run is aborted
+// 200 cycles into the alignment, except the one low in the second cycle after the capture.
+void tdd_after_capture(Context& context) {
+  Adapt adapt(context);
+  adapt.start(base_setup());
+  Firmware& firmware = context.firmware;
+  firmware.write(HMP_SETTLE, kShortSettle);
+  const int64_t span = (firmware.read(HMP_OBS_DELAY) & 0xFFEu) / 2 + context.params.capture_len / 2;
+  const bool every_whole = context.params.capture_len <= 1024;
+  int number = 0;
+
+  for (int64_t offset = span - 1; offset <= span + 5; offset++) {
+    const bool discards = offset == span - 1;
+    const bool whole = every_whole || offset == span + 1;
+    std::string what = format("tdd_tx_on low in cycle k0 + D + W %+lld", static_cast<long long>(offset - span));
+    uint32_t restarts = firmware.read(HMP_RESTART_COUNT);
+    uint32_t previous = firmware.read(HMP_CAPTURE_TS);
+    Kept before = keep(context, adapt);
+    CaptureWindow window;
+    int64_t low = -1;
+    uint32_t at_align = kPhaseUnread;
+    uint32_t later = kPhaseUnread;
+    auto during = [&]() {
+      if (!capture_window(context, adapt, previous, window, what)) return;
+      low = window.k0 + offset;
+      adapt.tdd_fall(low, 1);
+      at_align = phase_in(context, window.align, what);
+      if (!whole) later = phase_in(context, window.align + 200, what);
+    };
+
+    bool accepted = false;
+    if (whole) {
+      accepted = adapt.checked_iteration(kMuHalf, ++number, during);
+    } else if (start_run(adapt, 1, kMuHalf, what)) {
+      during();
+      abort_and_check(context, adapt, before, false, what + ", aborted in ALIGN");
+    }
+    if (window.k0 < 0) continue;
+    checks().note(format("%s: capture from cycle %lld (CAPTURE_TS %u), last running cycle %lld, tdd_tx_on low in "
+                         "cycle %lld, PHASE %s in cycle %lld",
+                         what.c_str(), static_cast<long long>(window.k0), window.stamp,
+                         static_cast<long long>(window.last), static_cast<long long>(low), phase_name(at_align),
+                         static_cast<long long>(window.align)));
+
+    uint32_t stamp = firmware.read(HMP_CAPTURE_TS);
+    uint32_t count = firmware.read(HMP_RESTART_COUNT);
+    if (discards) {
+      checks().expect(count == restarts + 1, "restart_count",
+                      format("%s, a running cycle: RESTART_COUNT moved from %u to %u, expected one restart",
+                             what.c_str(), restarts, count));
+      checks().expect(at_align != HMP_PHASE_ALIGN, "adapt_phase",
+                      format("%s, a running cycle: PHASE reads ALIGN in cycle %lld, so the capture was kept",
+                             what.c_str(), static_cast<long long>(window.align)));
+      uint64_t earliest = sample_at(context, low + kShortSettle);
+      uint64_t latest = sample_at(context, low + kShortSettle + 64);
+      checks().expect(stamp >= earliest && stamp <= latest, "capture_ts",
+                      format("%s, a running cycle: CAPTURE_TS %u, expected a second capture after the settle time "
+                             "(samples %llu to %llu)",
+                             what.c_str(), stamp, static_cast<unsigned long long>(earliest),
+                             static_cast<unsigned long long>(latest)));
+    } else {
+      checks().expect(count == restarts, "restart_count",
+                      format("%s, after the capture: RESTART_COUNT moved from %u to %u, expected no restart",
+                             what.c_str(), restarts, count));
+      checks().expect(stamp == window.stamp, "capture_ts",
+                      format("%s, after the capture: CAPTURE_TS %u, expected %u of the first capture", what.c_str(),
+                             stamp, window.stamp));
+      checks().expect(at_align == HMP_PHASE_ALIGN, "adapt_phase",
+                      format("%s, after the capture: PHASE %s in cycle %lld, the alignment start, expected ALIGN",
+                             what.c_str(), phase_name(at_align), static_cast<long long>(window.align)));
+      if (!whole) {
+        checks().expect(later == HMP_PHASE_ALIGN, "adapt_phase",
+                        format("%s, after the capture: PHASE %s 200 cycles into the alignment, expected ALIGN",
+                               what.c_str(), phase_name(later)));
+      }
+    }
+    if (whole) checks().expect(accepted, "adapt_end", what + ": the iteration was not accepted on its checks");
+  }
+  adapt.finish();
+}
+
+// GUARD_CTRL.MUTE and DPD_CTRL.ABORT completing in each cycle from the last running cycle of a capture to the
+// alignment start, and ABORT completing in the cycle of a discard in the middle and at the end of a capture. A
+// mute rejects with GUARD and an abort with ABORTED, ahead of the end of the capture and of a restart, so no
+// restart is counted and no second capture starts. A whole iteration follows.
+void capture_end_requests(Context& context) {
+  Adapt adapt(context);
+  adapt.start(base_setup());
+  Firmware& firmware = context.firmware;
+  const uint32_t ramp_step = 0x400;
+  firmware.write(HMP_SETTLE, kShortSettle);
+  enable_open_guard(context, ramp_step);
+
+  enum class Kind { kMute, kAbort, kAbortDiscard };
+  struct Case {
+    Kind kind;
+    int64_t offset;  // of the completing cycle from the last running cycle
+  };
+  std::vector<Case> cases;
+  for (int64_t offset = 0; offset <= 6; offset++) cases.push_back({Kind::kMute, offset});
+  for (int64_t offset = 0; offset <= 6; offset++) cases.push_back({Kind::kAbort, offset});
+  cases.push_back({Kind::kAbortDiscard, -context.params.capture_len / 4});
+  cases.push_back({Kind::kAbortDiscard, 0});
+
+  for (const Case& item : cases) {
+    const bool mute = item.kind == Kind::kMute;
+    std::string what = format("%s completing in cycle k0 + D + W - 1 %+lld%s", mute ? "MUTE" : "ABORT",
+                              static_cast<long long>(item.offset),
+                              item.kind == Kind::kAbortDiscard ? " with tdd_tx_on low in it" : "");
+    uint32_t restarts = firmware.read(HMP_RESTART_COUNT);
+    uint32_t previous = firmware.read(HMP_CAPTURE_TS);
+    Kept before = keep(context, adapt);
+    firmware.clear_irq(HMP_IRQ_ADAPT_REJECT | HMP_IRQ_ADAPT_DONE);
+    if (!start_run(adapt, 1, kMuHalf, what)) continue;
+    CaptureWindow window;
+    bool placed = capture_window(context, adapt, previous, window, what);
+    int64_t written = window.last + item.offset;
+    if (placed && item.kind == Kind::kAbortDiscard) adapt.tdd_fall(written, 1);
+    if (placed) {
+      placed = write_in(
+          context, written,
+          [&]() {
+            if (mute) {
+              firmware.guard_action(GuardAction::kMute);
+            } else {
+              checks().expect(adapt.abort(), "abort", what + ": ABORT got PSLVERR");
+            }
+          },
+          what);
+    }
+    if (!placed) {
+      adapt.abort();
+      adapt.wait_end(kRunWatchdog);
+      if (mute) release_guard(context, what);
+      continue;
+    }
+    checks().note(format("%s: capture from cycle %lld, last running cycle %lld, write completed in cycle %lld",
+                         what.c_str(), static_cast<long long>(window.k0), static_cast<long long>(window.last),
+                         static_cast<long long>(written)));
+    if (!mute) expect_abort_irq(context, written, what);
+    RunEnd end = adapt.wait_end(kRunWatchdog);
+    expect_reject(context, adapt, end, mute ? HMP_REJECT_GUARD : HMP_REJECT_ABORTED, before, false, what);
+    uint32_t stamp = firmware.read(HMP_CAPTURE_TS);
+    uint32_t count = firmware.read(HMP_RESTART_COUNT);
+    checks().expect(count == restarts, "restart_count",
+                    format("%s: RESTART_COUNT moved from %u to %u, expected no restart", what.c_str(), restarts,
+                           count));
+    checks().expect(stamp == window.stamp, "capture_ts",
+                    format("%s: CAPTURE_TS %u, expected %u of the capture the %s ended", what.c_str(), stamp,
+                           window.stamp, mute ? "mute" : "abort"));
+    if (mute) release_guard(context, what);
+  }
+
+  firmware.guard_action(GuardAction::kDisable);
+  checks().expect(adapt.checked_iteration(kMuHalf, 1), "adapt_end", "iteration after the capture-end cases failed");
+  adapt.finish();
+}
+
+// ABORT and MUTE at the answer of a solve that passes. The first BUILD cycle is placed from CAPTURE_TS and the
+// phase counts of the run itself, with CYCLES_SOLVE of a first iteration, because every passing solve of a build
+// takes the same cycles. An ABORT completing three, two or one cycle before the first BUILD cycle rejects with
+// ABORTED, and a MUTE that sets TRIPPED in one of those cycles with GUARD. Each group is followed by a whole
+// iteration.
+void solve_answer_requests(Context& context) {
+  Adapt adapt(context);
+  adapt.start(base_setup());
+  Firmware& firmware = context.firmware;
+  const uint32_t ramp_step = 0x400;
+  firmware.write(HMP_SETTLE, kShortSettle);
+  enable_open_guard(context, ramp_step);
+  if (!checks().expect(adapt.checked_iteration(kMuHalf, 1), "adapt_end", "timing iteration failed")) {
+    adapt.finish();
+    return;
+  }
+  const int64_t solve = firmware.read(HMP_CYCLES_SOLVE);
+  checks().note(format("CYCLES_SOLVE %lld of the timing iteration", static_cast<long long>(solve)));
+
+  int number = 1;
+  for (bool mute : {false, true}) {
+    for (int64_t lead : {3, 2, 1}) {
+      std::string what = format("%s %lld cycle(s) before the first BUILD cycle", mute ? "TRIPPED by MUTE" : "ABORT",
+                                static_cast<long long>(lead));
+      Kept before = keep(context, adapt);
+      firmware.clear_irq(HMP_IRQ_ADAPT_REJECT | HMP_IRQ_ADAPT_DONE);
+      if (!start_run(adapt, 1, kMuHalf, what)) continue;
+      bool placed = reach_phase(context, HMP_PHASE_SOLVE, what);
+      int64_t build = -1;
+      int64_t written = -1;
+      if (placed) {
+        PhaseStarts starts = phase_starts(context, false);
+        build = starts.solve + solve;
+        written = build - lead - (mute ? 1 : 0);
+        placed = write_in(
+            context, written,
+            [&]() {
+              if (mute) {
+                firmware.guard_action(GuardAction::kMute);
+              } else {
+                checks().expect(adapt.abort(), "abort", what + ": ABORT got PSLVERR");
+              }
+            },
+            what);
+      }
+      if (!placed) {
+        adapt.abort();
+        adapt.wait_end(kRunWatchdog);
+        if (mute) release_guard(context, what);
+        continue;
+      }
+      checks().note(format("%s: first BUILD cycle %lld, write completed in cycle %lld", what.c_str(),
+                           static_cast<long long>(build), static_cast<long long>(written)));
+      if (!mute) expect_abort_irq(context, written, what);
+      RunEnd end = adapt.wait_end(kRunWatchdog);
+      if (!mute && lead == 1) {
+        expect_reject_mark_open(context, adapt, end, HMP_REJECT_ABORTED, before, what);
+      } else {
+        expect_reject(context, adapt, end, mute ? HMP_REJECT_GUARD : HMP_REJECT_ABORTED, before, false, what);
+      }
+      if (mute) release_guard(context, what);
+    }
+    checks().expect(adapt.checked_iteration(kMuHalf, ++number), "adapt_end",
+                    format("iteration after the %s cases failed", mute ? "MUTE" : "ABORT"));
+  }
+  firmware.guard_action(GuardAction::kDisable);
+  adapt.finish();
+}
+
+// ABORT at the end of a solve that rejects with PIVOT, on a tone capture as in constant_envelope. The end of the
+// solve comes from CYCLES_SOLVE of a first PIVOT run. Every ADAPT write completes in the same phase of the tone's
+// period, so each capture holds the same part of the tone and its alignment and solve repeat. An ABORT whose
+// write completes three or two cycles before the end is seen while PHASE still reads SOLVE and rejects with
+// ABORTED. The specification does not place the answer of a rejecting solve against PHASE, so an ABORT that
+// completes in the last SOLVE cycle or the one after may meet the answer or follow it, and there ABORTED and
+// PIVOT are both taken. A whole iteration on noise follows.
+void pivot_answer_abort(Context& context) {
+  Adapt adapt(context);
+  AdaptSetup setup = base_setup();
+  setup.papr_db = 40.0;
+  setup.obs.dc_offset = 0.0;
+  adapt.start(setup);
+  Firmware& firmware = context.firmware;
+  Bench& bench = context.bench;
+  firmware.write(HMP_SOLVE_CTRL, kSolveDefault);
+
+  // DC removal off, as in constant_envelope
+  firmware.write(HMP_OBS_CTRL, HMP_OBS_DC_SHIFT(12));
+  const int period = 128;
+  context.bench.carrier[0].set_source(tone(8000.0, period, 65536));
+  adapt.run(20000);
+
+  // one carrier sample in every two of five cycles
+  const int64_t cycles_per_period = period * 5 / 2;
+  Kept before = keep(context, adapt);
+  if (!start_run(adapt, 1, kMuHalf, "PIVOT timing run")) return;
+  const int64_t started = bench.cycle();
+  RunEnd end = adapt.wait_end(kRunWatchdog);
+  expect_reject(context, adapt, end, HMP_REJECT_PIVOT, before, false, "PIVOT timing run");
+  const int64_t solve = firmware.read(HMP_CYCLES_SOLVE);
+  checks().note(format("CYCLES_SOLVE %lld of the PIVOT timing run", static_cast<long long>(solve)));
+
+  for (int64_t lead : {3, 2, 1, 0}) {
+    std::string what = format("ABORT %lld cycle(s) before the end of a PIVOT solve", static_cast<long long>(lead));
+    before = keep(context, adapt);
+    CoefVector candidate = adapt.read_coef(HMP_VEC_NEW);
+    CoefVector solution = adapt.read_coef(HMP_VEC_LS);
+    firmware.clear_irq(HMP_IRQ_ADAPT_REJECT | HMP_IRQ_ADAPT_DONE);
+
+    // the write completes three cycles after the last cycle run here
+    int64_t phase = (bench.cycle() + 3 - started) % cycles_per_period;
+    bench.run(phase == 0 ? 0 : cycles_per_period - phase);
+    if (!start_run(adapt, 1, kMuHalf, what)) continue;
+    checks().expect((bench.cycle() - started) % cycles_per_period == 0, "scenario",
+                    format("%s: ADAPT completed in cycle %lld, not in the tone phase of the timing run",
+                           what.c_str(), static_cast<long long>(bench.cycle())));
+    bool placed = reach_phase(context, HMP_PHASE_SOLVE, what);
+    int64_t written = -1;
+    if (placed) {
+      PhaseStarts starts = phase_starts(context, false);
+      written = starts.solve + solve - lead;
+      placed = write_in(
+          context, written, [&]() { checks().expect(adapt.abort(), "abort", what + ": ABORT got PSLVERR"); }, what);
+    }
+    if (!placed) {
+      adapt.abort();
+      adapt.wait_end(kRunWatchdog);
+      continue;
+    }
+    expect_abort_irq(context, written, what);
+    end = adapt.wait_end(kRunWatchdog);
+    if (lead > 1) {
+      expect_reject(context, adapt, end, HMP_REJECT_ABORTED, before, false, what);
+      continue;
+    }
+    checks().note(format("%s: LAST_REJECT %s", what.c_str(), reason_name(end.reason)));
+    bool either = end.reason == HMP_REJECT_ABORTED || end.reason == HMP_REJECT_PIVOT;
+    checks().expect(either, "reject_reason",
+                    format("%s: LAST_REJECT %u (%s), expected ABORTED or PIVOT", what.c_str(), end.reason,
+                           reason_name(end.reason)));
+    expect_reject(context, adapt, end, either ? end.reason : HMP_REJECT_ABORTED, before, false, what);
+    if (end.reason == HMP_REJECT_PIVOT) {
+      expect_vector(adapt.read_coef(HMP_VEC_NEW), candidate, "c_new", what + ", c_new after the PIVOT reject");
+      expect_vector(adapt.read_coef(HMP_VEC_LS), solution, "c_ls", what + ", c_ls after the PIVOT reject");
+    }
+  }
+
+  // noise traffic
+  firmware.write(HMP_OBS_CTRL, 0x110);
+  context.bench.carrier[0].set_source(noise_carrier(65536, -13.0, context.options.seed * 101 + 7));
+  adapt.run(20000);
+  checks().expect(adapt.checked_iteration(kMuHalf, 1), "adapt_end", "iteration on noise after the aborts failed");
+  adapt.finish();
+}
+
+// Resets with rst_n sampled low in exactly one cycle: the first reset (from random initial state with
+// --random-init), one about 150 cycles after a reset, once the vectors have their reset values, and one after
+// an identity BUILD that ended with SWAP_DONE. Each must give the reset state, and a run whose own reset is one
+// cycle long must be accepted.
+void one_cycle_reset(Context& context) {
+  Bench& bench = context.bench;
+  const Options& options = context.options;
+  bench.reset(1);
+  expect_reset_registers(context, "after a first reset of one cycle");
+
+  bench.run_until_cycle(150);
+  bench.reset(1);
+  Firmware second(bench);
+  Context after_vectors{options, context.params, bench, second, context.scoreboard, context.random};
+  expect_reset_state(after_vectors, "after a one-cycle reset 150 cycles after a reset");
+
+  identity_build(after_vectors, "identity BUILD before a one-cycle reset");
+  uint32_t counted = second.read(HMP_CYCLES_BUILD);
+  checks().note(format("CYCLES_BUILD %u after the identity BUILD", counted));
+  bench.reset(1);
+  Firmware third(bench);
+  Context after_build{options, context.params, bench, third, context.scoreboard, context.random};
+  expect_reset_state(after_build, "after a one-cycle reset that follows a BUILD");
+
+  // a run on a model that starts at its own one-cycle reset
+  Firmware firmware(bench);
+  Scoreboard scoreboard(bench, firmware, options.text());
+  Context again{options, context.params, bench, firmware, scoreboard, context.random};
+  Adapt adapt(again);
+  AdaptSetup setup = base_setup();
+  setup.identity = AdaptSetup::Identity::kBuild;
+  setup.reset_cycles = 1;
+  adapt.start(setup);
+  checks().expect(adapt.checked_iteration(kMuHalf, 1), "adapt_end", "iteration after a one-cycle reset failed");
+  adapt.finish();
+}
+
 ScenarioRegistration registrations[] = {
     {"adapt_reset", adapt_reset},
     {"adapt_refusals", adapt_refusals},
@@ -2460,6 +2884,11 @@ ScenarioRegistration registrations[] = {
     {"guard_grant_cycle", guard_grant_cycle},
     {"trip_capture_replay", trip_capture_replay},
     {"dpd_ctrl_in_run", dpd_ctrl_in_run},
+    {"tdd_after_capture", tdd_after_capture},
+    {"capture_end_requests", capture_end_requests},
+    {"solve_answer_requests", solve_answer_requests},
+    {"pivot_answer_abort", pivot_answer_abort},
+    {"one_cycle_reset", one_cycle_reset},
 };
 
 }  // namespace
