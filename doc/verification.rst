@@ -546,7 +546,8 @@ adapt_tdd_after_capture            each cycle from the last running cycle of a
                                    iteration is accepted on its first capture
                                    (in the default build the runs other than
                                    the one low two cycles after the capture are
-                                   aborted 200 cycles into ALIGN)
+                                   aborted about 200 cycles after the
+                                   alignment start)
 min_adapt_capture_end_requests     MUTE and ABORT completing in each cycle from
                                    the last running cycle of a capture to the
                                    alignment start, and ABORT completing in the

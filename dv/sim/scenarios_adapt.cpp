@@ -2502,8 +2502,9 @@ void expect_reject_mark_open(Context& context, Adapt& adapt, const RunEnd& end, 
 
 // tdd_tx_on low in one cycle, from the last running cycle of a capture to the first alignment cycle. Only a
 // running cycle discards the capture, so the last running cycle restarts it, and in every later cycle the
-// iteration goes on with its first capture. Where a capture is longer than 1,024 samples, every run is aborted
-// 200 cycles into the alignment, except the one low in the second cycle after the capture.
+// iteration goes on with its first capture. Where a capture is longer than 1,024 samples, only the run low in
+// the second cycle after the capture goes on to the swap, and the others are aborted about 200 cycles after the
+// alignment start.
 void tdd_after_capture(Context& context) {
   Adapt adapt(context);
   adapt.start(base_setup());
