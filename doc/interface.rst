@@ -965,9 +965,11 @@ the same rows as integers, the solve computes
 ``c_ls = argmin ||v - Phi c||^2 + 2^-LAMBDA sum_i G_ii |c_i|^2``
 
 which is the least-squares solution of ``Phi`` stacked with the loading rows
-``sqrt(2^-LAMBDA G_ii)`` and *v* stacked with zeros. The result must lie
-within -40 dB normalized error of the double-precision solution of the same
-problem, ``|c_ls - c_ref|^2 <= 10^-4 |c_ref|^2``. Then
+``sqrt(2^-LAMBDA G_ii)`` and *v* stacked with zeros. For LAMBDA from 0 to 16
+the result must lie within -40 dB normalized error of the double-precision
+solution of the same problem, ``|c_ls - c_ref|^2 <= 10^-4 |c_ref|^2``. A
+larger LAMBDA loads the problem less, and the error of the scaled basis then
+grows with it, so no bound is given there. Then
 
 ``c_new = c_cur + ((c_ls - c_cur) MU) >> 15``
 
@@ -985,9 +987,9 @@ leave ``c_ls`` and ``c_new`` partly written.
 
 The defaults LAMBDA = 14 and PIVOT_LOG2 = 1 come from the solve's unit
 testbench on Gram matrices of 4,096-sample captures with the default build.
-The worst normalized error against the double-precision solution was -67.6 dB
-for wideband captures and -54.4 dB for narrowband ones at LAMBDA 14, and
--42.4 dB for narrowband ones at LAMBDA 16, so 14 is the largest value with a
+The worst normalized error against the double-precision solution was -63.8 dB
+for wideband captures and -57.0 dB for narrowband ones at LAMBDA 14, and
+-44.9 dB for narrowband ones at LAMBDA 16, so 14 is the largest value with a
 margin of 10 dB. At LAMBDA 14 the smallest pivot over its loading term was 17
 for wideband and 5.0 for narrowband captures and 1.05 for a constant-envelope
 capture, whose orders are collinear, so a factor of 2 rejects the last and
@@ -1045,9 +1047,8 @@ and 524287:
 * ``phi~_{M+j,o}[n]`` takes ``y'[n]`` and the powers of ``r[n-j-1]``, with
   ``k = o + 1``.
 
-Because ``|y'| < R + 1`` and ``rho_k`` grows with ``r``, the largest magnitude
-of power *k* lies in ``[2^18, 2^19)`` unless ``E_k`` was clamped, so its
-largest component lies in ``[2^17, 2^19)``. A silent range (``R = 0``) gives
+Because ``|y'| < R + 1`` and ``rho_k`` grows with ``r``, the largest component
+of power *k* lies in ``[2^17, 2^19)`` unless ``E_k`` was clamped. A silent range (``R = 0``) gives
 ``E_k = 15`` and a zero basis.
 
 The Gram RAM holds ``G~_pq = round(sum conj(phi~_p) phi~_q, 4)`` for ``p <=

@@ -428,6 +428,10 @@ min_adapt_wideband_capture      the same on the smallest build, seeds 133 to 135
 min_adapt_wideband_capture_*
 min_adapt_wideband_lambda31     the same on the smallest build at LAMBDA 31, the
 min_adapt_wideband_lambda31_*   largest that SOLVE_CTRL accepts, seeds 135 to 138
+adapt_wideband_lambda16,        the same at LAMBDA 16, the largest for which the
+adapt_wideband_lambda16_*,      specification bounds the coefficient error, seeds
+min_adapt_wideband_lambda16*    130 to 132 and 133, 135 and 137 on the smallest
+                                build
 adapt_pa_step                   the requirements' third command: the PA changes
                                 from the default to the strong model halfway
                                 through the observation capture of iteration 4 of
