@@ -419,11 +419,11 @@ reset in ``make pnr-gate`` (only control outputs must be known).
      - 242 of 538
    * - ``u_obs``
      - default
-     - 2087.2 x 1268.3, 2.647
-     - 2046.7 x 1224.7
-     - 15,109, 0.194 mm²
+     - 2088.7 x 1269.2, 2.651
+     - 2048.2 x 1224.7
+     - 15,154, 0.201 mm²
      - 2, 0.983 mm²
-     - 27.40 / 43.00
+     - 30.00 / 47.00
      - 256 of 592
    * - ``u_cfr1``
      - min

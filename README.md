@@ -56,7 +56,7 @@ These work on main and are covered by the tests:
   restarts, rejects, ABORT and a swap grant as the acceptance point,
   alignment by envelope correlation over ±64 samples with a parabolic
   fraction, an 8-tap Farrow filter and complex gain normalization, Gram
-  accumulation with four complex MACs into SRAM, a block-floating-point
+  accumulation of a 20-bit scaled basis with four complex MACs into SRAM, a block-floating-point
   diagonally loaded LDL^H solve with a damped update and a COEF_RANGE reject
   for a solution outside the coefficient format, and a Horner LUT build with
   overflow and gain-bound checks into the shadow bank, swapped hitlessly. A
@@ -92,7 +92,7 @@ testbenches and simulator builds run side by side, then prints the time of
 each (`make coverage` runs the test suite). It expects Verilator 5.052,
 slang, Yosys with `read_slang` and `yosys-abc`, eqy, sby and bitwuzla on
 PATH. A test listed with its reason in `dv/tests/known_failures.txt` is
-reported but does not fail the run; the list is empty.
+reported but does not fail the run; it holds one test (Known issues).
 
 Every run of the harness prints ACLR, EVM, the 0.01 % CCDF point, the cycles
 of every adaptation iteration and phase, and every scoreboard or assertion
@@ -133,9 +133,10 @@ figures.
 
 | quantity | target | measured | measured by |
 |---|---|---|---|
-| ACLR improvement over no predistortion after six adaptation iterations, default PA at 6 dB back-off, one 18 MHz 64-QAM carrier, CFR at 8.0 dB | at least 15 dB | 25.17 dB (-34.48 to -59.65 dBc) | `make test` (test `adapt_one_carrier`) |
-| ACLR against the double-precision model of the same structure, same run | within 2 dB | 0.18 dB (model -59.47 dBc) | `make test` (test `adapt_one_carrier`) |
-| coefficient error against `numpy.linalg.lstsq` of the same regularized problem, every iteration | at most -40 dB | -57.6 to -70.0 dB | `make test` (test `adapt_one_carrier`) |
+| ACLR improvement over no predistortion after six adaptation iterations, default PA at 6 dB back-off, one 18 MHz 64-QAM carrier, CFR at 8.0 dB | at least 15 dB | 25.00 dB (-34.48 to -59.48 dBc) | `make test` (test `adapt_one_carrier`) |
+| ACLR against the double-precision model of the same structure, same run | within 2 dB | 0.01 dB (model -59.47 dBc) | `make test` (test `adapt_one_carrier`) |
+| coefficient error against `numpy.linalg.lstsq` of the same regularized problem, every iteration | at most -40 dB | -68.1 to -75.3 dB | `make test` (test `adapt_one_carrier`) |
+| coefficient error, one capture without CFR (64-QAM OFDM over 55 % of the carrier rate, 10 dB back-off), LAMBDA 14 and 16 | at most -40 dB (the specification gives the bound for LAMBDA up to 16) | default build -47.6 to -51.9 dB at LAMBDA 14 and -43.2 to -46.8 dB at LAMBDA 16, min build -53.2 to -60.0 dB and -47.2 to -52.8 dB; at LAMBDA 31 on the min build -38.1 to -56.4 dB (Known issues) | `make test` (tests `adapt_wideband_*`, `min_adapt_wideband_*`) |
 | cycles per adaptation iteration, default build, 4,096-sample capture | at most 768,000 | 649,623 (wait 1,025, capture 2,080, alignment 44,487, accumulation 577,038, solve 23,564, build and swap 1,429) | `make test` (tests `adapt_one_carrier`, `adapt_phase_cycles`) |
 | CFR, 0.01 % PAPR at the stage-2 output, one 18 MHz carrier, programmed 8.0 dB | 8.0 dB within 0.3 dB | 8.01 dB | `make test` (test `one_carrier_cfr_target`) |
 | CFR, rms EVM at the stage-2 output, same run | at most 4 % | 1.89 % | `make test` (test `one_carrier_cfr_target`) |
@@ -149,7 +150,7 @@ figures.
 | latency from a carrier slot to the DAC pair | constant | 199 cycles in every mode, printed by `hmp_sim`; the bypass latency is checked by the actuator testbench case `bypass_latency` | `make test` |
 | bit-exact match with the reference model at every stream point | every sample | every sample of every test | `make test` |
 | synthesized whole-design netlist against the reference run, every control output and `prdata` of every cycle and the DAC word with `dac_valid`, from unknown state in Icarus | no difference, every control output known after reset | no difference over the whole 5,281-cycle trace of the scenario `netlist_trace` (5,276 cycles and 5,071 DAC pairs compared, with pulses and hard clips in both CFR stages, saturated samples, a guard trip with its ramp, mute and release, both histograms, the counters and the interrupts), every control output known from the first cycle after reset; on the synthesized netlist of tree 7b17d2a, 24 minutes in Icarus on the loaded machine | `make netlist-test` |
-| unit layouts: every net routed, no router DRC or antenna violation, no negative setup or hold slack at the slow and fast corners at 13.02 ns | every unit | met by `u_regs` and `u_lutgen` on the RTL of main; the other figures were taken on the RTL before the reset leaves (Known issues) | `make pnr` |
+| unit layouts: every net routed, no router DRC or antenna violation, no negative setup or hold slack at the slow and fast corners at 13.02 ns | every unit | met by `u_regs`, `u_lutgen` and `u_obs` on the RTL of main, and by `u_align` on it with its reset check not run; the other figures were taken on the RTL before the reset leaves (Known issues) | `make pnr` |
 
 Layout by unit (`make pnr UNIT=...`, the stock OpenROAD flow on IHP SG13G2).
 The whole design is 728,861 cells after synthesis (`make synth`), about
@@ -169,7 +170,7 @@ state in Icarus.
 | `u_align` | default | 693.7 x 693.7 | 15,908 | 54.0 % | 0 | +1.792 / +6.235 | +0.392 / +0.179 | 0, 0, 0 | not run | 2 h (tree 364de3b, the RTL of main, beside two timing runs) |
 | `u_solve` | default | 873.4 x 873.4 | 26,020 | 52.2 % | 0 | +0.649 / +5.748 | +0.403 / +0.165 | 0, 0, 0 | pass | 1 h 44 min |
 | `u_regs` | default | 619.2 x 619.2 | 8,712 | 35.8 % | 0 | +4.074 / +4.948 | +0.482 / +0.199 | 0, 0, 0 | pass | 1 h 12 min |
-| `u_obs` | default | 2,087.2 x 1,268.3 | 15,109 | 47.0 % | 2 | +0.168 / +4.413 | +0.389 / +0.196 | 0, 0, 0 | pass | 1 h 25 min |
+| `u_obs` | default | 2,088.7 x 1,269.2 | 15,154 | 47.2 % | 2 | +0.412 / +4.350 | +0.348 / +0.146 | 0, 0, 0 | pass | 46 min (RTL of main, beside a timing run and four testbench builds) |
 | `u_cfr1` | min | 1,478.7 x 1,478.7 | 40,891 | 43.1 % | 4 | -1.259 / +5.680 | -0.119 / -0.094 | 0, 0, 0 | pass | 2 h 26 min |
 | `u_guard` | default | 1,009.4 x 1,009.4 | 31,356 | 41.3 % | 0 | +1.774 / +4.581 | +0.373 / +0.166 | 0, 0, 0 | pass | 2 h 35 min |
 | `u_interp` | default | 771.0 x 771.0 | 19,462 | 46.7 % | 0 | +3.608 / +7.013 | +0.380 / +0.186 | 0, 0, 0 | pass | 3 h 3 min |
@@ -183,8 +184,8 @@ Utilization is the final standard-cell and macro area over the core area,
 and the core is sized for 45 % of the synthesized area (25 % in `u_regs`).
 The wall times were taken on the shared 8-core machine with up to four
 layouts and a CI run beside them.
-`u_lutgen` and `u_regs` were laid out on the RTL of main, with two timing runs
-and a CI run beside them. Every other row was taken on the RTL before the
+`u_lutgen`, `u_regs`, `u_align` and `u_obs` were laid out on the RTL of main.
+Every other row was taken on the RTL before the
 reset leaves (tree 3b91a83), and every unit's RTL has changed since, so those
 rows stand for the layout configuration, not for main. `u_interp` was routed
 before the routing-layer derating and the pin placement of the current
@@ -207,6 +208,8 @@ out.
 
 | issue | reason |
 |---|---|
+| The coefficient error is bounded for LAMBDA up to 16 only, and `min_adapt_wideband_lambda31_seed135` fails. | SOLVE_CTRL accepts LAMBDA up to 31, and the requirements bound the coefficient error without a range. With less loading the rounding of the scaled basis is amplified further, so the specification states the bound for LAMBDA 0 to 16. On captures without CFR the worst default-build error was -43.2 dB at LAMBDA 16 and -38.8 dB at 18 (`hmp_sim --scenario wideband_capture --backoff 10 --lambda N`, seeds 130 to 132), and the min-build capture of seed 135 gives -38.05 dB at LAMBDA 31, where its specified 20-bit basis solved in double precision is already -38.2 dB from the reference. The solve's own error also grows with LAMBDA (-40.2 dB at 20 in its unit testbench), so a wider basis alone would not hold the bound up to 31. |
+| The Gram array's accumulators are 52 bits wide. | The requirements describe four complex MACs with 48-bit accumulators. The 20-bit scaled basis needs 52 bits for exact sums over 4,096 rows, and the Gram and cross-vector words are stored rounded to 48 bits, so the RAM, the solve and the clients of the array keep 48 bits. |
 | Standard-cell area is over the 4.5 mm² target. | 5.68 mm² without synthesis buffers (synthesis step of `make timing` on tree 9234ffb; 5.65 mm² on the RTL before the reset leaves). The timing work added registers (reset leaves, register copies per macro, lane and product, pipeline stages), and three area levers took out about 0.07 mm²: the CFR pulse amplitude at 9 bits instead of 10 (`make unit-area UNIT=u_cfr1` 484,105 to 465,371 µm² per stage), the solve's reciprocal on the shared array (`u_solve` 251,407 to 235,323 µm²) and a narrower leading-one search in the Gram prescale (`u_gram` 755,284 to 753,137 µm²). By unit without buffers: CFR 1.212 mm² against its line of 1.05, `hmp_dpd_act` 1.603 against 1.47, `hmp_gram` 1.018 against 0.80, `hmp_guard` 0.337 against 0.20, `hmp_solve` 0.261 against 0.18, `hmp_obs` 0.140 against 0.08, `hmp_align` 0.175 against 0.12, `hmp_carrier` 0.580 against 0.57; under their lines `hmp_regs` 0.077, `hmp_interp` 0.213, `hmp_lutgen` 0.066. The ABC area script (`make timing ABC_AREA=1`) was not run, because it counts only at met timing. |
 | Setup timing fails at 13.02 ns at the slow corner. | `make timing` on tree 364de3b (the RTL of main): -0.676 ns worst, -8.4 ns in total; `make timing SYN_CONFIG=max` on the same tree: -1.948 ns, -131.2 ns. Their failing groups were not yet read out. Earlier runs: `make timing` on tree 9234ffb: -2.413 ns worst, -38.3 ns in total (from -4.10 and -439 ns). Failing groups: the Gram array's operand registers, selected from the sequencer phase register in `hmp_obs` across the floorplan (-2.413 ns, 46 endpoints; not changed yet, a registered select per lane decoded from the sequencer's next phase would cut it), the predistorter's operand register into the gain-0 product (-1.330 ns, 6; changed after the run, every product now reads its own kept copy), the alignment step counter into the search sums (-0.264 ns, 14; not changed) and the CFR stage-1 input register into its power squares (-0.025 ns, 1; not changed). The earlier run on tree 7b17d2a failed on the register file's window direction register into the pulse-table grant logic (-1.934 ns, 264 endpoints), which met on tree 9234ffb and has since been given a CFR-side register as well. At the max build's sizes (`make timing SYN_CONFIG=max`, tree 7b17d2a): -1.608 ns and -30.15 ns, in the CFR stage-2 pulse-table window read through an eight-way multiplexer (-1.608 ns, 11), the Gram basis products (-1.066 ns, 29; changed after the run, every product now reads its own operand register) and the predistorter products (-0.451 ns, 65; changed). Registering the pulse-table read before the multiplexer adds a clock to a window read and takes the worst read at NUM_CPG 2 to 133 access cycles, one over the specification's limit, so it is not built. None of the changes after the runs has been timed. |
 | Two mutants are waived. | M41 (carrier output data reset value) and M91 (capture RAM enable during accumulation) survive their tests, and the tool proofs that would show them equivalent did not close: M41 needs the interpolator's gated rate-buffer clocks in a multiclock proof, where `abc pdr` did not finish and k-induction fails on a held clock, and M91 needs `hmp_obs`, `hmp_gram` and `hmp_align` together with their RAM models, which ran past the time limit with the first two alone. They are the two waivers the table allows, each with its reason in the table. |
@@ -219,6 +222,6 @@ out.
 | The Gram window is not compared after a run. | The solve factors the matrix in place, so the harness checks the coefficients instead; the Gram words are checked bit-exactly in the `hmp_gram` unit testbench. |
 | `hmp_align` (699 non-blank lines), `hmp_dpd_act` (707), `hmp_regs` (639) and `hmp_gram` (639) are past the 600-line split guideline. | What `hmp_align` and `hmp_regs` keep is their pass control and decode, most of it declarations and instance connections. `hmp_dpd_act` and `hmp_gram` were not split. |
 | Some test code still repeats itself. | The formal wrappers share their interface instances and unit hookup with the unit testbenches through includes, the unit benches share one C++ base, and the harness scenarios share their counter reads, run folders and reject checks. Left: the sequencer proof wrapper beside its mutant miters, which must stay self-contained, port lists of the same shape in the unit testbenches, the openings of the adaptation scenarios and the bench loops, which each use their own members and messages, and two identical blocks of phase bins in one cover group. |
-| Most unit layouts are of the RTL before the reset leaves. | Only `u_lutgen` and `u_regs` were laid out again on the RTL of main. Every other unit has taken reset leaves and timing changes since, so its layout must be taken again. The CFR stage layout at the min sizes (earlier RTL) missed setup by 1.259 ns in the generator's word pipeline, which now has a tap register, and hold by 0.119 ns at the slow corner and 0.094 ns at the fast one on register paths into the pulse-table and main-delay macros, left after the flow's hold repair. |
+| Most unit layouts are of the RTL before the reset leaves. | Only `u_lutgen`, `u_regs`, `u_align` and `u_obs` were laid out again on the RTL of main. Every other unit has taken reset leaves and timing changes since, so its layout must be taken again. The CFR stage layout at the min sizes (earlier RTL) missed setup by 1.259 ns in the generator's word pipeline, which now has a tap register, and hold by 0.119 ns at the slow corner and 0.094 ns at the fast one on register paths into the pulse-table and main-delay macros, left after the flow's hold repair. |
 | Three units are not laid out. | `u_carrier` at the min sizes (44,274 placed instances) ended its first two detailed-routing iterations with 24,235 and 11,052 violations in three hours and did not finish, and its congestion has not been analysed. `u_dpd_act` (119,445 synthesized cells at the min sizes) and `u_gram` (171,056) are three to four times the largest unit routed here, and the flow's hierarchical mode (`BLOCKS`) has not been set up for them. |
 | The netlist test was replayed on an earlier netlist. | The whole trace of `make netlist-test` was replayed with no difference on the synthesized netlist of tree 7b17d2a. The netlist of main was not synthesized, and no routed netlist of the whole design exists. |
