@@ -106,10 +106,36 @@ module tb_align
   assign acc_im = mac.acc_im;
 
   if (REAL_ARRAY) begin : g_array
-    hmp_adapt_mac u_array (
+    // the array runs at its own widths, as the gram unit connects it
+    hmp_mac_if #(
+        .OPERAND_WIDTH(ARRAY_WIDTH),
+        .ACCUMULATOR_WIDTH(ARRAY_ACC_WIDTH)
+    ) array_bus (
         .clk  (clk),
+        .rst_n(rst_n)
+    );
+
+    assign array_bus.enable = mac.enable;
+    assign array_bus.op = mac.op;
+    assign array_bus.clear = mac.clear;
+    assign mac.acc_valid = array_bus.acc_valid;
+
+    for (genvar lane = 0; lane < MAC_LANES; lane++) begin : g_lane
+      assign array_bus.a_re[lane] = ARRAY_WIDTH'($signed(mac.a_re[lane]));
+      assign array_bus.a_im[lane] = ARRAY_WIDTH'($signed(mac.a_im[lane]));
+      assign array_bus.b_re[lane] = ARRAY_WIDTH'($signed(mac.b_re[lane]));
+      assign array_bus.b_im[lane] = ARRAY_WIDTH'($signed(mac.b_im[lane]));
+      assign array_bus.c_re[lane] = ARRAY_WIDTH'($signed(mac.c_re[lane]));
+      assign array_bus.c_im[lane] = ARRAY_WIDTH'($signed(mac.c_im[lane]));
+      assign mac.acc_re[lane] = array_bus.acc_re[lane][ACC_WIDTH-1:0];
+      assign mac.acc_im[lane] = array_bus.acc_im[lane][ACC_WIDTH-1:0];
+    end
+
+    hmp_adapt_mac u_array (
+        .clk(clk),
         .rst_n(rst_n),
-        .mac  (mac)
+        .clear_bias(1'b0),
+        .mac(array_bus)
     );
 
     logic unused_model;
