@@ -143,18 +143,25 @@ module hmp_adapt_mac
       end
     end
 
-    // accumulate, after a clear from zero or the bias
+    // A clear starts from the sum alone, or from the sum and the bias. The clear selects
+    // after the adders, because a select in front of the accumulator adders misses the clock
+    // after placement.
     acc_t acc_start;
-    acc_t acc_re_base;
-    acc_t acc_im_base;
+    acc_t first_re;
+    acc_t first_im;
 
-    assign acc_start   = sum_bias_q ? ROUND_BIAS : '0;
-    assign acc_re_base = sum_clear_q[lane] ? acc_start : acc_re_q[lane];
-    assign acc_im_base = sum_clear_q[lane] ? acc_start : acc_im_q[lane];
+    assign acc_start = sum_bias_q ? ROUND_BIAS : '0;
+    assign first_re  = ARRAY_ACC_WIDTH'(sum_re_q[lane]) + acc_start;
+    assign first_im  = ARRAY_ACC_WIDTH'(sum_im_q[lane]) + acc_start;
 
     always_ff @(posedge acc_clk) begin
-      acc_re_q[lane] <= acc_re_base + ARRAY_ACC_WIDTH'(sum_re_q[lane]);
-      acc_im_q[lane] <= acc_im_base + ARRAY_ACC_WIDTH'(sum_im_q[lane]);
+      if (sum_clear_q[lane]) begin
+        acc_re_q[lane] <= first_re;
+        acc_im_q[lane] <= first_im;
+      end else begin
+        acc_re_q[lane] <= acc_re_q[lane] + ARRAY_ACC_WIDTH'(sum_re_q[lane]);
+        acc_im_q[lane] <= acc_im_q[lane] + ARRAY_ACC_WIDTH'(sum_im_q[lane]);
+      end
     end
 
     assign mac.acc_re[lane] = acc_re_q[lane];
