@@ -137,6 +137,17 @@ document (17 macros, 2.534 mm²).
 Timing by unit
 --------------
 
+On tree e13bd67, with the 20-bit Gram basis, ``make timing`` gives -2.000 ns
+worst and -20.0 ns in total, in about 50 minutes beside a CI run. The failing
+groups are the Gram array's 20 by 20 products from their operand registers
+(-2.000 ns, 30 endpoints) and the CFR stage-2 power squares (-0.571 ns, 6).
+Every other unit meets: CFR stage 1 +0.109 ns, ``hmp_guard`` +0.245,
+``hmp_obs`` +0.340, ``hmp_carrier`` +0.495, ``hmp_solve`` +1.086,
+``hmp_align`` +1.940, ``hmp_interp`` +2.227, ``hmp_regs`` +2.908 and
+``hmp_lutgen`` +6.538. Standard-cell area is 5.870 mm² without the synthesis
+buffers (``hmp_gram`` 1.151 mm²) and 6.561 mm² after placement and resize,
+0.444 mm² of it resize buffers.
+
 On tree 9234ffb, with the narrower CFR amplitude, the reciprocal on the
 shared array and the narrower prescale search, ``make timing`` gives -2.413 ns
 worst and -38.3 ns in total. The failing groups are the Gram array's operand
@@ -255,7 +266,7 @@ Adaptation in every build
 -------------------------
 
 All runs are at 6 dB back-off on the default PA unless named, from
-``make test``:
+``make test`` in the CI run of tree e13bd67:
 
 .. list-table::
    :header-rows: 1
@@ -267,59 +278,59 @@ All runs are at 6 dB back-off on the default PA unless named, from
      - double-precision model
    * - ``adapt_one_carrier_seed111``, ``adapt_one_carrier_seed112`` (seeds 111 and 112)
      - default
-     - -59.80 and -59.52 dBc
+     - -59.84 and -59.67 dBc
      - -34.48 and -34.40 dBc
-     - -59.90 and -59.56 dBc
+     - -59.92 and -59.57 dBc
    * - ``adapt_low_drive`` (composite at -13 dBFS, 6 iterations)
      - default
-     - -59.61 dBc
-     - -34.56 dBc
+     - -59.50 dBc
+     - -34.57 dBc
      - -59.61 dBc
    * - ``adapt_very_low_drive`` (composite at -20 dBFS, 6 iterations)
      - default
-     - -58.98 dBc
+     - -59.19 dBc
      - -34.47 dBc
-     - -59.43 dBc
+     - -59.50 dBc
    * - ``adapt_two_carrier`` (two 9 MHz carriers, 3 iterations in one run)
      - default
-     - -58.77 dBc
-     - -31.48 dBc
-     - -58.81 dBc
+     - -58.71 dBc
+     - -31.49 dBc
+     - -58.85 dBc
    * - ``adapt_gout_08`` (G_out 0.8, 6 iterations in one run)
      - default
      - -59.30 dBc
      - -34.42 dBc
-     - -59.44 dBc
+     - -59.46 dBc
    * - ``adapt_gout_pair`` (G_out 0.8 and, in a companion run on the same seed, 1.0)
      - default
-     - -59.26 dBc at 0.8
+     - -59.22 dBc at 0.8, -59.36 dBc at 1.0
      - -34.72 dBc
-     - -59.77 dBc at 0.8
+     - -59.86 dBc at 0.8
    * - ``adapt_capture_offset`` (every capture moved by 0, 3 and 300 cycles, seed 115)
      - default
-     - -60.31, -60.21 and -60.36 dBc
-     - -34.61 dBc
-     - -60.33, -60.28 and -60.25 dBc
+     - -60.36, -60.29 and -60.44 dBc
+     - -34.61 and -34.62 dBc
+     - -60.30 dBc at 0 cycles
    * - ``adapt_pa_step`` (PA step in iteration 4 of 8)
      - min
-     - -61.18 dBc
+     - -61.23 dBc
      - -33.30 dBc
-     - -61.26 dBc
+     - -61.27 dBc
    * - ``min_adapt_one_carrier`` (M 2, 16 entries, 1,024 capture)
      - min
-     - -59.13 dBc
+     - -59.00 dBc
      - -34.56 dBc
-     - -57.99 dBc
+     - -58.03 dBc
    * - ``mid_adapt_one_carrier`` and its seeds 113 and 114 (M 3, 2,048 capture, 3 iterations)
      - mid
-     - -59.06, -59.16 and -57.24 dBc
-     - -34.62, -34.39 and -34.61 dBc
-     - -58.83, -59.11 and -57.26 dBc
+     - -58.99, -59.18 and -57.19 dBc
+     - -34.62, -34.38 and -34.61 dBc
+     - -58.82, -59.10 and -57.24 dBc
    * - ``max_adapt_one_carrier`` (64 entries, 8 generators, 2 iterations)
      - max
-     - -56.19 dBc
+     - -56.22 dBc
      - -34.77 dBc
-     - -56.27 dBc
+     - -56.28 dBc
 
 
 OBS_CTRL.DC_SHIFT resets to 16. At a value of 12 the DC estimate frozen for a
@@ -514,8 +525,8 @@ CI run
 
 ``.ci/run`` installs its packages, then runs each target of the test command
 with ``make -j4``. The run of main recorded in the README, on a clean clone
-with an empty HOME and four unit layouts running beside it on the same
-8-core machine:
+with an empty HOME and a ``make timing`` run beside it on the same 8-core
+machine:
 
 .. list-table::
    :header-rows: 1
@@ -524,26 +535,25 @@ with an empty HOME and four unit layouts running beside it on the same
      - time (s)
      - what it holds
    * - ``make lint``
-     - 18
+     - 22
      - Verilator and slang on the four shipped builds
    * - ``make coverage``
-     - 1,720
+     - 1,407
      - the four harness builds, the model, signal and adaptation checks and
-       the unit testbenches side by side, then the 98 top-level tests (the
-       longest, ``adapt_one_carrier``, 420 s, started first from the times in
+       the unit testbenches side by side, then the 131 top-level tests (the
+       longest started first from the times in
        ``dv/tests/cases/durations.txt``) and the coverage figures
    * - ``make elab``
-     - 11
+     - 9
      - Yosys elaboration of the whole design
    * - ``make formal``
-     - 42
+     - 37
      - 12 proofs
    * - ``make mutants-all``
-     - 514
+     - 401
      - 112 rows on six at once: 92 killed, 18 proved equivalent, 2 waived
    * - total
-     - 2,325
+     - 1,902, with the package installs
      -
 
-The CI run of the landing before took 1,667 s with ``.ci/run`` alone on its
-machine.
+The CI run of the landing before took 2,378 s.

@@ -658,52 +658,53 @@ errors per register class, and the build parameters. ``hmp_adapt_cov`` is
 also compiled into the ``hmp_obs`` testbench, whose stand-in phase units
 place the sequencer cases that a top-level run cannot place on a cycle.
 
-The figures below come from the whole suite, 97 top-level tests and 255 unit
-testbench contexts, merged by ``dv/scripts/coverage.py --strict`` as
-``make coverage`` runs it. Every test passed, the targets were met with the
-exclusions below, and all 296 bins were hit. Every module with statements has
-every remaining line and branch hit except two points. The then-arm of the
-shift-amount test in ``left_overflow`` of ``hmp_solve_path`` is taken only for
-a left shift of 80 bits or more. The loop that delays the Horner value in
-``hmp_lutgen`` runs no step since the arithmetic array has four stages, so its
-body (line 306) is counted and never hit:
+The figures below come from the whole suite, 405 coverage files of the 131
+top-level tests and the unit testbench contexts, merged by
+``dv/scripts/coverage.py --strict`` as ``make coverage`` runs it in CI. Every
+test passed but the one listed as a known failure, the targets were met with
+the exclusions below, and all 296 bins were hit. Every module with statements
+has every remaining line and branch hit except one point. The loop that delays
+the Horner value in ``hmp_lutgen`` runs no step since the arithmetic array has
+four stages, so its body (line 306) is counted and never hit:
 
 ====================  =================  =================
 module                lines              branches
 ====================  =================  =================
-hmp_adapt_mac         100.0 % (5/5)      100.0 % (10/10)
-hmp_adapt_seq         100.0 % (54/54)    100.0 % (36/36)
-hmp_align             100.0 % (65/65)    100.0 % (84/84)
-hmp_align_divider     100.0 % (5/5)      100.0 % (16/16)
+hmp_adapt_mac         100.0 % (7/7)      100.0 % (12/12)
+hmp_adapt_seq         100.0 % (55/55)    100.0 % (38/38)
+hmp_align             100.0 % (65/65)    100.0 % (82/82)
+hmp_align_divider     100.0 % (5/5)      100.0 % (14/14)
 hmp_align_farrow      100.0 % (10/10)    100.0 % (22/22)
 hmp_align_fit         100.0 % (19/19)    100.0 % (46/46)
 hmp_align_search      100.0 % (13/13)    100.0 % (16/16)
-hmp_carrier           100.0 % (19/19)    100.0 % (44/44)
+hmp_carrier           100.0 % (18/18)    100.0 % (48/48)
 hmp_carrier_sum_tree  100.0 % (4/4)      100.0 % (0/0)
-hmp_cfr_cpg           100.0 % (22/22)    100.0 % (56/56)
-hmp_cfr_gen           100.0 % (22/22)    100.0 % (12/12)
-hmp_cfr_peak          100.0 % (19/19)    100.0 % (32/32)
+hmp_cfr_cpg           100.0 % (26/26)    100.0 % (50/50)
+hmp_cfr_gen           100.0 % (26/26)    100.0 % (16/16)
+hmp_cfr_peak          100.0 % (20/20)    100.0 % (34/34)
 hmp_cfr_scale         100.0 % (13/13)    100.0 % (6/6)
 hmp_cfr_stage         no statements
 hmp_chan_fir          100.0 % (7/7)      100.0 % (0/0)
 hmp_clock_gate        100.0 % (1/1)      100.0 % (2/2)
 hmp_csd_mult          100.0 % (3/3)      100.0 % (6/6)
-hmp_dpd_act           100.0 % (42/42)    100.0 % (34/34)
+hmp_dpd_act           100.0 % (49/49)    100.0 % (36/36)
 hmp_dpd_csa           no statements
 hmp_dpd_index         100.0 % (6/6)      100.0 % (6/6)
-hmp_gram              100.0 % (52/52)    100.0 % (68/68)
-hmp_gram_basis        100.0 % (16/16)    100.0 % (12/12)
+hmp_gram              100.0 % (58/58)    100.0 % (70/70)
+hmp_gram_basis        100.0 % (18/18)    100.0 % (16/16)
 hmp_gram_sched        100.0 % (46/46)    100.0 % (58/58)
-hmp_guard             100.0 % (46/46)    100.0 % (66/66)
+hmp_guard             100.0 % (47/47)    100.0 % (72/72)
 hmp_interp            100.0 % (19/19)    100.0 % (28/28)
-hmp_lut_array         100.0 % (7/7)      100.0 % (4/4)
+hmp_keep_reg          100.0 % (1/1)      100.0 % (0/0)
+hmp_latch             100.0 % (2/2)      100.0 % (2/2)
+hmp_lut_array         100.0 % (3/3)      100.0 % (0/0)
 hmp_lutgen            97.1 % (34/35)     100.0 % (60/60)
 hmp_magnitude         100.0 % (7/7)      100.0 % (4/4)
 hmp_nco               100.0 % (8/8)      100.0 % (6/6)
-hmp_obs               100.0 % (39/39)    100.0 % (36/36)
+hmp_obs               100.0 % (43/43)    100.0 % (56/56)
 hmp_ram_1p            100.0 % (2/2)      100.0 % (6/6)
 hmp_ram_2p            100.0 % (1/1)      100.0 % (0/0)
-hmp_recip             100.0 % (24/24)    100.0 % (26/26)
+hmp_recip             100.0 % (19/19)    100.0 % (20/20)
 hmp_regs              100.0 % (31/31)    100.0 % (8/8)
 hmp_regs_adapt        100.0 % (24/24)    100.0 % (32/32)
 hmp_regs_apb          100.0 % (27/27)    100.0 % (18/18)
@@ -714,8 +715,8 @@ hmp_regs_status       100.0 % (7/7)      100.0 % (24/24)
 hmp_reset_sync        100.0 % (1/1)      100.0 % (0/0)
 hmp_solve             100.0 % (63/63)    100.0 % (54/54)
 hmp_solve_exponent    100.0 % (15/15)    100.0 % (24/24)
-hmp_solve_issue       100.0 % (21/21)    100.0 % (22/22)
-hmp_solve_path        100.0 % (47/47)    97.9 % (47/48)
+hmp_solve_issue       100.0 % (23/23)    100.0 % (22/22)
+hmp_solve_path        100.0 % (47/47)    100.0 % (52/52)
 hmp_top               100.0 % (0/0)      100.0 % (2/2)
 ====================  =================  =================
 
@@ -726,15 +727,15 @@ list with counts is printed by ``make coverage``):
 covergroup            bins    hit    fewest hits
 ====================  ======  =====  ============================================
 cg_adapt_abort        14      14     2 (cp_build_phase.build)
-cg_adapt_end          5       5      8 (cp_restarts.restarted)
-cg_adapt_phase_abort  14      14     4 (x_unit_event.solving_x_abort_ack)
+cg_adapt_end          5       5      11 (cp_restarts.restarted)
+cg_adapt_phase_abort  14      14     9 (x_unit_event.accum_x_abort_ack)
 cg_adapt_reject       13      13     2 (cp_run_reason.gain_bound)
 cg_adapt_tdd_off      10      10     2 (cp_phase.accum)
 cg_apb_access         37      37     4 (cp_error.lut_write)
 cg_build_params       14      14     4 (cp_capture.capture_2048)
 cg_carrier_commit     29      29     1 (x_action_other.switch_on_x_other_on)
-cg_carrier_underflow  2       2      21244 (cp_carrier.carrier1)
-cg_cfr_peak           86      86     191 (x_stage_free.stage2_x_free[6])
+cg_carrier_underflow  2       2      21245 (cp_carrier.carrier1)
+cg_cfr_peak           86      86     230 (x_stage_free.stage2_x_free[6])
 cg_dpd_swap           25      25     1 (x_commit_source.commit_same_pair_x_build_grant)
 cg_guard_control      22      22     1 (cp_cleared.all)
 cg_guard_hist         11      11     1 (x_source_event.dac_output_x_restart_busy)
@@ -1154,10 +1155,10 @@ scale gives. Verilator cannot count either branch (see the coverage
 exclusions). The sequencer and alignment state machines have no
 assertion that their state register holds a named state.
 
-No test is known to give the solve's result shifter a left shift of 80 bits
-or more, the then-arm of ``left_overflow`` in ``hmp_solve_path``, and no
-argument that the exponents exclude it has been written, so the branch is
-neither hit nor excluded.
+The then-arm of ``left_overflow`` in ``hmp_solve_path`` (a left shift of the
+solve's result of 80 bits or more) is hit in the current suite, as the merged
+coverage of ``make coverage`` shows. The test that hits it has not been
+singled out.
 
 Netlist test
 ------------

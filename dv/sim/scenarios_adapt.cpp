@@ -368,6 +368,14 @@ AdaptSetup base_setup() {
   return setup;
 }
 
+// a tone without DC offset, whose orders are collinear, so the solve rejects with PIVOT
+AdaptSetup tone_setup() {
+  AdaptSetup setup = base_setup();
+  setup.papr_db = 40.0;
+  setup.obs.dc_offset = 0.0;
+  return setup;
+}
+
 bool default_build(const Context& context, const std::string& what) {
   const hmp::Params& params = context.params;
   bool ok = params.mem_depth == 4 && params.lut_entries == 32 && params.capture_len == 4096;
@@ -1554,10 +1562,7 @@ void build_reject_then_adapt(Context& context) {
 // tone capture
 void constant_envelope(Context& context) {
   Adapt adapt(context);
-  AdaptSetup setup = base_setup();
-  setup.papr_db = 40.0;
-  setup.obs.dc_offset = 0.0;
-  adapt.start(setup);
+  adapt.start(tone_setup());
   Firmware& firmware = context.firmware;
   firmware.write(HMP_SOLVE_CTRL, kSolveDefault);
 
@@ -2784,10 +2789,7 @@ void solve_answer_requests(Context& context) {
 // PIVOT are both taken. A whole iteration on noise follows.
 void pivot_answer_abort(Context& context) {
   Adapt adapt(context);
-  AdaptSetup setup = base_setup();
-  setup.papr_db = 40.0;
-  setup.obs.dc_offset = 0.0;
-  adapt.start(setup);
+  adapt.start(tone_setup());
   Firmware& firmware = context.firmware;
   Bench& bench = context.bench;
   firmware.write(HMP_SOLVE_CTRL, kSolveDefault);

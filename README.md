@@ -142,10 +142,10 @@ figures.
 | CFR, rms EVM at the stage-2 output, same run | at most 4 % | 1.89 % | `make test` (test `one_carrier_cfr_target`) |
 | CFR, 0.01 % PAPR and EVM, two 9 MHz carriers at ±6 MHz | as above | 8.03 dB, 1.92 % | `make test` (test `two_carrier_cfr_target`) |
 | CFR, 0.01 % PAPR and EVM after carrier 1 of the two is retuned 1.5 MHz inward at a commit, measured from 256 samples after the marker leaves stage 2 | as above | 8.09 dB, 1.83 % | `make test` (test `two_carrier_retune_cfr_target`) |
-| standard-cell area without synthesis buffers, whole design | at most 4.5 mm² | 5.68 mm² (8.14 mm² with the synthesis buffers and delay cells that the floorplan step removes), on the RTL before the last three path fixes (tree 9234ffb) | `make timing` (its synthesis step, the same as `make synth`) |
+| standard-cell area without synthesis buffers, whole design | at most 4.5 mm² | 5.87 mm² on tree e13bd67, 1.151 mm² of it in `hmp_gram` with the 20-bit basis (5.68 mm² on tree 9234ffb) | `make timing` (its synthesis step, the same as `make synth`) |
 | SRAM macros, reported separately | | 8 x 1P 256x64, 4 x 2P 256x32, 2 x 1P 2048x64 and 3 x 1P 1024x32, 2.534 mm² | `make synth` |
-| worst setup slack after placement and resize, slow corner, 13.02 ns | no negative slack | -2.413 ns (Gram array operand select from the sequencer phase, 46 endpoints), total negative slack -38.3 ns, on tree 9234ffb; at the max build's sizes -1.608 ns and -30.15 ns on the earlier tree 7b17d2a (Known issues) | `make timing`, `make timing SYN_CONFIG=max` |
-| standard-cell area after placement and resize | | 6.35 mm², 0.43 mm² of it buffers added by resize (tree 9234ffb) | `make timing` |
+| worst setup slack after placement and resize, slow corner, 13.02 ns | no negative slack | -2.000 ns (Gram array products, 20 by 20 bits, 30 endpoints) and -0.571 ns (CFR stage-2 power, 6), total negative slack -20.0 ns, on tree e13bd67; at the max build's sizes -1.608 ns and -30.15 ns on the earlier tree 7b17d2a (Known issues) | `make timing`, `make timing SYN_CONFIG=max` |
+| standard-cell area after placement and resize | | 6.56 mm², 0.44 mm² of it buffers added by resize (tree e13bd67) | `make timing` |
 | NCO spur level, tone at 1.8755 MHz | at most -66 dBc (specification) | -72.19 dBc | `make test` (test `nco_spur`) |
 | latency from a carrier slot to the DAC pair | constant | 199 cycles in every mode, printed by `hmp_sim`; the bypass latency is checked by the actuator testbench case `bypass_latency` | `make test` |
 | bit-exact match with the reference model at every stream point | every sample | every sample of every test | `make test` |
@@ -191,13 +191,16 @@ rows stand for the layout configuration, not for main. `u_interp` was routed
 before the routing-layer derating and the pin placement of the current
 configuration (design document, Layout).
 
-`.ci/run` (`make lint test elab coverage formal mutants-all`) passed on the
-CI machine for tree 364de3b, on a clean clone with an empty HOME, in 2,952 s
-(49.2 minutes), past the half hour that the requirements aim at and inside
-the 120-minute limit. That tree has the RTL of main. The run of the landing before
-it took 1,667 s. Every top-level test passed (none is on the known-failure list), coverage
-met its targets, the 12 proofs passed, and every mutant row was killed,
-proved equivalent or waived as the mutant table gives.
+`.ci/run` (`make lint test elab coverage formal mutants-all`) passed for
+tree e13bd67, the RTL and tests of main, on a clean clone with an empty HOME
+on the 8-core machine with a `make timing` run beside it, in 1,902 s (31.7
+minutes, lint 22 s, coverage 1,407 s, elab 9 s, formal 37 s, mutants-all 401
+s), just past the half hour that the requirements aim at and inside the
+120-minute limit. The CI run of the landing before took 2,378 s. 130 of the
+131 top-level tests passed and the one on the known-failure list failed as
+listed, coverage met its targets, the 12 proofs passed, and of the 112 mutant
+rows 92 were killed, 18 proved equivalent and 2 waived, as the mutant table
+gives.
 
 ## Known issues
 
@@ -210,10 +213,10 @@ out.
 |---|---|
 | The coefficient error is bounded for LAMBDA up to 16 only, and `min_adapt_wideband_lambda31_seed135` fails. | SOLVE_CTRL accepts LAMBDA up to 31, and the requirements bound the coefficient error without a range. With less loading the rounding of the scaled basis is amplified further, so the specification states the bound for LAMBDA 0 to 16. On captures without CFR the worst default-build error was -43.2 dB at LAMBDA 16 and -38.8 dB at 18 (`hmp_sim --scenario wideband_capture --backoff 10 --lambda N`, seeds 130 to 132), and the min-build capture of seed 135 gives -38.05 dB at LAMBDA 31, where its specified 20-bit basis solved in double precision is already -38.2 dB from the reference. The solve's own error also grows with LAMBDA (-40.2 dB at 20 in its unit testbench), so a wider basis alone would not hold the bound up to 31. |
 | The Gram array's accumulators are 52 bits wide. | The requirements describe four complex MACs with 48-bit accumulators. The 20-bit scaled basis needs 52 bits for exact sums over 4,096 rows, and the Gram and cross-vector words are stored rounded to 48 bits, so the RAM, the solve and the clients of the array keep 48 bits. |
-| Standard-cell area is over the 4.5 mm² target. | 5.68 mm² without synthesis buffers (synthesis step of `make timing` on tree 9234ffb; 5.65 mm² on the RTL before the reset leaves). The timing work added registers (reset leaves, register copies per macro, lane and product, pipeline stages), and three area levers took out about 0.07 mm²: the CFR pulse amplitude at 9 bits instead of 10 (`make unit-area UNIT=u_cfr1` 484,105 to 465,371 µm² per stage), the solve's reciprocal on the shared array (`u_solve` 251,407 to 235,323 µm²) and a narrower leading-one search in the Gram prescale (`u_gram` 755,284 to 753,137 µm²). By unit without buffers: CFR 1.212 mm² against its line of 1.05, `hmp_dpd_act` 1.603 against 1.47, `hmp_gram` 1.018 against 0.80, `hmp_guard` 0.337 against 0.20, `hmp_solve` 0.261 against 0.18, `hmp_obs` 0.140 against 0.08, `hmp_align` 0.175 against 0.12, `hmp_carrier` 0.580 against 0.57; under their lines `hmp_regs` 0.077, `hmp_interp` 0.213, `hmp_lutgen` 0.066. The ABC area script (`make timing ABC_AREA=1`) was not run, because it counts only at met timing. |
-| Setup timing fails at 13.02 ns at the slow corner. | `make timing` on tree 364de3b (the RTL of main): -0.676 ns worst, -8.4 ns in total; `make timing SYN_CONFIG=max` on the same tree: -1.948 ns, -131.2 ns. Their failing groups were not yet read out. Earlier runs: `make timing` on tree 9234ffb: -2.413 ns worst, -38.3 ns in total (from -4.10 and -439 ns). Failing groups: the Gram array's operand registers, selected from the sequencer phase register in `hmp_obs` across the floorplan (-2.413 ns, 46 endpoints; not changed yet, a registered select per lane decoded from the sequencer's next phase would cut it), the predistorter's operand register into the gain-0 product (-1.330 ns, 6; changed after the run, every product now reads its own kept copy), the alignment step counter into the search sums (-0.264 ns, 14; not changed) and the CFR stage-1 input register into its power squares (-0.025 ns, 1; not changed). The earlier run on tree 7b17d2a failed on the register file's window direction register into the pulse-table grant logic (-1.934 ns, 264 endpoints), which met on tree 9234ffb and has since been given a CFR-side register as well. At the max build's sizes (`make timing SYN_CONFIG=max`, tree 7b17d2a): -1.608 ns and -30.15 ns, in the CFR stage-2 pulse-table window read through an eight-way multiplexer (-1.608 ns, 11), the Gram basis products (-1.066 ns, 29; changed after the run, every product now reads its own operand register) and the predistorter products (-0.451 ns, 65; changed). Registering the pulse-table read before the multiplexer adds a clock to a window read and takes the worst read at NUM_CPG 2 to 133 access cycles, one over the specification's limit, so it is not built. None of the changes after the runs has been timed. |
+| Standard-cell area is over the 4.5 mm² target. | 5.87 mm² without synthesis buffers (synthesis step of `make timing` on tree e13bd67). The 20-bit Gram basis, with its wider array and accumulators, took `hmp_gram` from 1.018 to 1.151 mm² in that step (`make unit-area UNIT=u_gram` 765,283 to 856,946 µm²). Before it, 5.68 mm² on tree 9234ffb and 5.65 mm² on the RTL before the reset leaves. The timing work added registers (reset leaves, register copies per macro, lane and product, pipeline stages), and three area levers took out about 0.07 mm²: the CFR pulse amplitude at 9 bits instead of 10 (`make unit-area UNIT=u_cfr1` 484,105 to 465,371 µm² per stage), the solve's reciprocal on the shared array (`u_solve` 251,407 to 235,323 µm²) and a narrower leading-one search in the Gram prescale (`u_gram` 755,284 to 753,137 µm²). By unit without buffers: CFR 1.212 mm² against its line of 1.05, `hmp_dpd_act` 1.603 against 1.47, `hmp_gram` 1.018 against 0.80, `hmp_guard` 0.337 against 0.20, `hmp_solve` 0.261 against 0.18, `hmp_obs` 0.140 against 0.08, `hmp_align` 0.175 against 0.12, `hmp_carrier` 0.580 against 0.57; under their lines `hmp_regs` 0.077, `hmp_interp` 0.213, `hmp_lutgen` 0.066. The ABC area script (`make timing ABC_AREA=1`) was not run, because it counts only at met timing. |
+| Setup timing fails at 13.02 ns at the slow corner. | `make timing` on tree e13bd67 (the RTL of main): -2.000 ns worst, -20.0 ns in total, in the Gram array's 20 by 20 products from their operand registers (-2.000 ns, 30 endpoints) and the CFR stage-2 power squares (-0.571 ns, 6; stage 1 met at +0.109 ns in the same run). Every other unit meets. A first run with the array of commit 33aa7c6 gave -4.675 ns on 363 endpoints, with the clear select in front of the accumulator adders, and that select was moved after them (commit e13bd67). The product has one stage as the 18 by 18 one had; splitting each product into two registered partial products summed in the sum stage would keep the array's latency, and it is not built. Before the 20-bit basis: `make timing` on tree 364de3b: -0.676 ns worst, -8.4 ns in total; `make timing SYN_CONFIG=max` on the same tree: -1.948 ns, -131.2 ns. Their failing groups were not yet read out. Earlier runs: `make timing` on tree 9234ffb: -2.413 ns worst, -38.3 ns in total (from -4.10 and -439 ns). Failing groups: the Gram array's operand registers, selected from the sequencer phase register in `hmp_obs` across the floorplan (-2.413 ns, 46 endpoints; not changed yet, a registered select per lane decoded from the sequencer's next phase would cut it), the predistorter's operand register into the gain-0 product (-1.330 ns, 6; changed after the run, every product now reads its own kept copy), the alignment step counter into the search sums (-0.264 ns, 14; not changed) and the CFR stage-1 input register into its power squares (-0.025 ns, 1; not changed). The earlier run on tree 7b17d2a failed on the register file's window direction register into the pulse-table grant logic (-1.934 ns, 264 endpoints), which met on tree 9234ffb and has since been given a CFR-side register as well. At the max build's sizes (`make timing SYN_CONFIG=max`, tree 7b17d2a): -1.608 ns and -30.15 ns, in the CFR stage-2 pulse-table window read through an eight-way multiplexer (-1.608 ns, 11), the Gram basis products (-1.066 ns, 29; changed after the run, every product now reads its own operand register) and the predistorter products (-0.451 ns, 65; changed). Registering the pulse-table read before the multiplexer adds a clock to a window read and takes the worst read at NUM_CPG 2 to 133 access cycles, one over the specification's limit, so it is not built. None of the changes after the runs has been timed. |
 | Two mutants are waived. | M41 (carrier output data reset value) and M91 (capture RAM enable during accumulation) survive their tests, and the tool proofs that would show them equivalent did not close: M41 needs the interpolator's gated rate-buffer clocks in a multiclock proof, where `abc pdr` did not finish and k-induction fails on a held clock, and M91 needs `hmp_obs`, `hmp_gram` and `hmp_align` together with their RAM models, which ran past the time limit with the first two alone. They are the two waivers the table allows, each with its reason in the table. |
-| Two saturations have no test, Verilator cannot count a branch that returns, and two points are not covered. | `make coverage` passes: every module has at least 95 % of its lines and 90 % of its branches and every cover bin is hit, with the exclusions and their reasons listed in the verification document. No test saturates the scaled basis of `hmp_gram_basis` or a filtered or normalized sample of `hmp_align`, which needs an aligned observation of 2^15 or more. Verilator 5.052 leaves the counter out of the then-branch of an `if` that returns from a function. The then-arm of `left_overflow` in `hmp_solve_path` (a left shift of 80 bits or more) is neither hit nor excluded, because its reachability is not shown. The loop that delays the Horner value in `hmp_lutgen` runs no step since the array has four stages, so its body (line 306) is counted and never hit (34 of 35 lines). |
+| Two saturations have no test, Verilator cannot count a branch that returns, and one point is not covered. | `make coverage` passes: every module has at least 95 % of its lines and 90 % of its branches and every cover bin is hit, with the exclusions and their reasons listed in the verification document. The saturation of the scaled basis of `hmp_gram_basis` is never reached (`make adapt-check` shows it for every peak magnitude), and no test saturates a filtered or normalized sample of `hmp_align`, which needs an aligned observation of 2^15 or more. Verilator 5.052 leaves the counter out of the then-branch of an `if` that returns from a function. The loop that delays the Horner value in `hmp_lutgen` runs no step since the array has four stages, so its body (line 306) is counted and never hit (34 of 35 lines). |
 | Not every formal property is a full proof. | The latch array check is bounded at 24 cycles because the induction step of the two-phase clock model does not advance the clock, and the proofs run at the smallest parameters except the peak allocator, which is proved at NUM_CPG 2, 4 and 8. The register copies that synthesis keeps (`hmp_keep_reg`) are checked against their originals in simulation only. |
 | Hold and the fast corner are not timed on the whole design. | `make synth` and `make timing` report setup at the slow corner only, before clock-tree synthesis. Hold and the fast corner are timed after routing in each unit layout (`make pnr`). |
 | Some cases have no test. | The sequencer and alignment states carry no named-state assertions (verification document). |
