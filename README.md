@@ -192,7 +192,7 @@ before the routing-layer derating and the pin placement of the current
 configuration (design document, Layout).
 
 `.ci/run` (`make lint test elab coverage formal mutants-all`) passed for
-tree e13bd67, the RTL and tests of main, on a clean clone with an empty HOME
+tree e13bd67, the RTL of main (later commits change documents and share one scenario setup of the harness), on a clean clone with an empty HOME
 on the 8-core machine with a `make timing` run beside it, in 1,902 s (31.7
 minutes, lint 22 s, coverage 1,407 s, elab 9 s, formal 37 s, mutants-all 401
 s), just past the half hour that the requirements aim at and inside the
