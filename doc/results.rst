@@ -525,8 +525,7 @@ CI run
 
 ``.ci/run`` installs its packages, then runs each target of the test command
 with ``make -j4``. The run of main recorded in the README, on a clean clone
-with an empty HOME and a ``make timing`` run beside it on the same 8-core
-machine:
+with an empty HOME, alone on the 8-core machine:
 
 .. list-table::
    :header-rows: 1
@@ -535,25 +534,25 @@ machine:
      - time (s)
      - what it holds
    * - ``make lint``
-     - 22
+     - 14
      - Verilator and slang on the four shipped builds
    * - ``make coverage``
-     - 1,407
+     - 1,042
      - the four harness builds, the model, signal and adaptation checks and
        the unit testbenches side by side, then the 131 top-level tests (the
        longest started first from the times in
        ``dv/tests/cases/durations.txt``) and the coverage figures
    * - ``make elab``
-     - 9
+     - 8
      - Yosys elaboration of the whole design
    * - ``make formal``
-     - 37
+     - 40
      - 12 proofs
    * - ``make mutants-all``
-     - 401
+     - 397
      - 112 rows on six at once: 92 killed, 18 proved equivalent, 2 waived
    * - total
-     - 1,902, with the package installs
+     - 1,519, with the package installs
      -
 
 The CI run of the landing before took 2,378 s.

@@ -192,15 +192,14 @@ before the routing-layer derating and the pin placement of the current
 configuration (design document, Layout).
 
 `.ci/run` (`make lint test elab coverage formal mutants-all`) passed for
-tree e13bd67, the RTL of main (later commits change documents and share one scenario setup of the harness), on a clean clone with an empty HOME
-on the 8-core machine with a `make timing` run beside it, in 1,902 s (31.7
-minutes, lint 22 s, coverage 1,407 s, elab 9 s, formal 37 s, mutants-all 401
-s), just past the half hour that the requirements aim at and inside the
-120-minute limit. The CI run of the landing before took 2,378 s. 130 of the
-131 top-level tests passed and the one on the known-failure list failed as
-listed, coverage met its targets, the 12 proofs passed, and of the 112 mutant
-rows 92 were killed, 18 proved equivalent and 2 waived, as the mutant table
-gives.
+tree 47fdee5, on a clean clone with an empty HOME, alone on the 8-core
+machine, in 1,519 s (25.3 minutes, lint 14 s, coverage 1,042 s, elab 8 s,
+formal 40 s, mutants-all 397 s), inside the half hour that the requirements
+aim at. Later commits change documents only. The CI run of the landing
+before took 2,378 s. 130 of the 131 top-level tests passed and the one on
+the known-failure list failed as listed, coverage met its targets, the 12
+proofs passed, and of the 112 mutant rows 92 were killed, 18 proved
+equivalent and 2 waived, as the mutant table gives.
 
 ## Known issues
 
