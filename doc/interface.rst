@@ -560,7 +560,11 @@ PSLVERR is given, always with no side effect at all, for:
 A LUT window read, a write to a read-only window and an access to a busy
 window are refused at decode, with ``pready`` in cycle ``s + 2``. A
 coefficient write during the vector reset (Accumulation and solve) is passed
-to the window and refused by it, within the window's limit.
+to the window and refused by it, within the window's limit. As the one
+exception to the first access cycle, this refusal is judged on the state in
+the cycle after the first access cycle, in which the window takes the write.
+A write whose first access cycle is the last cycle of the vector reset is
+therefore accepted.
 
 Bits marked W1 are actions: writing 1 starts them, they read as 0.
 
@@ -1081,8 +1085,8 @@ word in each cycle from cycle 0 on in which no window access holds the Gram
 RAM. A window access holds it from the cycle after its first access cycle, a
 read for three cycles and a refused write for two, so without window
 accesses the vectors have their reset values from cycle 96. Until then a read
-of a vector word, through either window, returns its reset value, and a write
-to the coefficient window gets PSLVERR.
+of a vector word, through either window, returns its reset value, and a
+coefficient write that is judged before then gets PSLVERR (APB).
 
 LUT build
 ~~~~~~~~~
