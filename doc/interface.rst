@@ -1055,12 +1055,13 @@ Because ``|y'| < R + 1`` and ``rho_k`` grows with ``r``, the largest component
 of power *k* lies in ``[2^17, 2^19)`` unless ``E_k`` was clamped. A silent range (``R = 0``) gives
 ``E_k = 15`` and a zero basis.
 
-The Gram RAM holds ``G~_pq = round(sum conj(phi~_p) phi~_q, 4)`` for ``p <=
-q`` at word ``p N - p (p - 1) / 2 + (q - p)``, with ``N = 8 M``, and the cross
-vector ``round(sum conj(phi~_p) v, 2)`` at word ``528 + p``, each as a complex
-48-bit integer (I in bits 47 to 0, Q in bits 95 to 48). The sums are exact over
-the rows and never wrap, and each component is rounded once, as it is
-written. When no row is valid (``n_last < n_first + M``) every entry and
+The Gram RAM holds ``G~_pq = sum_n round(conj(phi~_p[n]) phi~_q[n], 4)`` for
+``p <= q`` at word ``p N - p (p - 1) / 2 + (q - p)``, with ``N = 8 M``, and the
+cross vector ``sum_n round(conj(phi~_p[n]) v[n], 2)`` at word ``528 + p``, each
+as a complex 48-bit integer (I in bits 47 to 0, Q in bits 95 to 48). Each
+component of a row's product is rounded before the rows are summed. A rounded
+component lies below 2^35 in magnitude and a capture has at most 4,096 rows,
+so the sums are exact and never wrap. When no row is valid (``n_last < n_first + M``) every entry and
 cross-vector word is zero. The solve returns ``c_i = c~_i 2^(E_k - 2)`` from
 the solution ``c~`` of the scaled problem. The solve factors the loaded matrix
 in place and overwrites every Gram and cross-vector word, and the Gram window
