@@ -4,8 +4,11 @@
 #include <map>
 #include <random>
 
+#include <Eigen/Dense>
+
 #include "adapt.h"
 #include "check.h"
+#include "hmp_basis_ref.h"
 #include "hmp_regs.h"
 #include "hmp_stimulus.h"
 #include "signals.h"
@@ -22,6 +25,9 @@ constexpr int64_t kBuildWatchdog = 20000;
 constexpr int kWindowWaits = 9;
 constexpr int64_t kVectorInitCycles = 96;
 constexpr uint32_t kSolveDefault = 0x10E;
+
+// carrier amplitude of full_range_envelope, which puts R just below 2^13 with room for the envelope ripple
+constexpr double kFullRangeAmplitude = 8000.0;
 
 // 64 cycles for the phase to stop, then the handshake
 constexpr int64_t kAbortCycles = 64;
@@ -357,6 +363,37 @@ std::vector<hmp::Iq> tone(double amplitude, int period, size_t length) {
     double angle = 2.0 * M_PI * static_cast<double>(index % static_cast<size_t>(period)) / period;
     out[index].i = static_cast<int32_t>(std::lround(amplitude * std::cos(angle)));
     out[index].q = static_cast<int32_t>(std::lround(amplitude * std::sin(angle)));
+  }
+  return out;
+}
+
+// Envelope held at its peak except for short dips at random spacing, which give the envelope correlation of the
+// alignment one peak, and a frequency that wanders at random by about 1 MHz rms. A tone would give no peak, and the
+// complex gain would absorb whatever lag the search found.
+std::vector<hmp::Iq> dipped_envelope(double amplitude, uint64_t seed, size_t length) {
+  std::mt19937_64 random(seed);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  std::uniform_int_distribution<size_t> spacing(30, 70);
+  const double pole = 0.99;
+  const double spread = (1.0 - pole) / std::sqrt(1.0 - pole * pole);
+  const double deviation = 2.0 * M_PI * 1.0e6 / hmp::kCarrierRate;
+  const size_t dip_width = 6;
+  const double dip_depth = 0.5;
+  std::vector<hmp::Iq> out(length);
+  double state = 0.0;
+  double angle = 0.0;
+  size_t next_dip = spacing(random);
+  for (size_t index = 0; index < length; index++) {
+    state = pole * state + (1.0 - pole) * normal(random);
+    angle = std::fmod(angle + deviation * state / spread, 2.0 * M_PI);
+    double level = 1.0;
+    if (index >= next_dip) {
+      size_t step = index - next_dip;
+      level -= dip_depth * 0.5 * (1.0 - std::cos(2.0 * M_PI * static_cast<double>(step) / dip_width));
+      if (step == dip_width) next_dip = index + spacing(random);
+    }
+    out[index].i = static_cast<int32_t>(std::lround(amplitude * level * std::cos(angle)));
+    out[index].q = static_cast<int32_t>(std::lround(amplitude * level * std::sin(angle)));
   }
   return out;
 }
@@ -1587,6 +1624,201 @@ void constant_envelope(Context& context) {
   context.bench.carrier[0].set_source(noise_carrier(65536, -13.0, context.options.seed * 101 + 7));
   adapt.run(20000);
   checks().expect(adapt.checked_iteration(kMuHalf, 1), "adapt_end", "iteration on noise after the PIVOT reject failed");
+  adapt.finish();
+}
+
+// Gram and cross-vector words of the specification's scaled basis on an aligned capture
+struct GramFigures {
+  int64_t peak = 0;
+  uint32_t prescale = 0;
+  int rows = 0;
+  double diagonal_low = 0.0;  // log2 of the smallest and largest diagonal word
+  double diagonal_high = 0.0;
+  double entry_high = 0.0;    // log2 of the largest component of any Gram word
+  double cross_high = 0.0;    // log2 of the largest component of any cross-vector word
+  double pivot_ratio = 0.0;   // smallest pivot of the loaded G~ over its loading term, NaN if not positive definite
+};
+
+GramFigures gram_figures(const Context& context, const std::vector<hmp::Iq>& y, const std::vector<hmp::Iq>& v,
+                         int n_first, int n_last, int lambda) {
+  const int depth = context.params.mem_depth;
+  const int columns = 8 * depth;
+  GramFigures figures;
+  for (int n = n_first; n <= n_last; n++) {
+    figures.peak = std::max<int64_t>(figures.peak, hmp::magnitude(y[static_cast<size_t>(n)]));
+  }
+  const hmp::BasisScale scale = hmp::basis_scale(figures.peak);
+  figures.prescale = hmp::basis_prescale(scale);
+  std::vector<std::array<int64_t, hmp::kBasisPowers>> powers(y.size());
+  for (size_t n = 0; n < y.size(); n++) powers[n] = hmp::basis_powers(hmp::magnitude(y[n]), scale.length);
+
+  // rows with n - M >= n_first and n <= n_last, each component of a row's product rounded before the sum
+  std::vector<std::array<int64_t, 2>> gram(static_cast<size_t>(columns * columns));
+  std::vector<std::array<int64_t, 2>> cross(static_cast<size_t>(columns));
+  std::vector<std::array<int64_t, 2>> row(static_cast<size_t>(columns));
+  for (int n = std::max(n_first + depth, depth); n <= n_last; n++) {
+    figures.rows++;
+    for (int column = 0; column < columns; column++) {
+      int branch = column / 4;
+      int order = column % 4;
+      bool diagonal = branch < depth;
+      const hmp::Iq& sample = y[static_cast<size_t>(diagonal ? n - branch : n)];
+      int power = diagonal ? order : order + 1;
+      int64_t rho = powers[static_cast<size_t>(diagonal ? n - branch : n - (branch - depth) - 1)][power];
+      row[column] = {hmp::basis_component(sample.i, rho, scale.shift[power]),
+                     hmp::basis_component(sample.q, rho, scale.shift[power])};
+    }
+    const hmp::Iq& reference = v[static_cast<size_t>(n)];
+    for (int p = 0; p < columns; p++) {
+      const auto& a = row[p];
+      for (int q = p; q < columns; q++) {
+        const auto& b = row[q];
+        auto& word = gram[static_cast<size_t>(p * columns + q)];
+        word[0] += hmp::basis_round(a[0] * b[0] + a[1] * b[1], hmp::kGramRound);
+        word[1] += hmp::basis_round(a[0] * b[1] - a[1] * b[0], hmp::kGramRound);
+      }
+      cross[p][0] += hmp::basis_round(a[0] * reference.i + a[1] * reference.q, hmp::kCrossRound);
+      cross[p][1] += hmp::basis_round(a[0] * reference.q - a[1] * reference.i, hmp::kCrossRound);
+    }
+  }
+
+  auto bits = [](int64_t value) { return std::log2(std::max<double>(1.0, std::fabs(static_cast<double>(value)))); };
+  Eigen::MatrixXcd loaded(columns, columns);
+  figures.diagonal_low = INFINITY;
+  for (int p = 0; p < columns; p++) {
+    for (int q = p; q < columns; q++) {
+      const auto& word = gram[static_cast<size_t>(p * columns + q)];
+      figures.entry_high = std::max({figures.entry_high, bits(word[0]), bits(word[1])});
+      loaded(p, q) = std::complex<double>(static_cast<double>(word[0]), static_cast<double>(word[1]));
+      loaded(q, p) = std::conj(loaded(p, q));
+    }
+    figures.diagonal_low = std::min(figures.diagonal_low, bits(gram[static_cast<size_t>(p * columns + p)][0]));
+    figures.diagonal_high = std::max(figures.diagonal_high, bits(gram[static_cast<size_t>(p * columns + p)][0]));
+    figures.cross_high = std::max({figures.cross_high, bits(cross[p][0]), bits(cross[p][1])});
+  }
+
+  // the pivots of L D L^H are the squared diagonal of the Cholesky factor
+  Eigen::VectorXd loading = loaded.diagonal().real() * std::ldexp(1.0, -lambda);
+  loaded.diagonal().real() += loading;
+  Eigen::LLT<Eigen::MatrixXcd> factor(loaded);
+  figures.pivot_ratio = NAN;
+  if (factor.info() == Eigen::Success && loading.minCoeff() > 0.0) {
+    Eigen::MatrixXcd lower = factor.matrixL();
+    figures.pivot_ratio = INFINITY;
+    for (int p = 0; p < columns; p++) {
+      figures.pivot_ratio = std::min(figures.pivot_ratio, std::norm(lower(p, p)) / loading(p));
+    }
+  }
+  return figures;
+}
+
+std::string gram_text(const GramFigures& figures) {
+  return format("R %lld, PRESCALE 0x%05x, %d rows, diagonal Gram words 2^%.3f to 2^%.3f, largest Gram component "
+                "2^%.3f, largest cross-vector component 2^%.3f, smallest loaded pivot %.4g times its loading term",
+                static_cast<long long>(figures.peak), figures.prescale, figures.rows, figures.diagonal_low,
+                figures.diagonal_high, figures.entry_high, figures.cross_high, figures.pivot_ratio);
+}
+
+// Capture whose envelope stays at its peak except for short dips, so the scaled basis stays near its full 20-bit
+// range on nearly every row of a 4,096-sample capture and the Gram words come close to their bound. At the default
+// SOLVE_CTRL the nearly collinear orders reject with PIVOT. With PIVOT_LOG2 0 the limit is the loading term itself,
+// which the loaded pivots of a positive semidefinite matrix never go below, so the same capture is solved and its
+// coefficients are checked against lstsq.
+void full_range_envelope(Context& context) {
+  const hmp::Params& params = context.params;
+  if (!checks().expect(params.capture_len == 4096, "options", "full_range_envelope needs a capture of 4,096 samples")) {
+    return;
+  }
+  Adapt adapt(context);
+  adapt.start(tone_setup());
+  Firmware& firmware = context.firmware;
+
+  // DC removal off, as in constant_envelope
+  firmware.write(HMP_OBS_CTRL, HMP_OBS_DC_SHIFT(12));
+  context.bench.carrier[0].set_source(dipped_envelope(kFullRangeAmplitude, context.options.seed * 101 + 9, 1 << 20));
+  adapt.run(20000);
+
+  auto figures_now = [&](int lambda) {
+    uint32_t range = firmware.read(HMP_ALIGN_RANGE);
+    return gram_figures(context, adapt.read_capture(true), adapt.read_capture(false),
+                        static_cast<int>(HMP_ALIGN_N_FIRST(range)), static_cast<int>(HMP_ALIGN_N_LAST(range)), lambda);
+  };
+  auto expect_full_range = [&](const GramFigures& figures, const std::string& what) {
+    AlignReport report = adapt.align();
+    double delay = report.integer + report.fraction / 32768.0;
+    checks().note(format("%s: ALIGN_DELAY %.3f (bench %.3f), ", what.c_str(), delay,
+                         adapt.loop_delay() - adapt.obs_delay()) +
+                  gram_text(figures));
+    checks().expect(figures.rows >= 4000 && figures.diagonal_low >= 45.0, "scenario",
+                    format("%s: %d rows and diagonal Gram words from 2^%.3f, the case needs every diagonal word at "
+                           "2^45 or more",
+                           what.c_str(), figures.rows, figures.diagonal_low));
+  };
+
+  // default SOLVE_CTRL
+  std::string what = "full-range envelope at LAMBDA 14, PIVOT_LOG2 1";
+  firmware.write(HMP_SOLVE_CTRL, kSolveDefault);
+  Kept before = keep(context, adapt);
+  CoefVector candidate = adapt.read_coef(HMP_VEC_NEW);
+  CoefVector solution = adapt.read_coef(HMP_VEC_LS);
+  if (!start_run(adapt, 1, kMuHalf, what)) return;
+  RunEnd end = adapt.wait_end(kRunWatchdog);
+  GramFigures figures = figures_now(HMP_SOLVE_LAMBDA_DEFAULT);
+  expect_full_range(figures, what);
+  checks().expect(figures.pivot_ratio < 1.8, "scenario",
+                  format("%s: smallest loaded pivot %.4g times its loading term, the case needs it well below the "
+                         "PIVOT_FACTOR of 2",
+                         what.c_str(), figures.pivot_ratio));
+  expect_reject(context, adapt, end, HMP_REJECT_PIVOT, before, false, what);
+  expect_vector(adapt.read_coef(HMP_VEC_NEW), candidate, "c_new", what + ", c_new after the PIVOT reject");
+  expect_vector(adapt.read_coef(HMP_VEC_LS), solution, "c_ls", what + ", c_ls after the PIVOT reject");
+
+  // PIVOT_LOG2 0
+  what = "full-range envelope at LAMBDA 14, PIVOT_LOG2 0";
+  firmware.write(HMP_SOLVE_CTRL, HMP_SOLVE_LAMBDA(HMP_SOLVE_LAMBDA_DEFAULT) | HMP_SOLVE_PIVOT_LOG2(0));
+  CoefVector current = adapt.read_coef(HMP_VEC_CUR);
+  bool solved = adapt.checked_iteration(kMuHalf, 1);
+  checks().expect(solved, "adapt_end", what + ": iteration failed");
+  figures = figures_now(HMP_SOLVE_LAMBDA_DEFAULT);
+  expect_full_range(figures, what);
+  checks().expect(figures.pivot_ratio > 1.01, "scenario",
+                  format("%s: smallest loaded pivot %.4g times its loading term, too close to PIVOT_FACTOR 1 to "
+                         "decide",
+                         what.c_str(), figures.pivot_ratio));
+
+  // the model's solution of the same capture must fit the coefficient format and pass the LUT build
+  uint32_t range = firmware.read(HMP_ALIGN_RANGE);
+  int n_first = static_cast<int>(HMP_ALIGN_N_FIRST(range));
+  int n_last = static_cast<int>(HMP_ALIGN_N_LAST(range));
+  std::vector<hmp::Iq> observation = adapt.read_capture(true);
+  std::vector<hmp::Iq> reference = adapt.read_capture(false);
+  std::vector<std::complex<double>> y(observation.size());
+  std::vector<std::complex<double>> v(reference.size());
+  for (size_t n = 0; n < y.size(); n++) {
+    y[n] = std::complex<double>(observation[n].i, observation[n].q);
+    v[n] = std::complex<double>(reference[n].i, reference[n].q);
+  }
+  hmp::DpdCoefficients fit =
+      hmp::regularized_fit(params, y, v, static_cast<size_t>(std::max(n_first + params.mem_depth, params.mem_depth)),
+                           static_cast<size_t>(n_last), HMP_SOLVE_LAMBDA_DEFAULT);
+  CoefVector model(fit.size());
+  double largest = 0.0;
+  for (size_t index = 0; index < fit.size(); index++) {
+    largest = std::max({largest, std::fabs(fit[index].real()), std::fabs(fit[index].imag())});
+    model[index] = Coef{static_cast<int32_t>(std::lround(std::clamp(fit[index].real(), -127.0, 127.0) * kOne)),
+                        static_cast<int32_t>(std::lround(std::clamp(fit[index].imag(), -127.0, 127.0) * kOne))};
+  }
+  CoefVector next = Adapt::damped(current, model, kMuHalf);
+  LutBuild build = adapt.horner(next, firmware.read(HMP_GAIN_BOUND) & 0x3FFFFu, figures.peak);
+  checks().note(format("%s: largest component of the model's solution %.4f, its LUT build %s", what.c_str(), largest,
+                       reason_name(build.reason)));
+  checks().expect(largest < 64.0 && !next.empty() && build.reason == HMP_REJECT_NONE, "scenario",
+                  format("%s: the model's solution (largest component %.4f) and its build (%s) do not give an "
+                         "accepted iteration",
+                         what.c_str(), largest, reason_name(build.reason)));
+
+  firmware.write(HMP_SOLVE_CTRL, kSolveDefault);
+  adapt.run(20000);
   adapt.finish();
 }
 
@@ -2923,6 +3155,7 @@ ScenarioRegistration registrations[] = {
     {"gain_bound", gain_bound},
     {"build_reject_then_adapt", build_reject_then_adapt},
     {"constant_envelope", constant_envelope},
+    {"full_range_envelope", full_range_envelope},
     {"capture_edges", capture_edges},
     {"align_range", align_range},
     {"phase_cycles", phase_cycles},
