@@ -4,56 +4,40 @@ module hmp_adapt_mac
     input logic clk,
     input logic rst_n,
 
-    // a clear issued with clear_bias high starts the accumulators at half an LSB of a Gram word
-    input logic clear_bias,
+    // each component of a lane's sum is rounded by GRAM_ROUND_SHIFT before it is accumulated
+    input logic round_terms,
 
     hmp_mac_if.array mac
 );
 
-  localparam int unsigned PRODUCT_WIDTH = 2 * ARRAY_WIDTH;
-  localparam int unsigned SUM_WIDTH = PRODUCT_WIDTH + 1;
+  // Every product a b is registered as two partial products, b times the signed upper half of a
+  // and b times the unsigned lower half, because a whole product between two registers misses
+  // the clock after placement. The sum stage adds the halves.
+  localparam int unsigned LOW_WIDTH = ARRAY_WIDTH / 2;
+  localparam int unsigned HIGH_WIDTH = ARRAY_WIDTH - LOW_WIDTH;
+  localparam int unsigned LOW_PRODUCT_WIDTH = ARRAY_WIDTH + LOW_WIDTH;
+  localparam int unsigned HIGH_PRODUCT_WIDTH = ARRAY_WIDTH + HIGH_WIDTH;
+  localparam int unsigned SUM_WIDTH = 2 * ARRAY_WIDTH + 1;
 
   typedef logic signed [ARRAY_WIDTH-1:0] operand_t;
-  typedef logic signed [PRODUCT_WIDTH-1:0] product_t;
+  typedef logic signed [HIGH_WIDTH-1:0] high_t;
+  typedef logic signed [LOW_WIDTH:0] low_t;
+  typedef logic signed [HIGH_PRODUCT_WIDTH-1:0] high_product_t;
+  typedef logic signed [LOW_PRODUCT_WIDTH-1:0] low_product_t;
   typedef logic signed [SUM_WIDTH-1:0] sum_t;
-  typedef logic signed [ARRAY_ACC_WIDTH-1:0] acc_t;
+  typedef logic signed [ACC_WIDTH-1:0] acc_t;
 
-  localparam acc_t ROUND_BIAS = acc_t'(1) <<< (GRAM_ROUND_SHIFT - 1);
+  localparam sum_t ROUND_BIAS = sum_t'(1) <<< (GRAM_ROUND_SHIFT - 1);
 
-  // operand stage
+  // stage flags
   logic operand_enable_q;
   logic [MAC_LANES-1:0] operand_clear_q;
-  logic operand_bias_q;
-  logic operand_negate_im_q;
-  logic operand_negate_re_q;
-  operand_t operand_a_re_q[MAC_LANES];
-  operand_t operand_a_im_q[MAC_LANES];
-  operand_t operand_b_re_q[MAC_LANES];
-  operand_t operand_b_im_q[MAC_LANES];
-  operand_t operand_x_im_q[MAC_LANES];
-  operand_t operand_x_re_q[MAC_LANES];
-
-  // product stage
-  product_t product[MAC_LANES][4];
   logic product_enable_q;
   logic [MAC_LANES-1:0] product_clear_q;
-  logic product_bias_q;
-  logic [MAC_LANES-1:0] product_negate_im_q;
-  logic [MAC_LANES-1:0] product_negate_re_q;
-  product_t product_q[MAC_LANES][4];
-
-  // sum stage
   logic sum_enable_q;
   logic [MAC_LANES-1:0] sum_clear_q;
-  logic sum_bias_q;
-  sum_t sum_re_q[MAC_LANES];
-  sum_t sum_im_q[MAC_LANES];
-
-  // accumulators
   logic acc_clk;
   logic acc_valid_q;
-  acc_t acc_re_q[MAC_LANES];
-  acc_t acc_im_q[MAC_LANES];
 
   // control
   always_ff @(posedge clk) begin
@@ -72,13 +56,8 @@ module hmp_adapt_mac
 
   always_ff @(posedge clk) begin
     operand_clear_q <= mac.clear;
-    operand_bias_q <= clear_bias;
-    operand_negate_re_q <= (mac.op == MAC_MUL);
-    operand_negate_im_q <= (mac.op == MAC_MUL_CONJ);
     product_clear_q <= operand_clear_q;
-    product_bias_q <= operand_bias_q;
     sum_clear_q <= product_clear_q;
-    sum_bias_q <= product_bias_q;
   end
 
   // The accumulators hold between issues, so they run on a gated clock instead of an enable
@@ -90,84 +69,147 @@ module hmp_adapt_mac
   );
 
   for (genvar lane = 0; lane < MAC_LANES; lane++) begin : g_lane
-    // second operand of the imaginary products, c for a correlation
+    operand_t operand_a_re_q;
+    operand_t operand_a_im_q;
+    operand_t operand_b_re_q;
+    operand_t operand_b_im_q;
+    operand_t operand_x_re_q;
+    operand_t operand_x_im_q;
+    high_t a_re_high;
+    high_t a_im_high;
+    low_t a_re_low;
+    low_t a_im_low;
+    logic operand_round_q;
+    logic operand_negate_im_q;
+    logic operand_negate_re_q;
+    high_product_t high_product[4];
+    low_product_t low_product[4];
+    high_product_t high_product_q[4];
+    low_product_t low_product_q[4];
+    logic product_round_q;
+    logic product_negate_im_q;
+    logic product_negate_re_q;
+    sum_t total_re;
+    sum_t total_im;
+    sum_t sum_re_q;
+    sum_t sum_im_q;
+    acc_t acc_re_q;
+    acc_t acc_im_q;
+
+    // operands, x is the second operand of the imaginary products (c for a correlation)
     always_ff @(posedge clk) begin
-      operand_a_re_q[lane] <= mac.a_re[lane];
-      operand_a_im_q[lane] <= mac.a_im[lane];
-      operand_b_re_q[lane] <= mac.b_re[lane];
-      operand_b_im_q[lane] <= mac.b_im[lane];
+      operand_a_re_q <= mac.a_re[lane];
+      operand_a_im_q <= mac.a_im[lane];
+      operand_b_re_q <= mac.b_re[lane];
+      operand_b_im_q <= mac.b_im[lane];
       if (mac.op == MAC_CORR) begin
-        operand_x_re_q[lane] <= mac.c_re[lane];
-        operand_x_im_q[lane] <= mac.c_im[lane];
+        operand_x_re_q <= mac.c_re[lane];
+        operand_x_im_q <= mac.c_im[lane];
       end else begin
-        operand_x_re_q[lane] <= mac.b_im[lane];
-        operand_x_im_q[lane] <= mac.b_re[lane];
+        operand_x_re_q <= mac.b_im[lane];
+        operand_x_im_q <= mac.b_re[lane];
       end
     end
 
-    // four real products
-    assign product[lane][0] = operand_a_re_q[lane] * operand_b_re_q[lane];
-    assign product[lane][1] = operand_a_im_q[lane] * operand_b_im_q[lane];
-    assign product[lane][2] = operand_a_re_q[lane] * operand_x_re_q[lane];
-    assign product[lane][3] = operand_a_im_q[lane] * operand_x_im_q[lane];
-
-    // The products are registered before their sums because a product and its sum do not fit
-    // one clock after placement.
-    always_ff @(posedge clk) begin
-      for (int term = 0; term < 4; term++) begin
-        product_q[lane][term] <= product[lane][term];
-      end
-    end
-
-    // Every lane takes its own copy of the negate flags, because one flag register spread
-    // over the four lanes of sum adders misses the clock after placement.
+    // Every lane takes its own copy of the negate and rounding flags, because one flag register
+    // spread over the four lanes misses the clock after placement.
     hmp_keep_reg #(
-        .WIDTH(2)
-    ) u_negate (
+        .WIDTH(3)
+    ) u_flags (
         .clk(clk),
-        .d  ({operand_negate_im_q, operand_negate_re_q}),
-        .q  ({product_negate_im_q[lane], product_negate_re_q[lane]})
+        .d  ({round_terms, mac.op == MAC_MUL_CONJ, mac.op == MAC_MUL}),
+        .q  ({operand_round_q, operand_negate_im_q, operand_negate_re_q})
     );
 
-    // real and imaginary sums
+    // halves of a, each shared by two products
+    assign a_re_high = operand_a_re_q[ARRAY_WIDTH-1:LOW_WIDTH];
+    assign a_im_high = operand_a_im_q[ARRAY_WIDTH-1:LOW_WIDTH];
+    assign a_re_low = {1'b0, operand_a_re_q[LOW_WIDTH-1:0]};
+    assign a_im_low = {1'b0, operand_a_im_q[LOW_WIDTH-1:0]};
+
+    // partial products of a_re b_re, a_im b_im, a_re x_re and a_im x_im
+    assign high_product[0] = HIGH_PRODUCT_WIDTH'(operand_b_re_q * a_re_high);
+    assign high_product[1] = HIGH_PRODUCT_WIDTH'(operand_b_im_q * a_im_high);
+    assign high_product[2] = HIGH_PRODUCT_WIDTH'(operand_x_re_q * a_re_high);
+    assign high_product[3] = HIGH_PRODUCT_WIDTH'(operand_x_im_q * a_im_high);
+    assign low_product[0] = LOW_PRODUCT_WIDTH'(operand_b_re_q * a_re_low);
+    assign low_product[1] = LOW_PRODUCT_WIDTH'(operand_b_im_q * a_im_low);
+    assign low_product[2] = LOW_PRODUCT_WIDTH'(operand_x_re_q * a_re_low);
+    assign low_product[3] = LOW_PRODUCT_WIDTH'(operand_x_im_q * a_im_low);
+
+    // The product subtracted in a component is registered inverted, and the sum stage adds the
+    // carries that complete its negation.
     always_ff @(posedge clk) begin
-      if (product_negate_re_q[lane]) begin
-        sum_re_q[lane] <= SUM_WIDTH'(product_q[lane][0]) - SUM_WIDTH'(product_q[lane][1]);
+      high_product_q[0] <= high_product[0];
+      high_product_q[1] <= high_product[1] ^ {HIGH_PRODUCT_WIDTH{operand_negate_re_q}};
+      high_product_q[2] <= high_product[2] ^ {HIGH_PRODUCT_WIDTH{operand_negate_im_q}};
+      high_product_q[3] <= high_product[3];
+      low_product_q[0] <= low_product[0];
+      low_product_q[1] <= low_product[1] ^ {LOW_PRODUCT_WIDTH{operand_negate_re_q}};
+      low_product_q[2] <= low_product[2] ^ {LOW_PRODUCT_WIDTH{operand_negate_im_q}};
+      low_product_q[3] <= low_product[3];
+      product_round_q <= operand_round_q;
+      product_negate_im_q <= operand_negate_im_q;
+      product_negate_re_q <= operand_negate_re_q;
+    end
+
+    // real and imaginary sums of the partial products, with the rounding bias
+    assign total_re = join_terms(
+        high_product_q[0],
+        low_product_q[0],
+        high_product_q[1],
+        low_product_q[1],
+        product_negate_re_q,
+        product_round_q
+    );
+    assign total_im = join_terms(
+        high_product_q[3],
+        low_product_q[3],
+        high_product_q[2],
+        low_product_q[2],
+        product_negate_im_q,
+        product_round_q
+    );
+
+    always_ff @(posedge clk) begin
+      if (product_round_q) begin
+        sum_re_q <= total_re >>> GRAM_ROUND_SHIFT;
+        sum_im_q <= total_im >>> GRAM_ROUND_SHIFT;
       end else begin
-        sum_re_q[lane] <= SUM_WIDTH'(product_q[lane][0]) + SUM_WIDTH'(product_q[lane][1]);
-      end
-      if (product_negate_im_q[lane]) begin
-        sum_im_q[lane] <= SUM_WIDTH'(product_q[lane][3]) - SUM_WIDTH'(product_q[lane][2]);
-      end else begin
-        sum_im_q[lane] <= SUM_WIDTH'(product_q[lane][3]) + SUM_WIDTH'(product_q[lane][2]);
+        sum_re_q <= total_re;
+        sum_im_q <= total_im;
       end
     end
 
-    // A clear starts from the sum alone, or from the sum and the bias. The clear selects
-    // after the adders, because a select in front of the accumulator adders misses the clock
-    // after placement.
-    acc_t acc_start;
-    acc_t first_re;
-    acc_t first_im;
-
-    assign acc_start = sum_bias_q ? ROUND_BIAS : '0;
-    assign first_re  = ARRAY_ACC_WIDTH'(sum_re_q[lane]) + acc_start;
-    assign first_im  = ARRAY_ACC_WIDTH'(sum_im_q[lane]) + acc_start;
-
+    // The clear selects after the adders, because a select in front of the accumulator adders
+    // misses the clock after placement.
     always_ff @(posedge acc_clk) begin
       if (sum_clear_q[lane]) begin
-        acc_re_q[lane] <= first_re;
-        acc_im_q[lane] <= first_im;
+        acc_re_q <= ACC_WIDTH'(sum_re_q);
+        acc_im_q <= ACC_WIDTH'(sum_im_q);
       end else begin
-        acc_re_q[lane] <= acc_re_q[lane] + ARRAY_ACC_WIDTH'(sum_re_q[lane]);
-        acc_im_q[lane] <= acc_im_q[lane] + ARRAY_ACC_WIDTH'(sum_im_q[lane]);
+        acc_re_q <= acc_re_q + ACC_WIDTH'(sum_re_q);
+        acc_im_q <= acc_im_q + ACC_WIDTH'(sum_im_q);
       end
     end
 
-    assign mac.acc_re[lane] = acc_re_q[lane];
-    assign mac.acc_im[lane] = acc_im_q[lane];
+    assign mac.acc_re[lane] = acc_re_q;
+    assign mac.acc_im[lane] = acc_im_q;
   end
 
   assign mac.acc_valid = acc_valid_q;
+
+  // One multi-operand sum of the first product and the second, inverted or not. An inverted
+  // product is completed to its negation by one carry into each partial product, which join
+  // the rounding bias.
+  function automatic sum_t join_terms(high_product_t first_high, low_product_t first_low,
+                                      high_product_t second_high, low_product_t second_low,
+                                      logic negate, logic round);
+    sum_t carries;
+    carries = (negate ? (sum_t'(1) <<< LOW_WIDTH) + sum_t'(1) : sum_t'(0)) +
+        (round ? ROUND_BIAS : sum_t'(0));
+    return (sum_t'(first_high) <<< LOW_WIDTH) + sum_t'(first_low) +
+        (sum_t'(second_high) <<< LOW_WIDTH) + sum_t'(second_low) + carries;
+  endfunction
 
 endmodule

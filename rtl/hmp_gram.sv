@@ -128,7 +128,7 @@ module hmp_gram
   // array
   hmp_mac_if #(
       .OPERAND_WIDTH(ARRAY_WIDTH),
-      .ACCUMULATOR_WIDTH(ARRAY_ACC_WIDTH)
+      .ACCUMULATOR_WIDTH(ACC_WIDTH)
   ) array_bus (
       .clk  (clk),
       .rst_n(array_rst_n)
@@ -473,7 +473,7 @@ module hmp_gram
       end
       OWNER_GRAM: begin
         // Column (or reference) times the conjugate of the row. The reference enters scaled by
-        // 2^REFERENCE_SHIFT, so every Gram and cross-vector word is rounded by the same shift.
+        // 2^REFERENCE_SHIFT, so every Gram and cross-vector term is rounded by the same shift.
         array_bus.enable = issue;
         array_bus.clear  = {MAC_LANES{issue_clear}};
         for (int lane = 0; lane < MAC_LANES; lane++) begin
@@ -503,21 +503,10 @@ module hmp_gram
     return wide;
   endfunction
 
-  // Clients read the low ACC_WIDTH bits of each accumulator, which are exact because the array
-  // only adds to them.
-  function automatic logic [MAC_LANES-1:0][ACC_WIDTH-1:0] narrow(
-      logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] accumulator);
-    logic [MAC_LANES-1:0][ACC_WIDTH-1:0] low;
-    for (int lane = 0; lane < MAC_LANES; lane++) begin
-      low[lane] = accumulator[lane][ACC_WIDTH-1:0];
-    end
-    return low;
-  endfunction
-
   hmp_adapt_mac u_mac (
       .clk(clk),
       .rst_n(array_rst_n),
-      .clear_bias(owner == OWNER_GRAM),
+      .round_terms(owner == OWNER_GRAM),
       .mac(array_bus)
   );
 
@@ -536,14 +525,14 @@ module hmp_gram
   end
 
   assign align_mac.acc_valid = array_bus.acc_valid && (owner_q[MAC_LATENCY-1] == OWNER_ALIGN);
-  assign align_mac.acc_re = narrow(array_bus.acc_re);
-  assign align_mac.acc_im = narrow(array_bus.acc_im);
+  assign align_mac.acc_re = array_bus.acc_re;
+  assign align_mac.acc_im = array_bus.acc_im;
   assign solve_mac.acc_valid = array_bus.acc_valid && (owner_q[MAC_LATENCY-1] == OWNER_SOLVE);
-  assign solve_mac.acc_re = narrow(array_bus.acc_re);
-  assign solve_mac.acc_im = narrow(array_bus.acc_im);
+  assign solve_mac.acc_re = array_bus.acc_re;
+  assign solve_mac.acc_im = array_bus.acc_im;
   assign lutgen_mac.acc_valid = array_bus.acc_valid && (owner_q[MAC_LATENCY-1] == OWNER_LUTGEN);
-  assign lutgen_mac.acc_re = narrow(array_bus.acc_re);
-  assign lutgen_mac.acc_im = narrow(array_bus.acc_im);
+  assign lutgen_mac.acc_re = array_bus.acc_re;
+  assign lutgen_mac.acc_im = array_bus.acc_im;
 
   // coefficient vectors, identity c_cur and c_new, zero c_ls
   assign init_write = init_q && (cfg.phase == PHASE_IDLE) && !window_take && (window_q == WINDOW_IDLE);
@@ -654,14 +643,10 @@ module hmp_gram
           ram_write  = 1'b1;
           ram_addr   = zero_addr_q;
         end else if (write_enable) begin
-          // the accumulators start at half an LSB of the word, so the shift rounds half up
           ram_enable = '1;
-          ram_write = 1'b1;
-          ram_addr = write_addr;
-          ram_wdata = {
-            array_bus.acc_im[write_lane][GRAM_ROUND_SHIFT+:ACC_WIDTH],
-            array_bus.acc_re[write_lane][GRAM_ROUND_SHIFT+:ACC_WIDTH]
-          };
+          ram_write  = 1'b1;
+          ram_addr   = write_addr;
+          ram_wdata  = {array_bus.acc_im[write_lane], array_bus.acc_re[write_lane]};
         end
       end
       PHASE_SOLVE: begin
