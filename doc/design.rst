@@ -773,45 +773,60 @@ Accumulation and the arithmetic array
 
 ``hmp_gram`` holds the one arithmetic array of the adaptation path
 (``hmp_adapt_mac``), the Gram RAM and the Gram accumulation. The array has four
-complex lanes of four 20 by 20 multipliers and runs four stages
-(MAC_LATENCY): the operand registers, with the ``MAC_CORR`` selection in front
-of them, the four products, their two 41-bit sums, and the 52-bit
-accumulators. A Gram or cross-vector sum of 4,096 rows of 20-bit basis
-components stays below 2^51 in magnitude, so it never wraps. The products are
-registered before the sums because a product and its sum in one clock missed
-the clock by 3.1 ns after placement (``make timing``). Every lane takes its
-own registered copy of the two negate flags of the sum stage
-(``hmp_keep_reg``), because one flag register that drove the sums of all four
-lanes missed the clock by 3.00 ns after placement.
-The accumulators hold between issues on a clock gated by the issue, so they
-need no enable multiplexer. The operands come from
+complex lanes. Each lane forms the four real products of a complex product of
+20-bit operands and accumulates the real and imaginary sums in two 48-bit
+accumulators, in four stages (MAC_LATENCY):
+
+==========  =====================================================================
+stage       contents
+==========  =====================================================================
+operand     20-bit operands, with the ``MAC_CORR`` selection in front of them,
+            and the lane's negate and rounding flags
+product     two partial products of each real product, 30 bits each
+sum         one 41-bit sum per component of its four partial products, the
+            negation carries and the rounding bias, then the rounding select
+accumulate  48-bit accumulators, with the clear selected after the adders
+==========  =====================================================================
+
+A product ``a b`` is registered as ``b a_h`` and ``b a_l``, where ``a_h`` is
+the signed upper ten bits of ``a`` and ``a_l`` its unsigned lower ten bits,
+and the sum stage adds ``2^10 b a_h + b a_l``. The two products that share an
+operand ``a`` share its halves. No stage holds a 20 by 20 product, because a
+product of that size between two registers does not fit the clock after
+placement. The product that a component subtracts (``MAC_MUL`` and
+``MAC_MUL_CONJ``) is registered with its partial products inverted, and the
+two carries that complete the negation enter the sum with the rounding bias,
+so the sum stage holds one multi-operand adder and a select. Every lane takes
+its own registered copy of the negate and rounding flags (``hmp_keep_reg``),
+because one flag register that drove the sums of all four lanes missed the
+clock by 3.00 ns after placement. A clear loads the sum in place of the
+accumulator adders' result, because a select in front of the adders missed
+the clock after placement. The accumulators hold between issues on a clock
+gated by the issue, so they need no enable multiplexer. The operands come from
 the unit whose phase runs (``cfg.phase``), and the owner code travels with the
 issue, so ``acc_valid`` reaches only the client that issued even when the
 phase changes while results are in flight. The accumulators are shared by all
 clients.
 
-The client ports (``hmp_mac_if`` at its default widths) keep 18-bit operands
-and 48-bit accumulators, and only the bus inside ``hmp_gram`` is built at the
-array widths. A client operand is sign-extended into the array, and a client
-reads the low 48 bits of each accumulator. These bits are exactly the 48-bit
-sums that a 48-bit accumulator would hold, because every operation of the
-array (``MAC_MUL``, ``MAC_MUL_CONJ`` and ``MAC_CORR``) only clears and adds,
-and none shifts or saturates an accumulator.
+The Gram unit issues with ``round_terms`` high. Each component of a lane's sum
+is then rounded by 4 bits, half up, before it is accumulated: the sum stage
+adds 2^3 and shifts right arithmetically by 4. The reference enters the array
+multiplied by 4, which fits its 20-bit operand, so a cross-vector term
+``round(4 conj(phi~) v, 4)`` equals ``round(conj(phi~) v, 2)``. A component of
+a row's product of basis values is below 2^39 in magnitude and its rounded
+value below 2^35, so the sums of 4,096 rows stay below 2^47 and never wrap,
+and the accumulators are written to the Gram RAM as they are. Client issues
+are not rounded.
 
 =============  ========  ============  ============================================
 bus            operands  accumulators  users
 =============  ========  ============  ============================================
 client ports   18 bits   48 bits       ``hmp_align``, ``hmp_solve``, ``hmp_lutgen``
-array bus      20 bits   52 bits       ``hmp_adapt_mac`` and the Gram lanes
+array bus      20 bits   48 bits       ``hmp_adapt_mac`` and the Gram lanes
 =============  ========  ============  ============================================
 
-A Gram word is stored as ``round(sum, 4)`` and a cross-vector word as
-``round(sum, 2)``, with no adder between the accumulators and the RAM. A
-clear issued by the Gram unit starts the accumulators at 2^3 instead of zero
-(``clear_bias`` of ``hmp_adapt_mac``), and the reference enters the array
-multiplied by 4, which fits its 20-bit operand. The sum of a cross-vector lane
-is then four times the cross-vector sum, every accumulator holds its sum plus
-2^3, and bits 51 to 4 of it are the rounded 48-bit word.
+A client operand is sign-extended into the array, and a client reads the
+accumulators as they are.
 
 The accumulation streams the aligned range one sample a clock through
 ``hmp_gram_basis``:
@@ -863,10 +878,9 @@ slot sources of a pass are loaded at stage 19, one clock ahead of the lanes,
 so that the power of the pass's first sample already enters with them. The
 lanes then take ``conj`` of a row slot times a column slot or the reference,
 with ``MAC_MUL_CONJ``. The five worst paths of ``make unit-timing UNIT=u_gram``
-(slow corner, before placement) are the array's 20 by 20 products into their
-own registers and one accumulator, from 3.66 ns of slack. The accumulators
-have 3.72 ns, and the worst basis path is a slot product, with 4.00 ns.
-``make timing`` has not been run on these registers.
+(slow corner, before placement) run from a registered partial product through
+the sum stage of the array, from 3.90 ns of slack. ``make timing`` has not
+been run on the split products.
 
 A pass computes exactly four entries over the valid rows and writes them to
 the Gram RAM once. Two kinds of pass cover the triangle:
@@ -920,11 +934,12 @@ the unit testbench over the whole capture.
 =====================  ===========  ==================================
 multipliers            count        size
 =====================  ===========  ==================================
-array                  16           20 by 20
+array                  32           20 by 10, two for each of 16
+                                    products
 slot products          8            17 by 20 (``y'`` by ``rho``)
 power chain            3            19 by 19
 magnitude              2            16 by 16 squares
-total                  29
+total                  45
 =====================  ===========  ==================================
 
 The coefficient vectors live in Gram RAM words 560 to 655. After reset the
