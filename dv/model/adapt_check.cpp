@@ -426,8 +426,9 @@ void basis_ranges() {
   int component_misses = 0;
   int magnitude_misses = 0;
   std::string first_magnitude_miss;
-  double widest_gram = 0.0;
-  double widest_cross = 0.0;
+  int64_t widest_gram = 0;
+  int64_t widest_cross = 0;
+  int64_t widest_term = 0;
   for (int64_t peak = 1; peak <= kLargestPeak; ++peak) {
     const hmp::BasisScale scale = hmp::basis_scale(peak);
     const auto rho = hmp::basis_powers(peak, scale.length);
@@ -442,13 +443,14 @@ void basis_ranges() {
       if (other <= least && least * least + other * other < (peak + 1) * (peak + 1)) break;
     }
 
-    std::array<double, hmp::kBasisPowers> largest{};
+    std::array<int64_t, hmp::kBasisPowers> largest{};
     for (int k = 0; k < hmp::kBasisPowers; ++k) {
       auto scaled = [&](int64_t component) {
         return std::min(std::llabs(hmp::basis_component(component, rho[k], scale.shift[k])),
                         std::llabs(hmp::basis_component(-component, rho[k], scale.shift[k])));
       };
-      largest[k] = static_cast<double>((peak + 1) * rho[k]) / std::ldexp(1.0, scale.shift[k]) + 1.0;
+      // above the magnitude of every scaled sample, |y| < R + 1 and a rounding of each component
+      largest[k] = (((peak + 1) * rho[k]) >> scale.shift[k]) + 2;
       const int64_t unclamped_top = hmp::basis_round(peak * rho[k], scale.shift[k]);
       if (unclamped_top >= high && ++component_misses <= 4) {
         expect(false, "R " + std::to_string(peak) + " power " + std::to_string(k) + ": a component of R scales to " +
@@ -468,22 +470,30 @@ void basis_ranges() {
                                "gives " + std::to_string(unclamped_top);
       }
     }
+    // A component of conj(a) b is at most |a| |b|, reached with a and b on one axis, and a word
+    // sums one rounded term per row.
     for (int p = 0; p < hmp::kBasisPowers; ++p) {
-      widest_cross = std::max(widest_cross, kRows * largest[p] * kReferenceMagnitude / 4.0);
+      const int64_t cross = hmp::basis_term(largest[p], 0, kReferenceMagnitude, 0, hmp::kCrossRound).re;
+      widest_term = std::max(widest_term, cross);
+      widest_cross = std::max(widest_cross, kRows * cross);
       for (int q = 0; q < hmp::kBasisPowers; ++q) {
-        widest_gram = std::max(widest_gram, kRows * largest[p] * largest[q] / 16.0);
+        const int64_t term = hmp::basis_term(largest[p], 0, largest[q], 0, hmp::kGramRound).re;
+        widest_term = std::max(widest_term, term);
+        widest_gram = std::max(widest_gram, kRows * term);
       }
     }
   }
   expect(component_misses == 0, std::to_string(component_misses) + " cases of R and power saturate a scaled "
                                 "component or put the largest one of an unclamped power outside [2^17, 2^19)");
-  expect(widest_gram < std::ldexp(1.0, 47) && widest_cross < std::ldexp(1.0, 47),
+  expect(widest_term < hmp::kTermLimit, "a rounded term can reach 2^35");
+  expect(widest_gram <= hmp::kWordMax && widest_cross <= hmp::kWordMax,
          "a Gram or cross-vector word can exceed 48 bits");
-  std::printf("basis ranges: %d cases of R and power outside the component range, widest Gram word %.2f bits and "
-              "cross-vector word %.2f bits with the sign, %d cases of R and power with the largest magnitude below "
-              "2^18%s%s\n",
-              component_misses, std::log2(widest_gram) + 1.0, std::log2(widest_cross) + 1.0, magnitude_misses,
-              magnitude_misses ? ", first " : "", first_magnitude_miss.c_str());
+  std::printf("basis ranges: %d cases of R and power outside the component range, widest rounded term %.2f bits, "
+              "widest Gram word %.2f bits and cross-vector word %.2f bits with the sign, %d cases of R and power "
+              "with the largest magnitude below 2^18%s%s\n",
+              component_misses, std::log2(static_cast<double>(widest_term)) + 1.0,
+              std::log2(static_cast<double>(widest_gram)) + 1.0, std::log2(static_cast<double>(widest_cross)) + 1.0,
+              magnitude_misses, magnitude_misses ? ", first " : "", first_magnitude_miss.c_str());
 }
 
 int main() {

@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdint>
+#include <cstdlib>
 
 namespace hmp {
 
@@ -76,6 +77,37 @@ inline uint32_t basis_prescale(const BasisScale& scale) {
 inline int64_t basis_component(int64_t component, int64_t power, int shift) {
   return std::clamp<int64_t>(basis_round(component * power, shift), -kBasisMax, kBasisMax);
 }
+
+// Gram and cross-vector words
+constexpr int kWordBits = 48;
+constexpr int64_t kWordMax = (int64_t{1} << (kWordBits - 1)) - 1;
+constexpr int64_t kTermLimit = int64_t{1} << 35;
+
+struct BasisTerm {
+  int64_t re = 0;
+  int64_t im = 0;
+};
+
+// one row's term conj(a) b of a word, each component rounded half up by shift bits
+// (kGramRound for conj(phi~_p) phi~_q, kCrossRound for conj(phi~_p) v)
+inline BasisTerm basis_term(int64_t a_re, int64_t a_im, int64_t b_re, int64_t b_im, int shift) {
+  return {basis_round(a_re * b_re + a_im * b_im, shift), basis_round(a_re * b_im - a_im * b_re, shift)};
+}
+
+// A word summed over the rows. A term of 2^35 or more, or a partial sum outside the 48-bit word,
+// breaks the range the specification gives and is a failure of the model, not of the design.
+struct BasisWord {
+  int64_t re = 0;
+  int64_t im = 0;
+  bool out_of_range = false;
+
+  void add(const BasisTerm& term) {
+    out_of_range |= std::max(std::abs(term.re), std::abs(term.im)) >= kTermLimit;
+    re += term.re;
+    im += term.im;
+    out_of_range |= std::max(std::abs(re), std::abs(im)) > kWordMax;
+  }
+};
 
 }  // namespace hmp
 

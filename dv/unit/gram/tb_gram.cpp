@@ -94,6 +94,9 @@ struct Reference {
   std::vector<Complex> gram;   // upper triangle, word order
   std::vector<Complex> cross;  // per coefficient
   int rows = 0;
+  int64_t largest_basis = 0;      // largest scaled basis component
+  int64_t largest_word = 0;       // largest component of a Gram or cross-vector sum
+  std::vector<int> out_of_range;  // words whose model sum leaves the specified range
 };
 
 int gram_word(int p, int q) { return p * kCoefs - p * (p - 1) / 2 + (q - p); }
@@ -110,8 +113,8 @@ Reference reference_model(const std::vector<Sample>& y, const std::vector<Sample
   }
   result.scale = hmp::basis_scale(peak);
   const hmp::BasisScale& scale = result.scale;
-  result.gram.assign(kGramEntries, Complex{});
-  result.cross.assign(kCoefs, Complex{});
+  std::vector<hmp::BasisWord> gram(kGramEntries);
+  std::vector<hmp::BasisWord> cross(kCoefs);
   std::vector<std::array<int64_t, kPowers>> rho(y.size());
   for (int n = first; n <= last; ++n) {
     rho[n] = hmp::basis_powers(magnitude[n], scale.length);
@@ -132,30 +135,35 @@ Reference reference_model(const std::vector<Sample>& y, const std::vector<Sample
           power = o + 1;
         }
         const int64_t factor = rho[rho_sample][power];
-        phi[4 * b + o].re = hmp::basis_component(y[sample].i, factor, scale.shift[power]);
-        phi[4 * b + o].im = hmp::basis_component(y[sample].q, factor, scale.shift[power]);
+        Complex& value = phi[4 * b + o];
+        value.re = hmp::basis_component(y[sample].i, factor, scale.shift[power]);
+        value.im = hmp::basis_component(y[sample].q, factor, scale.shift[power]);
+        result.largest_basis = std::max({result.largest_basis, std::abs(value.re), std::abs(value.im)});
       }
     }
+
+    // every component of a row's term rounded before the rows are summed
     for (int p = 0; p < kCoefs; ++p) {
       const Complex& a = phi[p];
       for (int q = p; q < kCoefs; ++q) {
-        const Complex& b = phi[q];
-        Complex& entry = result.gram[gram_word(p, q)];
-        entry.re += a.re * b.re + a.im * b.im;
-        entry.im += a.re * b.im - a.im * b.re;
+        gram[gram_word(p, q)].add(hmp::basis_term(a.re, a.im, phi[q].re, phi[q].im, hmp::kGramRound));
       }
-      Complex& cross = result.cross[p];
-      cross.re += a.re * v[n].i + a.im * v[n].q;
-      cross.im += a.re * v[n].q - a.im * v[n].i;
+      cross[p].add(hmp::basis_term(a.re, a.im, v[n].i, v[n].q, hmp::kCrossRound));
     }
   }
 
-  // every component rounded once as it is written
-  for (auto& entry : result.gram) {
-    entry = {hmp::basis_round(entry.re, hmp::kGramRound), hmp::basis_round(entry.im, hmp::kGramRound)};
+  auto take = [&result](const hmp::BasisWord& word, int address) {
+    if (word.out_of_range) {
+      result.out_of_range.push_back(address);
+    }
+    result.largest_word = std::max({result.largest_word, std::abs(word.re), std::abs(word.im)});
+    return Complex{word.re, word.im};
+  };
+  for (int w = 0; w < kGramEntries; ++w) {
+    result.gram.push_back(take(gram[w], w));
   }
-  for (auto& entry : result.cross) {
-    entry = {hmp::basis_round(entry.re, hmp::kCrossRound), hmp::basis_round(entry.im, hmp::kCrossRound)};
+  for (int p = 0; p < kCoefs; ++p) {
+    result.cross.push_back(take(cross[p], kCrossBase + p));
   }
   return result;
 }
@@ -429,11 +437,19 @@ std::vector<Sample> make_signal(std::mt19937_64& rng, Signal kind) {
 
 // one accumulation checked word by word, returns the cycle count
 uint64_t check_accumulation(Bench& bench, const std::vector<Sample>& y, const std::vector<Sample>& v, int first,
-                            int last, const std::string& label) {
+                            int last, const std::string& label, Reference* model = nullptr) {
   bench.load(y, true);
   bench.load(v, false);
   const uint64_t elapsed = bench.accumulate(first, last);
   const Reference expected = reference_model(y, v, first, last);
+  if (!expected.out_of_range.empty()) {
+    bench.fail(label + ": model failure, " + std::to_string(expected.out_of_range.size()) +
+               " model sums leave the specified range of a term below 2^35 and a word within 2^47 - 1, first word " +
+               std::to_string(expected.out_of_range.front()));
+  }
+  if (model != nullptr) {
+    *model = expected;
+  }
 
   const uint32_t prescale = bench.top->cfg_prescale;
   for (int k = 0; k < kPowers; ++k) {
@@ -737,6 +753,88 @@ void test_accum_full_scale(Bench& bench) {
   run_signal(bench, Signal::full_scale, 0, kCapture - 1, "full scale");
 }
 
+// Captures whose every scaled power lies near 2^19 give words near the largest that the specification
+// allows, of both signs in I and Q: one direction held, turned by 90 degrees a sample, and negated a
+// sample. The small offsets give the products low bits, so every term is rounded.
+void test_accum_largest(Bench& bench) {
+  bench.reset();
+  bench.wait_init();
+  // A peak of 32,766 puts every power just below 2^19. At full scale (32,768) the prescale leaves
+  // the powers near 2^18, so that peak gives words of a quarter of the size.
+  constexpr int32_t kAxis = 32766;
+  constexpr int32_t kCorner = 23169;
+  constexpr int32_t kReference = 32767;
+  constexpr int kSpread = 16;
+  enum class Turn { none, quarter, half };
+  struct Capture {
+    const char* label;
+    Sample base;
+    Turn turn;
+    Sample reference;
+  };
+  const Capture captures[] = {
+      {"largest, constant on the I axis", {kAxis, 0}, Turn::none, {-kReference - 1, -kReference - 1}},
+      {"largest, both components, turning", {kCorner, kCorner}, Turn::quarter, {kReference, -kReference}},
+      {"largest, I axis, alternating", {kAxis, 0}, Turn::half, {kReference, kReference}},
+  };
+  auto turned = [](Sample value, Turn turn, int n) {
+    const int steps = turn == Turn::quarter ? n % 4 : (turn == Turn::half ? 2 * (n % 2) : 0);
+    for (int k = 0; k < steps; ++k) {
+      value = {-value.q, value.i};
+    }
+    return value;
+  };
+
+  const double bound = static_cast<double>(kCapture - kDepth) * std::ldexp(1.0, 34);
+  int64_t highest_re = 0;
+  int64_t lowest_re = 0;
+  int64_t highest_im = 0;
+  int64_t lowest_im = 0;
+  int64_t largest = 0;
+  int64_t largest_basis = 0;
+  std::uniform_int_distribution<int32_t> offset(0, kSpread - 1);
+  for (const Capture& capture : captures) {
+    std::vector<Sample> y(kCapture);
+    std::vector<Sample> v(kCapture);
+    for (int n = 0; n < kCapture; ++n) {
+      Sample sample = capture.base;
+      // one exact sample sets the peak, the others lie a little inside it
+      if (n != kCapture / 2) {
+        if (capture.base.q == 0) {
+          sample = {capture.base.i - offset(bench.rng), offset(bench.rng) - kSpread / 2};
+        } else {
+          sample = {capture.base.i - offset(bench.rng), capture.base.q - offset(bench.rng)};
+        }
+      }
+      y[n] = turned(sample, capture.turn, n);
+      v[n] = turned(capture.reference, capture.turn, n);
+    }
+    Reference model;
+    check_accumulation(bench, y, v, 0, kCapture - 1, capture.label, &model);
+    tb::expect_stimulus(bench, static_cast<double>(model.largest_word) > 0.99 * bound,
+                        std::string(capture.label) + ": a word within 1 % of the largest of the specification");
+    for (const Complex& word : model.gram) {
+      highest_re = std::max(highest_re, word.re);
+      lowest_re = std::min(lowest_re, word.re);
+      highest_im = std::max(highest_im, word.im);
+      lowest_im = std::min(lowest_im, word.im);
+    }
+    largest = std::max(largest, model.largest_word);
+    largest_basis = std::max(largest_basis, model.largest_basis);
+  }
+  const double least_extreme = std::min({static_cast<double>(highest_re), static_cast<double>(-lowest_re),
+                                         static_cast<double>(highest_im), static_cast<double>(-lowest_im)});
+  tb::expect_stimulus(bench, least_extreme > 0.99 * bound,
+                      "Gram words within 1 % of the largest in both signs of I and Q");
+  char text[160];
+  std::snprintf(text, sizeof text,
+                "largest word 2^%.4f, basis component up to %lld, Gram words from %.4f to %.4f of 2^47",
+                std::log2(static_cast<double>(largest)), static_cast<long long>(largest_basis),
+                std::ldexp(static_cast<double>(std::min(lowest_re, lowest_im)), -47),
+                std::ldexp(static_cast<double>(std::max(highest_re, highest_im)), -47));
+  bench.note = text;
+}
+
 void test_accum_small(Bench& bench) {
   bench.reset();
   bench.wait_init();
@@ -858,6 +956,7 @@ const tb::Test<Bench> kTests[] = {
     {"array", test_array, 3, false},
     {"accum_random", test_accum_random, 4, false},
     {"accum_full_scale", test_accum_full_scale, 5, false},
+    {"accum_largest", test_accum_largest, 12, false},
     {"accum_small", test_accum_small, 6, false},
     {"accum_gaussian_edges", test_accum_gaussian_edges, 7, false},
     {"accum_degenerate", test_accum_degenerate, 8, false},
