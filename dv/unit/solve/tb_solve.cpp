@@ -143,8 +143,8 @@ Problem build_problem(const std::vector<Complex>& y, const std::vector<Complex>&
     rho[n] = hmp::basis_powers(r[n], scale.length);
   }
   const int count = kCoefs;
-  problem.gram.assign(count * count, Cint(0, 0));
-  problem.cross.assign(count, Cint(0, 0));
+  std::vector<hmp::BasisWord> gram(count * count);
+  std::vector<hmp::BasisWord> cross(count);
   std::vector<Cint> phi(count);
   for (int n = kDepth; n < length; ++n) {
     for (int index = 0; index < count; ++index) {
@@ -158,21 +158,28 @@ Problem build_problem(const std::vector<Complex>& y, const std::vector<Complex>&
     }
     const Cint target(std::llround(v[n].real()), std::llround(v[n].imag()));
     for (int p = 0; p < count; ++p) {
-      const Cint conj_p = std::conj(phi[p]);
+      const Cint a = phi[p];
       for (int q = p; q < count; ++q) {
-        problem.gram[p * count + q] += conj_p * phi[q];
+        gram[p * count + q].add(hmp::basis_term(a.real(), a.imag(), phi[q].real(), phi[q].imag(), hmp::kGramRound));
       }
-      problem.cross[p] += conj_p * target;
+      cross[p].add(hmp::basis_term(a.real(), a.imag(), target.real(), target.imag(), hmp::kCrossRound));
     }
   }
-  auto round_word = [](Cint value, int shift) {
-    return Cint(hmp::basis_round(value.real(), shift), hmp::basis_round(value.imag(), shift));
-  };
+  problem.gram.assign(count * count, Cint(0, 0));
+  problem.cross.assign(count, Cint(0, 0));
   for (int p = 0; p < count; ++p) {
     for (int q = p; q < count; ++q) {
-      problem.gram[p * count + q] = round_word(problem.gram[p * count + q], hmp::kGramRound);
+      const hmp::BasisWord& word = gram[p * count + q];
+      if (word.out_of_range) {
+        throw std::runtime_error("model failure: Gram word " + std::to_string(p) + ", " + std::to_string(q) +
+                                 " leaves the specified range");
+      }
+      problem.gram[p * count + q] = Cint(word.re, word.im);
     }
-    problem.cross[p] = round_word(problem.cross[p], hmp::kCrossRound);
+    if (cross[p].out_of_range) {
+      throw std::runtime_error("model failure: cross-vector word " + std::to_string(p) + " leaves the specified range");
+    }
+    problem.cross[p] = Cint(cross[p].re, cross[p].im);
   }
   for (int p = 0; p < count; ++p) {
     for (int q = 0; q < p; ++q) {
@@ -816,7 +823,7 @@ void test_sweep(Bench& bench) {
   }
   const auto flat = constant_envelope(bench.rng, 4096, 12000.0);
   const Problem degenerate = build_problem(flat, pa_inverse(bench.rng, flat));
-  for (int lambda : {8, 10, 12, 14, 16, 18, 20, 24}) {
+  for (int lambda : {0, 2, 4, 6, 8, 10, 12, 14, 15, 16, 18, 20, 24}) {
     double worst = -1000.0;
     double worst_capture = -1000.0;
     double ratio_healthy = 1e300;
@@ -1181,16 +1188,23 @@ void test_coef_range_capture(Bench& bench) {
   bool rejected = false;
   int reason = 0;
   std::string text;
-  // Below about 300 LSB rms the prescale limit of 15 rounds the top order to zero, which is a PIVOT case.
-  for (double level : {300.0, 600.0, 1200.0}) {
+  // At a few hundred LSB rms the prescale limit of 15 leaves the top powers a few LSB wide, and their
+  // terms, rounded by 4 bits in every row, can make the Gram words indefinite, which is a PIVOT case.
+  // The pivot of the model's words decides which reject a capture expects.
+  int range_cases = 0;
+  for (double level : {300.0, 600.0, 1200.0, 800.0}) {
     const auto y = ofdm_like(bench.rng, 4096, level, 0.6);
     const Problem problem = build_problem(y, pa_inverse(bench.rng, y));
     double ratio = 0.0;
     double peak = 0.0;
     const int outcome = range_outcome(reference_solution(problem, 14, &ratio), &peak);
-    bench.expect(outcome == 1 && ratio > 2.0,
-                 "stimulus at rms " + std::to_string(level) + " is not a clear COEF_RANGE case (largest component " +
-                     std::to_string(peak) + ", pivot over loading " + std::to_string(ratio) + ")");
+    const bool pivot_case = ratio < 1.0;
+    const bool range_case = outcome == 1 && ratio > 2.0;
+    range_cases += range_case;
+    const std::string expected = pivot_case ? "PIVOT" : "COEF_RANGE";
+    bench.expect(pivot_case || range_case,
+                 "stimulus at rms " + std::to_string(level) + " is neither a clear PIVOT nor a clear COEF_RANGE case "
+                 "(largest component " + std::to_string(peak) + ", pivot over loading " + std::to_string(ratio) + ")");
     bench.top->cfg_lambda = 14;
     bench.top->cfg_pivot_log2 = 1;
     bench.load_problem(problem);
@@ -1199,14 +1213,18 @@ void test_coef_range_capture(Bench& bench) {
     bench.load_vector(kLsBase, random_coefs(bench.rng, 0.05));
     const auto before = vector_snapshot(bench);
     const int cycles = bench.run_solve(&rejected, &reason);
-    bench.expect(rejected && reason == kReasonCoefRange,
+    bench.expect(rejected && reason == (pivot_case ? kReasonPivot : kReasonCoefRange),
                  "capture at rms " + std::to_string(level) + " with a solution of " + std::to_string(peak) +
-                     ": expected COEF_RANGE, seen " + (rejected ? "reason " + std::to_string(reason) : "no reject"));
-    bench.expect(vector_snapshot(bench) == before, "COEF_RANGE at rms " + std::to_string(level) +
-                                                        " changed c_cur, c_new or c_ls");
-    bench.expect(cycles <= kSolveBudget, "COEF_RANGE solve took " + std::to_string(cycles) + " cycles");
-    text += (text.empty() ? "" : ", ") + std::string("largest ") + std::to_string(static_cast<int>(peak));
+                     ": expected " + expected + ", seen " +
+                     (rejected ? "reason " + std::to_string(reason) : std::string("no reject")));
+    bench.expect(vector_snapshot(bench) == before,
+                 expected + " at rms " + std::to_string(level) + " changed c_cur, c_new or c_ls");
+    bench.expect(cycles <= kSolveBudget, expected + " solve took " + std::to_string(cycles) + " cycles");
+    text += (text.empty() ? "" : ", ") + std::to_string(static_cast<int>(level)) + " rms " +
+            (pivot_case ? std::string("PIVOT") : "largest " + std::to_string(static_cast<int>(peak)));
   }
+  bench.expect(range_cases >= 2, "stimulus gave " + std::to_string(range_cases) +
+                                     " low-level captures outside the coefficient format, not two");
 
   // an exactly constant envelope of 25 LSB fails both, and the pivot decides
   std::vector<Complex> circle;
@@ -1375,6 +1393,58 @@ void test_build_abort(Bench& bench) {
   bench.note = "abort acknowledged within " + std::to_string(worst) + " cycles";
 }
 
+// The specification bounds the error for LAMBDA 0 to 16. Each solve is compared with the
+// double-precision solution of the words it was given; the error against the unscaled basis of the
+// capture, which adds the rounding of the specified basis and words, is reported. With little
+// loading a solution can leave the coefficient format, and then COEF_RANGE is expected instead.
+void test_lambda_range(Bench& bench) {
+  std::vector<Problem> problems;
+  for (int round = 0; round < 2; ++round) {
+    const auto wide = ofdm_like(bench.rng, 4096, 4000.0 + 3000.0 * round, 0.6);
+    problems.push_back(build_problem(wide, pa_inverse(bench.rng, wide)));
+    const auto narrow = ofdm_like(bench.rng, 4096, 2500.0 + 2500.0 * round, 0.12);
+    problems.push_back(build_problem(narrow, pa_inverse(bench.rng, narrow)));
+  }
+  std::string text;
+  double worst = -1000.0;
+  int solved = 0;
+  int outside = 0;
+  for (int lambda = 0; lambda <= 16; ++lambda) {
+    double worst_capture = -1000.0;
+    for (size_t k = 0; k < problems.size(); ++k) {
+      double largest = 0.0;
+      const int range = range_outcome(reference_solution(problems[k], lambda, nullptr), &largest);
+      const SolveOutcome outcome = solve_case(bench, problems[k], lambda, 0, 0x8000, false);
+      const std::string what = "LAMBDA " + std::to_string(lambda) + ", capture " + std::to_string(k) +
+                               " with a solution of " + std::to_string(largest);
+      if (range == 1 || (range == 2 && outcome.rejected)) {
+        bench.expect(outcome.rejected && outcome.reason == kReasonCoefRange,
+                     what + ": expected COEF_RANGE, seen " +
+                         (outcome.rejected ? "reason " + std::to_string(outcome.reason) : std::string("no reject")));
+        ++outside;
+        continue;
+      }
+      bench.expect(!outcome.rejected, what + ": rejected with reason " + std::to_string(outcome.reason));
+      if (outcome.rejected) {
+        continue;
+      }
+      bench.expect(outcome.error <= kErrorLimitDb, what + ": normalized error " + db_text(outcome.error));
+      bench.expect(outcome.cycles <= kSolveBudget, what + ": " + std::to_string(outcome.cycles) + " cycles");
+      worst = std::max(worst, outcome.error);
+      worst_capture = std::max(worst_capture, outcome.capture_error);
+      ++solved;
+    }
+    if (lambda == 14 || lambda == 16) {
+      text += ", " + db_text(worst_capture) + " against the capture at LAMBDA " + std::to_string(lambda);
+    }
+  }
+  const int cases = 17 * static_cast<int>(problems.size());
+  bench.expect(4 * solved >= 3 * cases, "stimulus gave " + std::to_string(solved) + " solutions inside the "
+                                        "coefficient format of " + std::to_string(cases) + ", fewer than three in four");
+  bench.note = std::to_string(solved) + " solved, worst " + db_text(worst) + text + ", " + std::to_string(outside) +
+               " outside the format";
+}
+
 struct Test {
   const char* name;
   void (*body)(Bench&);
@@ -1473,6 +1543,7 @@ const Test kTests[] = {
     {"build_idle_abort", test_build_idle_abort, 17},
     {"vector_range", test_vector_range, 18},
     {"abort_at_answer", test_abort_at_answer, 19},
+    {"lambda_range", test_lambda_range, 20},
 };
 
 const Test kMeasurements[] = {
