@@ -44,8 +44,8 @@ statistics and alignment (``hmp_align_ref``), and a double-precision model of
 the on-chip adaptation (``hmp_adapt_ref``). ``make adapt-check`` checks the
 streaming PA and observation models against the whole-vector ones, the LUT
 build, damped update, alignment and DC removal against known answers, the
-ranges of the scaled Gram basis and the widths of the Gram and cross-vector
-words for every peak magnitude of a 16-bit ``y'``, and ``check_coef.py`` on
+ranges of the scaled Gram basis and the widths of the rounded terms and of the
+Gram and cross-vector words for every peak magnitude of a 16-bit ``y'``, and ``check_coef.py`` on
 synthetic captures. ``dv/scripts/analyze.py`` computes ACLR
 (E-UTRA definition, adjacent channels at ±B/0.9 over the occupied bandwidth
 B), EVM and the PAPR at a CCDF of 0.01 % with ``scipy.signal.welch`` and
@@ -111,25 +111,35 @@ accumulation        reset values of the vectors with an access right after
                     reset, the coefficient window, the arithmetic array on
                     random operands, uniform, full-scale, small and Gaussian
                     captures with odd and even range ends, one row, no rows
-                    and a silent capture, every Gram and cross-vector word and
-                    the prescales bit-exact against the specified arithmetic
-                    (the 20-bit scaled basis, each word rounded as it is
-                    written),
+                    and a silent capture, three captures whose words come
+                    within 1 % of the largest that the specification allows
+                    in both signs of I and Q (a peak of 32,766 held on the I
+                    axis, turned by a quarter and negated each sample, with
+                    small offsets so that every term is rounded), every Gram
+                    and cross-vector word and the prescales bit-exact against
+                    the specified arithmetic (the 20-bit scaled basis, each
+                    component of a row's term rounded before the rows are
+                    summed, and a model sum outside the 48-bit word reported
+                    as a model failure),
                     the cycle count within 5 % of the MAC minimum, aborts
                     while idle and in a pass, random initial state, one cycle
                     of reset as the first reset from random initial state,
                     after the vector reset and during it (MEM_DEPTH 2 to 4,
                     CAPTURE_LEN 1,024 to 4,096)
 solve and build     healthy and narrow-band Gram matrices, written from
-                    captures by the specified scaled basis, within -40 dB of
-                    the double-precision solution of the loaded problem, both
-                    on the words given to the solve and on the unscaled basis
-                    of the capture, and within the cycle budget, the exact
-                    damped update, a constant envelope and a zero basis
+                    captures by the specified scaled basis and words, within
+                    -40 dB of the double-precision solution of the loaded
+                    problem, both on the words given to the solve and on the
+                    unscaled basis of the capture, and within the cycle
+                    budget, the same on the words for every LAMBDA from 0 to
+                    16 (COEF_RANGE where the solution leaves the format), the
+                    exact damped update, a constant envelope and a zero basis
                     rejected with PIVOT,
                     aborts, COEF_RANGE of a solution, of low-level captures,
                     of the damped update at both ends of the format and of a
-                    solution beyond its word, LAMBDA 31 with PIVOT_LOG2 0,
+                    solution beyond its word, low-level captures whose words
+                    are indefinite rejected with PIVOT, LAMBDA 31 with
+                    PIVOT_LOG2 0,
                     identity, random, overflowing and gain-bound builds
                     against the specified Horner arithmetic, the hold above
                     the capture peak, build aborts, an abort that meets the
@@ -1140,6 +1150,13 @@ coefficient error for LAMBDA up to 16. At LAMBDA 31 on the smallest build
 the specified 20-bit scaled basis of that capture, solved in double
 precision, already lies -38.2 dB from the regularized ``lstsq`` solution,
 and the design gives -38.05 dB.
+
+The solve testbench checks LAMBDA 0 to 16 against the double-precision
+solution of the words it is given. Against the unscaled basis of the capture,
+the specified words themselves can miss the bound. In the sweep at MEM_DEPTH 2
+(``tb --test sweep`` of the ``solve_m2_l16`` build) the wideband capture of
+4,000 LSB rms gives -35.9 dB at LAMBDA 16, while the solve lies -52.7 dB from
+the solution of its words.
 
 Two trips of both causes in one window, and an IRQ_STATUS write-one-to-clear
 in the same cycle as a new event, cannot be placed at an exact cycle from the
