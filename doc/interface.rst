@@ -1057,11 +1057,13 @@ of power *k* lies in ``[2^17, 2^19)`` unless ``E_k`` was clamped. A silent range
 
 The Gram RAM holds ``G~_pq = sum_n round(conj(phi~_p[n]) phi~_q[n], 4)`` for
 ``p <= q`` at word ``p N - p (p - 1) / 2 + (q - p)``, with ``N = 8 M``, and the
-cross vector ``sum_n round(conj(phi~_p[n]) v[n], 2)`` at word ``528 + p``, each
+cross vector ``round(sum_n conj(phi~_p[n]) v[n], 2)`` at word ``528 + p``, each
 as a complex 48-bit integer (I in bits 47 to 0, Q in bits 95 to 48). Each
-component of a row's product is rounded before the rows are summed. A rounded
-component lies below 2^35 in magnitude and a capture has at most 4,096 rows,
-so the sums are exact and never wrap. When no row is valid (``n_last < n_first + M``) every entry and
+component of a row's Gram product is rounded before the rows are summed, and
+each component of a cross-vector sum is rounded once, from the exact sum. A
+rounded Gram component and a component of ``conj(phi~_p[n]) v[n]`` lie below
+2^35 in magnitude and a capture has at most 4,096 rows, so the sums are exact
+and never wrap. When no row is valid (``n_last < n_first + M``) every entry and
 cross-vector word is zero. The solve returns ``c_i = c~_i 2^(E_k - 2)`` from
 the solution ``c~`` of the scaled problem. The solve factors the loaded matrix
 in place and overwrites every Gram and cross-vector word, and the Gram window
