@@ -1637,6 +1637,7 @@ struct GramFigures {
   double entry_high = 0.0;    // log2 of the largest component of any Gram word
   double cross_high = 0.0;    // log2 of the largest component of any cross-vector word
   double pivot_ratio = 0.0;   // smallest pivot of the loaded G~ over its loading term, NaN if not positive definite
+  bool out_of_range = false;  // a Gram term or partial sum beyond the range the specification gives
 };
 
 GramFigures gram_figures(const Context& context, const std::vector<hmp::Iq>& y, const std::vector<hmp::Iq>& v,
@@ -1652,8 +1653,8 @@ GramFigures gram_figures(const Context& context, const std::vector<hmp::Iq>& y, 
   std::vector<std::array<int64_t, hmp::kBasisPowers>> powers(y.size());
   for (size_t n = 0; n < y.size(); n++) powers[n] = hmp::basis_powers(hmp::magnitude(y[n]), scale.length);
 
-  // rows with n - M >= n_first and n <= n_last, each component of a row's product rounded before the sum
-  std::vector<std::array<int64_t, 2>> gram(static_cast<size_t>(columns * columns));
+  // rows with n - M >= n_first and n <= n_last, each Gram term rounded before the sum and each cross sum once
+  std::vector<hmp::BasisWord> gram(static_cast<size_t>(columns * columns));
   std::vector<std::array<int64_t, 2>> cross(static_cast<size_t>(columns));
   std::vector<std::array<int64_t, 2>> row(static_cast<size_t>(columns));
   for (int n = std::max(n_first + depth, depth); n <= n_last; n++) {
@@ -1673,13 +1674,14 @@ GramFigures gram_figures(const Context& context, const std::vector<hmp::Iq>& y, 
       const auto& a = row[p];
       for (int q = p; q < columns; q++) {
         const auto& b = row[q];
-        auto& word = gram[static_cast<size_t>(p * columns + q)];
-        word[0] += hmp::basis_round(a[0] * b[0] + a[1] * b[1], hmp::kGramRound);
-        word[1] += hmp::basis_round(a[0] * b[1] - a[1] * b[0], hmp::kGramRound);
+        gram[static_cast<size_t>(p * columns + q)].add(hmp::basis_term(a[0], a[1], b[0], b[1], hmp::kGramRound));
       }
-      cross[p][0] += hmp::basis_round(a[0] * reference.i + a[1] * reference.q, hmp::kCrossRound);
-      cross[p][1] += hmp::basis_round(a[0] * reference.q - a[1] * reference.i, hmp::kCrossRound);
+      cross[p][0] += a[0] * reference.i + a[1] * reference.q;
+      cross[p][1] += a[0] * reference.q - a[1] * reference.i;
     }
+  }
+  for (auto& word : cross) {
+    for (auto& component : word) component = hmp::basis_round(component, hmp::kCrossRound);
   }
 
   auto bits = [](int64_t value) { return std::log2(std::max<double>(1.0, std::fabs(static_cast<double>(value)))); };
@@ -1687,13 +1689,14 @@ GramFigures gram_figures(const Context& context, const std::vector<hmp::Iq>& y, 
   figures.diagonal_low = INFINITY;
   for (int p = 0; p < columns; p++) {
     for (int q = p; q < columns; q++) {
-      const auto& word = gram[static_cast<size_t>(p * columns + q)];
-      figures.entry_high = std::max({figures.entry_high, bits(word[0]), bits(word[1])});
-      loaded(p, q) = std::complex<double>(static_cast<double>(word[0]), static_cast<double>(word[1]));
+      const hmp::BasisWord& word = gram[static_cast<size_t>(p * columns + q)];
+      figures.out_of_range |= word.out_of_range;
+      figures.entry_high = std::max({figures.entry_high, bits(word.re), bits(word.im)});
+      loaded(p, q) = std::complex<double>(static_cast<double>(word.re), static_cast<double>(word.im));
       loaded(q, p) = std::conj(loaded(p, q));
     }
-    figures.diagonal_low = std::min(figures.diagonal_low, bits(gram[static_cast<size_t>(p * columns + p)][0]));
-    figures.diagonal_high = std::max(figures.diagonal_high, bits(gram[static_cast<size_t>(p * columns + p)][0]));
+    figures.diagonal_low = std::min(figures.diagonal_low, bits(gram[static_cast<size_t>(p * columns + p)].re));
+    figures.diagonal_high = std::max(figures.diagonal_high, bits(gram[static_cast<size_t>(p * columns + p)].re));
     figures.cross_high = std::max({figures.cross_high, bits(cross[p][0]), bits(cross[p][1])});
   }
 
@@ -1749,6 +1752,9 @@ void full_range_envelope(Context& context) {
     checks().note(format("%s: ALIGN_DELAY %.3f (bench %.3f), ", what.c_str(), delay,
                          adapt.loop_delay() - adapt.obs_delay()) +
                   gram_text(figures));
+    checks().expect(!figures.out_of_range, "scenario",
+                    what + ": a Gram term or partial sum of the specified basis leaves the range the specification "
+                           "gives");
     checks().expect(figures.rows >= 4000 && figures.diagonal_low >= 45.0, "scenario",
                     format("%s: %d rows and diagonal Gram words from 2^%.3f, the case needs every diagonal word at "
                            "2^45 or more",
