@@ -781,11 +781,12 @@ accumulators, in four stages (MAC_LATENCY):
 stage       contents
 ==========  =====================================================================
 operand     20-bit operands, with the ``MAC_CORR`` selection in front of them,
-            and the lane's negate and rounding flags
+            and the lane's negate, rounding and bias flags
 product     two partial products of each real product, 30 bits each
 sum         one 41-bit sum per component of its four partial products, the
             negation carries and the rounding bias, then the rounding select
-accumulate  48-bit accumulators, with the clear selected after the adders
+accumulate  48-bit accumulators, with the clear, and its bias, selected
+            after the adders
 ==========  =====================================================================
 
 A product ``a b`` is registered as ``b a_h`` and ``b a_l``, where ``a_h`` is
@@ -797,10 +798,10 @@ placement. The product that a component subtracts (``MAC_MUL`` and
 ``MAC_MUL_CONJ``) is registered with its partial products inverted, and the
 two carries that complete the negation enter the sum with the rounding bias,
 so the sum stage holds one multi-operand adder and a select. Every lane takes
-its own registered copy of the negate and rounding flags (``hmp_keep_reg``),
+its own registered copy of the negate, rounding and bias flags (``hmp_keep_reg``),
 because one flag register that drove the sums of all four lanes missed the
-clock by 3.00 ns after placement. A clear loads the sum in place of the
-accumulator adders' result, because a select in front of the adders missed
+clock by 3.00 ns after placement. A clear loads the sum, or the sum and the
+bias, in place of the accumulator adders' result, because a select in front of the adders missed
 the clock after placement. The accumulators hold between issues on a clock
 gated by the issue, so they need no enable multiplexer. The operands come from
 the unit whose phase runs (``cfg.phase``), and the owner code travels with the
@@ -808,15 +809,18 @@ issue, so ``acc_valid`` reaches only the client that issued even when the
 phase changes while results are in flight. The accumulators are shared by all
 clients.
 
-The Gram unit issues with ``round_terms`` high. Each component of a lane's sum
-is then rounded by 4 bits, half up, before it is accumulated: the sum stage
-adds 2^3 and shifts right arithmetically by 4. The reference enters the array
-multiplied by 4, which fits its 20-bit operand, so a cross-vector term
-``round(4 conj(phi~) v, 4)`` equals ``round(conj(phi~) v, 2)``. A component of
-a row's product of basis values is below 2^39 in magnitude and its rounded
-value below 2^35, so the sums of 4,096 rows stay below 2^47 and never wrap,
-and the accumulators are written to the Gram RAM as they are. Client issues
-are not rounded.
+The Gram unit raises ``round_terms`` on the lanes of Gram entries and
+``clear_bias`` on the lanes of cross-vector entries. On a Gram lane each
+component of the sum is rounded by 4 bits, half up, before it is accumulated:
+the sum stage adds 2^3 and shifts right arithmetically by 4. A component of a
+row's product of basis values is below 2^39 in magnitude and its rounded value
+below 2^35, so the sums of 4,096 rows stay below 2^47 and the Gram words are
+written as the accumulators hold them. A cross-vector lane accumulates exactly,
+because rounding every cross term half up would add about an eighth of an LSB
+per row to each word and bias the solution. Its clear starts the accumulators
+at 2^1, a component of ``conj(phi~) v`` is below 2^35, and the word is written
+as the accumulator shifted right by 2, which is ``round(sum, 2)`` with no
+adder in front of the RAM. Client issues are neither rounded nor biased.
 
 =============  ========  ============  ============================================
 bus            operands  accumulators  users

@@ -4,8 +4,10 @@ module hmp_adapt_mac
     input logic clk,
     input logic rst_n,
 
-    // each component of a lane's sum is rounded by GRAM_ROUND_SHIFT before it is accumulated
-    input logic round_terms,
+    // per lane, each component of the sum is rounded by GRAM_ROUND_SHIFT before it is accumulated
+    input logic [MAC_LANES-1:0] round_terms,
+    // per lane, a clear starts the accumulators at half an LSB of a cross-vector word
+    input logic [MAC_LANES-1:0] clear_bias,
 
     hmp_mac_if.array mac
 );
@@ -28,6 +30,7 @@ module hmp_adapt_mac
   typedef logic signed [ACC_WIDTH-1:0] acc_t;
 
   localparam sum_t ROUND_BIAS = sum_t'(1) <<< (GRAM_ROUND_SHIFT - 1);
+  localparam acc_t CLEAR_BIAS = acc_t'(1) <<< (CROSS_ROUND_SHIFT - 1);
 
   // stage flags
   logic operand_enable_q;
@@ -79,6 +82,7 @@ module hmp_adapt_mac
     high_t a_im_high;
     low_t a_re_low;
     low_t a_im_low;
+    logic operand_bias_q;
     logic operand_round_q;
     logic operand_negate_im_q;
     logic operand_negate_re_q;
@@ -86,13 +90,18 @@ module hmp_adapt_mac
     low_product_t low_product[4];
     high_product_t high_product_q[4];
     low_product_t low_product_q[4];
+    logic product_bias_q;
     logic product_round_q;
     logic product_negate_im_q;
     logic product_negate_re_q;
     sum_t total_re;
     sum_t total_im;
+    logic sum_bias_q;
     sum_t sum_re_q;
     sum_t sum_im_q;
+    acc_t acc_start;
+    acc_t first_re;
+    acc_t first_im;
     acc_t acc_re_q;
     acc_t acc_im_q;
 
@@ -111,14 +120,14 @@ module hmp_adapt_mac
       end
     end
 
-    // Every lane takes its own copy of the negate and rounding flags, because one flag register
-    // spread over the four lanes misses the clock after placement.
+    // Every lane takes its own copy of the negate flags, because one flag register spread over
+    // the four lanes misses the clock after placement.
     hmp_keep_reg #(
-        .WIDTH(3)
+        .WIDTH(4)
     ) u_flags (
         .clk(clk),
-        .d  ({round_terms, mac.op == MAC_MUL_CONJ, mac.op == MAC_MUL}),
-        .q  ({operand_round_q, operand_negate_im_q, operand_negate_re_q})
+        .d  ({clear_bias[lane], round_terms[lane], mac.op == MAC_MUL_CONJ, mac.op == MAC_MUL}),
+        .q  ({operand_bias_q, operand_round_q, operand_negate_im_q, operand_negate_re_q})
     );
 
     // halves of a, each shared by two products
@@ -148,6 +157,7 @@ module hmp_adapt_mac
       low_product_q[1] <= low_product[1] ^ {LOW_PRODUCT_WIDTH{operand_negate_re_q}};
       low_product_q[2] <= low_product[2] ^ {LOW_PRODUCT_WIDTH{operand_negate_im_q}};
       low_product_q[3] <= low_product[3];
+      product_bias_q <= operand_bias_q;
       product_round_q <= operand_round_q;
       product_negate_im_q <= operand_negate_im_q;
       product_negate_re_q <= operand_negate_re_q;
@@ -172,6 +182,7 @@ module hmp_adapt_mac
     );
 
     always_ff @(posedge clk) begin
+      sum_bias_q <= product_bias_q;
       if (product_round_q) begin
         sum_re_q <= total_re >>> GRAM_ROUND_SHIFT;
         sum_im_q <= total_im >>> GRAM_ROUND_SHIFT;
@@ -181,12 +192,17 @@ module hmp_adapt_mac
       end
     end
 
-    // The clear selects after the adders, because a select in front of the accumulator adders
-    // misses the clock after placement.
+    // A clear starts from the sum alone, or from the sum and the bias. The clear selects after
+    // the adders, because a select in front of the accumulator adders misses the clock after
+    // placement.
+    assign acc_start = sum_bias_q ? CLEAR_BIAS : '0;
+    assign first_re  = ACC_WIDTH'(sum_re_q) + acc_start;
+    assign first_im  = ACC_WIDTH'(sum_im_q) + acc_start;
+
     always_ff @(posedge acc_clk) begin
       if (sum_clear_q[lane]) begin
-        acc_re_q <= ACC_WIDTH'(sum_re_q);
-        acc_im_q <= ACC_WIDTH'(sum_im_q);
+        acc_re_q <= first_re;
+        acc_im_q <= first_im;
       end else begin
         acc_re_q <= acc_re_q + ACC_WIDTH'(sum_re_q);
         acc_im_q <= acc_im_q + ACC_WIDTH'(sum_im_q);

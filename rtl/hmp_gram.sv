@@ -42,7 +42,7 @@ module hmp_gram
   localparam int unsigned PEAK_WIDTH = SAMPLE_WIDTH + 1;
   localparam int unsigned LEADING_LOW = 16;
   localparam int unsigned LEADING_HIGH = 34;
-  localparam int unsigned REFERENCE_SHIFT = GRAM_ROUND_SHIFT - CROSS_ROUND_SHIFT;
+  localparam int unsigned CROSS_BASE = MAX_COEFS * (MAX_COEFS + 1) / 2;
   localparam int unsigned LEAF_CONTROL = 0;
   localparam int unsigned LEAF_SCHEDULE = 1;
   localparam int unsigned LEAF_ARRAY = 2;
@@ -124,6 +124,7 @@ module hmp_gram
   logic [1:0] write_lane_q;
   logic [1:0] write_lane;
   logic write_enable;
+  logic write_cross;
 
   // array
   hmp_mac_if #(
@@ -134,6 +135,8 @@ module hmp_gram
       .rst_n(array_rst_n)
   );
   owner_e owner;
+  logic [MAC_LANES-1:0] round_lanes;
+  logic [MAC_LANES-1:0] bias_lanes;
   owner_e owner_q[MAC_LATENCY];
 
   // gram ram
@@ -415,6 +418,12 @@ module hmp_gram
 
   assign write_enable = write_start || write_active_q;
   assign write_lane   = write_start ? 2'd0 : write_lane_q;
+  assign write_cross  = (write_addr >= GRAM_ADDR_WIDTH'(CROSS_BASE));
+
+  // a cross-vector sum starts at half an LSB of its word, so the shift rounds half up
+  function automatic logic [ACC_WIDTH-1:0] cross_word(logic signed [ACC_WIDTH-1:0] sum);
+    return ACC_WIDTH'(sum >>> CROSS_ROUND_SHIFT);
+  endfunction
 
   // shared array, owned by the unit whose phase runs
   always_comb begin
@@ -472,14 +481,13 @@ module hmp_gram
         array_bus.c_im = widen(lutgen_mac.c_im);
       end
       OWNER_GRAM: begin
-        // Column (or reference) times the conjugate of the row. The reference enters scaled by
-        // 2^REFERENCE_SHIFT, so every Gram and cross-vector term is rounded by the same shift.
+        // column (or reference) times the conjugate of the row
         array_bus.enable = issue;
         array_bus.clear  = {MAC_LANES{issue_clear}};
         for (int lane = 0; lane < MAC_LANES; lane++) begin
           if (lane_reference[lane]) begin
-            array_bus.a_re[lane] = ARRAY_WIDTH'(reference.i) <<< REFERENCE_SHIFT;
-            array_bus.a_im[lane] = ARRAY_WIDTH'(reference.q) <<< REFERENCE_SHIFT;
+            array_bus.a_re[lane] = ARRAY_WIDTH'(reference.i);
+            array_bus.a_im[lane] = ARRAY_WIDTH'(reference.q);
           end else begin
             array_bus.a_re[lane] = basis_re[lane_column[lane]];
             array_bus.a_im[lane] = basis_im[lane_column[lane]];
@@ -503,10 +511,16 @@ module hmp_gram
     return wide;
   endfunction
 
+  // Gram terms are rounded as they enter the accumulators, and the cross-vector sums are exact
+  // and rounded as they are written.
+  assign round_lanes = (owner == OWNER_GRAM) ? ~lane_reference : '0;
+  assign bias_lanes  = (owner == OWNER_GRAM) ? lane_reference : '0;
+
   hmp_adapt_mac u_mac (
       .clk(clk),
       .rst_n(array_rst_n),
-      .round_terms(owner == OWNER_GRAM),
+      .round_terms(round_lanes),
+      .clear_bias(bias_lanes),
       .mac(array_bus)
   );
 
@@ -644,9 +658,11 @@ module hmp_gram
           ram_addr   = zero_addr_q;
         end else if (write_enable) begin
           ram_enable = '1;
-          ram_write  = 1'b1;
-          ram_addr   = write_addr;
-          ram_wdata  = {array_bus.acc_im[write_lane], array_bus.acc_re[write_lane]};
+          ram_write = 1'b1;
+          ram_addr = write_addr;
+          ram_wdata = write_cross ?
+              {cross_word(array_bus.acc_im[write_lane]), cross_word(array_bus.acc_re[write_lane])} :
+              {array_bus.acc_im[write_lane], array_bus.acc_re[write_lane]};
         end
       end
       PHASE_SOLVE: begin

@@ -134,7 +134,8 @@ module tb_align
     hmp_adapt_mac u_array (
         .clk(clk),
         .rst_n(rst_n),
-        .round_terms(1'b0),
+        .round_terms('0),
+        .clear_bias('0),
         .mac(array_bus)
     );
 
