@@ -44,9 +44,10 @@ statistics and alignment (``hmp_align_ref``), and a double-precision model of
 the on-chip adaptation (``hmp_adapt_ref``). ``make adapt-check`` checks the
 streaming PA and observation models against the whole-vector ones, the LUT
 build, damped update, alignment and DC removal against known answers, the
-ranges of the scaled Gram basis and the widths of the rounded terms and of the
-Gram and cross-vector words for every peak magnitude of a 16-bit ``y'``, and ``check_coef.py`` on
-synthetic captures. ``dv/scripts/analyze.py`` computes ACLR
+ranges of the scaled Gram basis, the widths of the Gram and cross terms, of
+the Gram words and of the exact cross-vector sums for every peak magnitude of
+a 16-bit ``y'``, and ``check_coef.py`` on synthetic captures.
+``dv/scripts/analyze.py`` computes ACLR
 (E-UTRA definition, adjacent channels at ±B/0.9 over the occupied bandwidth
 B), EVM and the PAPR at a CCDF of 0.01 % with ``scipy.signal.welch`` and
 NumPy, and ``dv/scripts/check_filters.py`` checks the composite and the
@@ -115,12 +116,13 @@ accumulation        reset values of the vectors with an access right after
                     within 1 % of the largest that the specification allows
                     in both signs of I and Q (a peak of 32,766 held on the I
                     axis, turned by a quarter and negated each sample, with
-                    small offsets so that every term is rounded), every Gram
-                    and cross-vector word and the prescales bit-exact against
-                    the specified arithmetic (the 20-bit scaled basis, each
-                    component of a row's term rounded before the rows are
-                    summed, and a model sum outside the 48-bit word reported
-                    as a model failure),
+                    small offsets so that every Gram term and cross-vector
+                    word is rounded), every Gram and cross-vector word and the
+                    prescales bit-exact against the specified arithmetic (the
+                    20-bit scaled basis, each component of a row's Gram term
+                    rounded before the rows are summed, each cross-vector word
+                    rounded once from its exact sum, and a model sum outside
+                    the 48-bit word reported as a model failure),
                     the cycle count within 5 % of the MAC minimum, aborts
                     while idle and in a pass, random initial state, one cycle
                     of reset as the first reset from random initial state,

@@ -470,14 +470,14 @@ void basis_ranges() {
                                "gives " + std::to_string(unclamped_top);
       }
     }
-    // A component of conj(a) b is at most |a| |b|, reached with a and b on one axis, and a word
-    // sums one rounded term per row.
+    // A component of conj(a) b is at most |a| |b|, reached with a and b on one axis. A Gram word sums
+    // one rounded term per row, and a cross-vector word is rounded once from the exact sum of its terms.
     for (int p = 0; p < hmp::kBasisPowers; ++p) {
-      const int64_t cross = hmp::basis_term(largest[p], 0, kReferenceMagnitude, 0, hmp::kCrossRound).re;
+      const int64_t cross = hmp::cross_term(largest[p], 0, kReferenceMagnitude, 0).re;
       widest_term = std::max(widest_term, cross);
       widest_cross = std::max(widest_cross, kRows * cross);
       for (int q = 0; q < hmp::kBasisPowers; ++q) {
-        const int64_t term = hmp::basis_term(largest[p], 0, largest[q], 0, hmp::kGramRound).re;
+        const int64_t term = hmp::gram_term(largest[p], 0, largest[q], 0).re;
         widest_term = std::max(widest_term, term);
         widest_gram = std::max(widest_gram, kRows * term);
       }
@@ -485,12 +485,12 @@ void basis_ranges() {
   }
   expect(component_misses == 0, std::to_string(component_misses) + " cases of R and power saturate a scaled "
                                 "component or put the largest one of an unclamped power outside [2^17, 2^19)");
-  expect(widest_term < hmp::kTermLimit, "a rounded term can reach 2^35");
+  expect(widest_term < hmp::kTermLimit, "a Gram or cross term can reach 2^35");
   expect(widest_gram <= hmp::kWordMax && widest_cross <= hmp::kWordMax,
-         "a Gram or cross-vector word can exceed 48 bits");
-  std::printf("basis ranges: %d cases of R and power outside the component range, widest rounded term %.2f bits, "
-              "widest Gram word %.2f bits and cross-vector word %.2f bits with the sign, %d cases of R and power "
-              "with the largest magnitude below 2^18%s%s\n",
+         "a Gram word or an exact cross-vector sum can exceed 48 bits");
+  std::printf("basis ranges: %d cases of R and power outside the component range, widest term %.2f bits, "
+              "widest Gram word %.2f bits and exact cross-vector sum %.2f bits with the sign, %d cases of R and "
+              "power with the largest magnitude below 2^18%s%s\n",
               component_misses, std::log2(static_cast<double>(widest_term)) + 1.0,
               std::log2(static_cast<double>(widest_gram)) + 1.0, std::log2(static_cast<double>(widest_cross)) + 1.0,
               magnitude_misses, magnitude_misses ? ", first " : "", first_magnitude_miss.c_str());

@@ -88,13 +88,23 @@ struct BasisTerm {
   int64_t im = 0;
 };
 
-// one row's term conj(a) b of a word, each component rounded half up by shift bits
-// (kGramRound for conj(phi~_p) phi~_q, kCrossRound for conj(phi~_p) v)
-inline BasisTerm basis_term(int64_t a_re, int64_t a_im, int64_t b_re, int64_t b_im, int shift) {
-  return {basis_round(a_re * b_re + a_im * b_im, shift), basis_round(a_re * b_im - a_im * b_re, shift)};
+// one row's product conj(a) b, exact
+inline BasisTerm basis_product(int64_t a_re, int64_t a_im, int64_t b_re, int64_t b_im) {
+  return {a_re * b_re + a_im * b_im, a_re * b_im - a_im * b_re};
 }
 
-// A word summed over the rows. A term of 2^35 or more, or a partial sum outside the 48-bit word,
+// one row's Gram term conj(phi~_p) phi~_q, each component rounded half up before the rows are summed
+inline BasisTerm gram_term(int64_t a_re, int64_t a_im, int64_t b_re, int64_t b_im) {
+  const BasisTerm product = basis_product(a_re, a_im, b_re, b_im);
+  return {basis_round(product.re, kGramRound), basis_round(product.im, kGramRound)};
+}
+
+// one row's cross term conj(phi~_p) v, exact, because the cross-vector word is rounded once from its sum
+inline BasisTerm cross_term(int64_t a_re, int64_t a_im, int64_t v_re, int64_t v_im) {
+  return basis_product(a_re, a_im, v_re, v_im);
+}
+
+// A sum over the rows. A term of 2^35 or more, or a partial sum outside the 48-bit word,
 // breaks the range the specification gives and is a failure of the model, not of the design.
 struct BasisWord {
   int64_t re = 0;
@@ -107,6 +117,9 @@ struct BasisWord {
     im += term.im;
     out_of_range |= std::max(std::abs(re), std::abs(im)) > kWordMax;
   }
+
+  // a cross-vector word, rounded once from the exact sum
+  BasisTerm cross_word() const { return {basis_round(re, kCrossRound), basis_round(im, kCrossRound)}; }
 };
 
 }  // namespace hmp

@@ -95,7 +95,7 @@ struct Reference {
   std::vector<Complex> cross;  // per coefficient
   int rows = 0;
   int64_t largest_basis = 0;      // largest scaled basis component
-  int64_t largest_word = 0;       // largest component of a Gram or cross-vector sum
+  int64_t largest_sum = 0;        // largest component of a Gram sum or an exact cross-vector sum
   std::vector<int> out_of_range;  // words whose model sum leaves the specified range
 };
 
@@ -142,28 +142,28 @@ Reference reference_model(const std::vector<Sample>& y, const std::vector<Sample
       }
     }
 
-    // every component of a row's term rounded before the rows are summed
+    // Gram terms rounded per row, cross terms summed exactly
     for (int p = 0; p < kCoefs; ++p) {
       const Complex& a = phi[p];
       for (int q = p; q < kCoefs; ++q) {
-        gram[gram_word(p, q)].add(hmp::basis_term(a.re, a.im, phi[q].re, phi[q].im, hmp::kGramRound));
+        gram[gram_word(p, q)].add(hmp::gram_term(a.re, a.im, phi[q].re, phi[q].im));
       }
-      cross[p].add(hmp::basis_term(a.re, a.im, v[n].i, v[n].q, hmp::kCrossRound));
+      cross[p].add(hmp::cross_term(a.re, a.im, v[n].i, v[n].q));
     }
   }
 
-  auto take = [&result](const hmp::BasisWord& word, int address) {
-    if (word.out_of_range) {
+  auto take = [&result](const hmp::BasisWord& sum, const hmp::BasisTerm& word, int address) {
+    if (sum.out_of_range) {
       result.out_of_range.push_back(address);
     }
-    result.largest_word = std::max({result.largest_word, std::abs(word.re), std::abs(word.im)});
+    result.largest_sum = std::max({result.largest_sum, std::abs(sum.re), std::abs(sum.im)});
     return Complex{word.re, word.im};
   };
   for (int w = 0; w < kGramEntries; ++w) {
-    result.gram.push_back(take(gram[w], w));
+    result.gram.push_back(take(gram[w], {gram[w].re, gram[w].im}, w));
   }
   for (int p = 0; p < kCoefs; ++p) {
-    result.cross.push_back(take(cross[p], kCrossBase + p));
+    result.cross.push_back(take(cross[p], cross[p].cross_word(), kCrossBase + p));
   }
   return result;
 }
@@ -755,7 +755,7 @@ void test_accum_full_scale(Bench& bench) {
 
 // Captures whose every scaled power lies near 2^19 give words near the largest that the specification
 // allows, of both signs in I and Q: one direction held, turned by 90 degrees a sample, and negated a
-// sample. The small offsets give the products low bits, so every term is rounded.
+// sample. The small offsets give the products low bits, so every Gram term and cross-vector word is rounded.
 void test_accum_largest(Bench& bench) {
   bench.reset();
   bench.wait_init();
@@ -811,7 +811,7 @@ void test_accum_largest(Bench& bench) {
     }
     Reference model;
     check_accumulation(bench, y, v, 0, kCapture - 1, capture.label, &model);
-    tb::expect_stimulus(bench, static_cast<double>(model.largest_word) > 0.99 * bound,
+    tb::expect_stimulus(bench, static_cast<double>(model.largest_sum) > 0.99 * bound,
                         std::string(capture.label) + ": a word within 1 % of the largest of the specification");
     for (const Complex& word : model.gram) {
       highest_re = std::max(highest_re, word.re);
@@ -819,7 +819,7 @@ void test_accum_largest(Bench& bench) {
       highest_im = std::max(highest_im, word.im);
       lowest_im = std::min(lowest_im, word.im);
     }
-    largest = std::max(largest, model.largest_word);
+    largest = std::max(largest, model.largest_sum);
     largest_basis = std::max(largest_basis, model.largest_basis);
   }
   const double least_extreme = std::min({static_cast<double>(highest_re), static_cast<double>(-lowest_re),
@@ -828,7 +828,7 @@ void test_accum_largest(Bench& bench) {
                       "Gram words within 1 % of the largest in both signs of I and Q");
   char text[160];
   std::snprintf(text, sizeof text,
-                "largest word 2^%.4f, basis component up to %lld, Gram words from %.4f to %.4f of 2^47",
+                "largest sum 2^%.4f, basis component up to %lld, Gram words from %.4f to %.4f of 2^47",
                 std::log2(static_cast<double>(largest)), static_cast<long long>(largest_basis),
                 std::ldexp(static_cast<double>(std::min(lowest_re, lowest_im)), -47),
                 std::ldexp(static_cast<double>(std::max(highest_re, highest_im)), -47));

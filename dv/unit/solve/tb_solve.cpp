@@ -160,9 +160,9 @@ Problem build_problem(const std::vector<Complex>& y, const std::vector<Complex>&
     for (int p = 0; p < count; ++p) {
       const Cint a = phi[p];
       for (int q = p; q < count; ++q) {
-        gram[p * count + q].add(hmp::basis_term(a.real(), a.imag(), phi[q].real(), phi[q].imag(), hmp::kGramRound));
+        gram[p * count + q].add(hmp::gram_term(a.real(), a.imag(), phi[q].real(), phi[q].imag()));
       }
-      cross[p].add(hmp::basis_term(a.real(), a.imag(), target.real(), target.imag(), hmp::kCrossRound));
+      cross[p].add(hmp::cross_term(a.real(), a.imag(), target.real(), target.imag()));
     }
   }
   problem.gram.assign(count * count, Cint(0, 0));
@@ -177,9 +177,10 @@ Problem build_problem(const std::vector<Complex>& y, const std::vector<Complex>&
       problem.gram[p * count + q] = Cint(word.re, word.im);
     }
     if (cross[p].out_of_range) {
-      throw std::runtime_error("model failure: cross-vector word " + std::to_string(p) + " leaves the specified range");
+      throw std::runtime_error("model failure: cross-vector sum " + std::to_string(p) + " leaves the specified range");
     }
-    problem.cross[p] = Cint(cross[p].re, cross[p].im);
+    const hmp::BasisTerm word = cross[p].cross_word();
+    problem.cross[p] = Cint(word.re, word.im);
   }
   for (int p = 0; p < count; ++p) {
     for (int q = 0; q < p; ++q) {
