@@ -991,13 +991,13 @@ leave ``c_ls`` and ``c_new`` partly written.
 
 The defaults LAMBDA = 14 and PIVOT_LOG2 = 1 come from the solve's unit
 testbench on Gram matrices of 4,096-sample captures with the default build.
-The worst normalized error against the double-precision solution was -63.8 dB
-for wideband captures and -57.0 dB for narrowband ones at LAMBDA 14, and
--44.9 dB for narrowband ones at LAMBDA 16, so 14 is the largest value with a
-margin of 10 dB. At LAMBDA 14 the smallest pivot over its loading term was 17
-for wideband and 5.0 for narrowband captures and 1.05 for a constant-envelope
-capture, whose orders are collinear, so a factor of 2 rejects the last and
-passes the others.
+The worst normalized error against the double-precision solution was -62.5 dB
+for wideband captures and -57.1 dB for narrowband ones at LAMBDA 14, -51.3 dB
+for narrowband ones at LAMBDA 15 and -45.3 dB at LAMBDA 16, a margin to the
+bound of 17 dB at LAMBDA 14 and 11 dB at LAMBDA 15. At LAMBDA 14 the smallest
+pivot over its loading term was 17 for wideband and 5.0 for narrowband
+captures and 1.05 for a constant-envelope capture, whose orders are collinear,
+so a factor of 2 rejects the last and passes the others.
 
 ``c_ls`` is ``c_i`` rounded half up to 24 fractional bits, per component.
 
