@@ -1674,7 +1674,7 @@ GramFigures gram_figures(const Context& context, const std::vector<hmp::Iq>& y, 
       const auto& a = row[p];
       for (int q = p; q < columns; q++) {
         const auto& b = row[q];
-        gram[static_cast<size_t>(p * columns + q)].add(hmp::basis_term(a[0], a[1], b[0], b[1], hmp::kGramRound));
+        gram[static_cast<size_t>(p * columns + q)].add(hmp::gram_term(a[0], a[1], b[0], b[1]));
       }
       cross[p][0] += a[0] * reference.i + a[1] * reference.q;
       cross[p][1] += a[0] * reference.q - a[1] * reference.i;
