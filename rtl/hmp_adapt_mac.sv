@@ -4,10 +4,8 @@ module hmp_adapt_mac
     input logic clk,
     input logic rst_n,
 
-    // per lane, each component of the sum is rounded by GRAM_ROUND_SHIFT before it is accumulated
-    input logic [MAC_LANES-1:0] round_terms,
-    // per lane, a clear starts the accumulators at half an LSB of a cross-vector word
-    input logic [MAC_LANES-1:0] clear_bias,
+    // a clear issued with clear_bias high starts the accumulators at half an LSB of a Gram word
+    input logic clear_bias,
 
     hmp_mac_if.array mac
 );
@@ -27,18 +25,20 @@ module hmp_adapt_mac
   typedef logic signed [HIGH_PRODUCT_WIDTH-1:0] high_product_t;
   typedef logic signed [LOW_PRODUCT_WIDTH-1:0] low_product_t;
   typedef logic signed [SUM_WIDTH-1:0] sum_t;
-  typedef logic signed [ACC_WIDTH-1:0] acc_t;
+  typedef logic signed [ARRAY_ACC_WIDTH-1:0] acc_t;
 
-  localparam sum_t ROUND_BIAS = sum_t'(1) <<< (GRAM_ROUND_SHIFT - 1);
-  localparam acc_t CLEAR_BIAS = acc_t'(1) <<< (CROSS_ROUND_SHIFT - 1);
+  localparam acc_t ROUND_BIAS = acc_t'(1) <<< (GRAM_ROUND_SHIFT - 1);
 
   // stage flags
   logic operand_enable_q;
   logic [MAC_LANES-1:0] operand_clear_q;
+  logic operand_bias_q;
   logic product_enable_q;
   logic [MAC_LANES-1:0] product_clear_q;
+  logic product_bias_q;
   logic sum_enable_q;
   logic [MAC_LANES-1:0] sum_clear_q;
+  logic sum_bias_q;
   logic acc_clk;
   logic acc_valid_q;
 
@@ -59,8 +59,11 @@ module hmp_adapt_mac
 
   always_ff @(posedge clk) begin
     operand_clear_q <= mac.clear;
+    operand_bias_q <= clear_bias;
     product_clear_q <= operand_clear_q;
+    product_bias_q <= operand_bias_q;
     sum_clear_q <= product_clear_q;
+    sum_bias_q <= product_bias_q;
   end
 
   // The accumulators hold between issues, so they run on a gated clock instead of an enable
@@ -82,21 +85,16 @@ module hmp_adapt_mac
     high_t a_im_high;
     low_t a_re_low;
     low_t a_im_low;
-    logic operand_bias_q;
-    logic operand_round_q;
     logic operand_negate_im_q;
     logic operand_negate_re_q;
     high_product_t high_product[4];
     low_product_t low_product[4];
     high_product_t high_product_q[4];
     low_product_t low_product_q[4];
-    logic product_bias_q;
-    logic product_round_q;
     logic product_negate_im_q;
     logic product_negate_re_q;
     sum_t total_re;
     sum_t total_im;
-    logic sum_bias_q;
     sum_t sum_re_q;
     sum_t sum_im_q;
     acc_t acc_start;
@@ -123,11 +121,11 @@ module hmp_adapt_mac
     // Every lane takes its own copy of the negate flags, because one flag register spread over
     // the four lanes misses the clock after placement.
     hmp_keep_reg #(
-        .WIDTH(4)
-    ) u_flags (
+        .WIDTH(2)
+    ) u_negate (
         .clk(clk),
-        .d  ({clear_bias[lane], round_terms[lane], mac.op == MAC_MUL_CONJ, mac.op == MAC_MUL}),
-        .q  ({operand_bias_q, operand_round_q, operand_negate_im_q, operand_negate_re_q})
+        .d  ({mac.op == MAC_MUL_CONJ, mac.op == MAC_MUL}),
+        .q  ({operand_negate_im_q, operand_negate_re_q})
     );
 
     // halves of a, each shared by two products
@@ -157,55 +155,45 @@ module hmp_adapt_mac
       low_product_q[1] <= low_product[1] ^ {LOW_PRODUCT_WIDTH{operand_negate_re_q}};
       low_product_q[2] <= low_product[2] ^ {LOW_PRODUCT_WIDTH{operand_negate_im_q}};
       low_product_q[3] <= low_product[3];
-      product_bias_q <= operand_bias_q;
-      product_round_q <= operand_round_q;
       product_negate_im_q <= operand_negate_im_q;
       product_negate_re_q <= operand_negate_re_q;
     end
 
-    // real and imaginary sums of the partial products, with the rounding bias
+    // real and imaginary sums of the partial products
     assign total_re = join_terms(
         high_product_q[0],
         low_product_q[0],
         high_product_q[1],
         low_product_q[1],
-        product_negate_re_q,
-        product_round_q
+        product_negate_re_q
     );
     assign total_im = join_terms(
         high_product_q[3],
         low_product_q[3],
         high_product_q[2],
         low_product_q[2],
-        product_negate_im_q,
-        product_round_q
+        product_negate_im_q
     );
 
     always_ff @(posedge clk) begin
-      sum_bias_q <= product_bias_q;
-      if (product_round_q) begin
-        sum_re_q <= total_re >>> GRAM_ROUND_SHIFT;
-        sum_im_q <= total_im >>> GRAM_ROUND_SHIFT;
-      end else begin
-        sum_re_q <= total_re;
-        sum_im_q <= total_im;
-      end
+      sum_re_q <= total_re;
+      sum_im_q <= total_im;
     end
 
     // A clear starts from the sum alone, or from the sum and the bias. The clear selects after
     // the adders, because a select in front of the accumulator adders misses the clock after
     // placement.
-    assign acc_start = sum_bias_q ? CLEAR_BIAS : '0;
-    assign first_re  = ACC_WIDTH'(sum_re_q) + acc_start;
-    assign first_im  = ACC_WIDTH'(sum_im_q) + acc_start;
+    assign acc_start = sum_bias_q ? ROUND_BIAS : '0;
+    assign first_re  = ARRAY_ACC_WIDTH'(sum_re_q) + acc_start;
+    assign first_im  = ARRAY_ACC_WIDTH'(sum_im_q) + acc_start;
 
     always_ff @(posedge acc_clk) begin
       if (sum_clear_q[lane]) begin
         acc_re_q <= first_re;
         acc_im_q <= first_im;
       end else begin
-        acc_re_q <= acc_re_q + ACC_WIDTH'(sum_re_q);
-        acc_im_q <= acc_im_q + ACC_WIDTH'(sum_im_q);
+        acc_re_q <= acc_re_q + ARRAY_ACC_WIDTH'(sum_re_q);
+        acc_im_q <= acc_im_q + ARRAY_ACC_WIDTH'(sum_im_q);
       end
     end
 
@@ -216,14 +204,12 @@ module hmp_adapt_mac
   assign mac.acc_valid = acc_valid_q;
 
   // One multi-operand sum of the first product and the second, inverted or not. An inverted
-  // product is completed to its negation by one carry into each partial product, which join
-  // the rounding bias.
+  // product is completed to its negation by one carry into each of its partial products.
   function automatic sum_t join_terms(high_product_t first_high, low_product_t first_low,
                                       high_product_t second_high, low_product_t second_low,
-                                      logic negate, logic round);
+                                      logic negate);
     sum_t carries;
-    carries = (negate ? (sum_t'(1) <<< LOW_WIDTH) + sum_t'(1) : sum_t'(0)) +
-        (round ? ROUND_BIAS : sum_t'(0));
+    carries = negate ? (sum_t'(1) <<< LOW_WIDTH) + sum_t'(1) : sum_t'(0);
     return (sum_t'(first_high) <<< LOW_WIDTH) + sum_t'(first_low) +
         (sum_t'(second_high) <<< LOW_WIDTH) + sum_t'(second_low) + carries;
   endfunction

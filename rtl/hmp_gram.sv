@@ -42,7 +42,7 @@ module hmp_gram
   localparam int unsigned PEAK_WIDTH = SAMPLE_WIDTH + 1;
   localparam int unsigned LEADING_LOW = 16;
   localparam int unsigned LEADING_HIGH = 34;
-  localparam int unsigned CROSS_BASE = MAX_COEFS * (MAX_COEFS + 1) / 2;
+  localparam int unsigned REFERENCE_SHIFT = GRAM_ROUND_SHIFT - CROSS_ROUND_SHIFT;
   localparam int unsigned LEAF_CONTROL = 0;
   localparam int unsigned LEAF_SCHEDULE = 1;
   localparam int unsigned LEAF_ARRAY = 2;
@@ -124,19 +124,16 @@ module hmp_gram
   logic [1:0] write_lane_q;
   logic [1:0] write_lane;
   logic write_enable;
-  logic write_cross;
 
   // array
   hmp_mac_if #(
       .OPERAND_WIDTH(ARRAY_WIDTH),
-      .ACCUMULATOR_WIDTH(ACC_WIDTH)
+      .ACCUMULATOR_WIDTH(ARRAY_ACC_WIDTH)
   ) array_bus (
       .clk  (clk),
       .rst_n(array_rst_n)
   );
   owner_e owner;
-  logic [MAC_LANES-1:0] round_lanes;
-  logic [MAC_LANES-1:0] bias_lanes;
   owner_e owner_q[MAC_LATENCY];
 
   // gram ram
@@ -418,12 +415,6 @@ module hmp_gram
 
   assign write_enable = write_start || write_active_q;
   assign write_lane   = write_start ? 2'd0 : write_lane_q;
-  assign write_cross  = (write_addr >= GRAM_ADDR_WIDTH'(CROSS_BASE));
-
-  // a cross-vector sum starts at half an LSB of its word, so the shift rounds half up
-  function automatic logic [ACC_WIDTH-1:0] cross_word(logic signed [ACC_WIDTH-1:0] sum);
-    return ACC_WIDTH'(sum >>> CROSS_ROUND_SHIFT);
-  endfunction
 
   // shared array, owned by the unit whose phase runs
   always_comb begin
@@ -481,13 +472,14 @@ module hmp_gram
         array_bus.c_im = widen(lutgen_mac.c_im);
       end
       OWNER_GRAM: begin
-        // column (or reference) times the conjugate of the row
+        // Column (or reference) times the conjugate of the row. The reference enters scaled by
+        // 2^REFERENCE_SHIFT, so every Gram and cross-vector word is rounded by the same shift.
         array_bus.enable = issue;
         array_bus.clear  = {MAC_LANES{issue_clear}};
         for (int lane = 0; lane < MAC_LANES; lane++) begin
           if (lane_reference[lane]) begin
-            array_bus.a_re[lane] = ARRAY_WIDTH'(reference.i);
-            array_bus.a_im[lane] = ARRAY_WIDTH'(reference.q);
+            array_bus.a_re[lane] = ARRAY_WIDTH'(reference.i) <<< REFERENCE_SHIFT;
+            array_bus.a_im[lane] = ARRAY_WIDTH'(reference.q) <<< REFERENCE_SHIFT;
           end else begin
             array_bus.a_re[lane] = basis_re[lane_column[lane]];
             array_bus.a_im[lane] = basis_im[lane_column[lane]];
@@ -511,16 +503,21 @@ module hmp_gram
     return wide;
   endfunction
 
-  // Gram terms are rounded as they enter the accumulators, and the cross-vector sums are exact
-  // and rounded as they are written.
-  assign round_lanes = (owner == OWNER_GRAM) ? ~lane_reference : '0;
-  assign bias_lanes  = (owner == OWNER_GRAM) ? lane_reference : '0;
+  // Clients read the low ACC_WIDTH bits of each accumulator, which are exact because the array
+  // only adds to them.
+  function automatic logic [MAC_LANES-1:0][ACC_WIDTH-1:0] narrow(
+      logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] accumulator);
+    logic [MAC_LANES-1:0][ACC_WIDTH-1:0] low;
+    for (int lane = 0; lane < MAC_LANES; lane++) begin
+      low[lane] = accumulator[lane][ACC_WIDTH-1:0];
+    end
+    return low;
+  endfunction
 
   hmp_adapt_mac u_mac (
       .clk(clk),
       .rst_n(array_rst_n),
-      .round_terms(round_lanes),
-      .clear_bias(bias_lanes),
+      .clear_bias(owner == OWNER_GRAM),
       .mac(array_bus)
   );
 
@@ -539,14 +536,14 @@ module hmp_gram
   end
 
   assign align_mac.acc_valid = array_bus.acc_valid && (owner_q[MAC_LATENCY-1] == OWNER_ALIGN);
-  assign align_mac.acc_re = array_bus.acc_re;
-  assign align_mac.acc_im = array_bus.acc_im;
+  assign align_mac.acc_re = narrow(array_bus.acc_re);
+  assign align_mac.acc_im = narrow(array_bus.acc_im);
   assign solve_mac.acc_valid = array_bus.acc_valid && (owner_q[MAC_LATENCY-1] == OWNER_SOLVE);
-  assign solve_mac.acc_re = array_bus.acc_re;
-  assign solve_mac.acc_im = array_bus.acc_im;
+  assign solve_mac.acc_re = narrow(array_bus.acc_re);
+  assign solve_mac.acc_im = narrow(array_bus.acc_im);
   assign lutgen_mac.acc_valid = array_bus.acc_valid && (owner_q[MAC_LATENCY-1] == OWNER_LUTGEN);
-  assign lutgen_mac.acc_re = array_bus.acc_re;
-  assign lutgen_mac.acc_im = array_bus.acc_im;
+  assign lutgen_mac.acc_re = narrow(array_bus.acc_re);
+  assign lutgen_mac.acc_im = narrow(array_bus.acc_im);
 
   // coefficient vectors, identity c_cur and c_new, zero c_ls
   assign init_write = init_q && (cfg.phase == PHASE_IDLE) && !window_take && (window_q == WINDOW_IDLE);
@@ -657,12 +654,14 @@ module hmp_gram
           ram_write  = 1'b1;
           ram_addr   = zero_addr_q;
         end else if (write_enable) begin
+          // the accumulators start at half an LSB of the word, so the shift rounds half up
           ram_enable = '1;
           ram_write = 1'b1;
           ram_addr = write_addr;
-          ram_wdata = write_cross ?
-              {cross_word(array_bus.acc_im[write_lane]), cross_word(array_bus.acc_re[write_lane])} :
-              {array_bus.acc_im[write_lane], array_bus.acc_re[write_lane]};
+          ram_wdata = {
+            array_bus.acc_im[write_lane][GRAM_ROUND_SHIFT+:ACC_WIDTH],
+            array_bus.acc_re[write_lane][GRAM_ROUND_SHIFT+:ACC_WIDTH]
+          };
         end
       end
       PHASE_SOLVE: begin

@@ -56,10 +56,10 @@ package hmp_pkg;
   localparam int unsigned RAM_READ_LATENCY = 2;
   localparam int unsigned CAP_DATA_WIDTH = LANES * IQ_WIDTH;
   localparam int unsigned CAP_ADDR_WIDTH = 11;
-  // The array takes basis operands and accumulates in ACC_WIDTH bits. A Gram term is rounded by
-  // GRAM_ROUND_SHIFT before it is added, so 4,096 of them never wrap. Clients issue MAC_WIDTH
-  // operands.
+  // Array sums of 4,096 complex products of basis operands never wrap. Clients issue MAC_WIDTH
+  // operands and read the low ACC_WIDTH bits of each accumulator.
   localparam int unsigned ARRAY_WIDTH = BASIS_WIDTH;
+  localparam int unsigned ARRAY_ACC_WIDTH = 2 * ARRAY_WIDTH + CAP_ADDR_WIDTH + 1;
   localparam int unsigned GRAM_ROUND_SHIFT = 4;
   localparam int unsigned CROSS_ROUND_SHIFT = 2;
   localparam int unsigned GRAM_WORDS = 1024;

@@ -5,8 +5,8 @@ module hmp_adapt_mac_chk
     input logic rst_n,
     input logic enable,
     input logic acc_valid,
-    input logic [MAC_LANES-1:0][ACC_WIDTH-1:0] acc_re,
-    input logic [MAC_LANES-1:0][ACC_WIDTH-1:0] acc_im
+    input logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] acc_re,
+    input logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] acc_im
 );
 
   logic [MAC_LATENCY-1:0] issued_q;

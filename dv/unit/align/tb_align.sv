@@ -109,7 +109,7 @@ module tb_align
     // the array runs at its own widths, as the gram unit connects it
     hmp_mac_if #(
         .OPERAND_WIDTH(ARRAY_WIDTH),
-        .ACCUMULATOR_WIDTH(ACC_WIDTH)
+        .ACCUMULATOR_WIDTH(ARRAY_ACC_WIDTH)
     ) array_bus (
         .clk  (clk),
         .rst_n(rst_n)
@@ -119,8 +119,6 @@ module tb_align
     assign array_bus.op = mac.op;
     assign array_bus.clear = mac.clear;
     assign mac.acc_valid = array_bus.acc_valid;
-    assign mac.acc_re = array_bus.acc_re;
-    assign mac.acc_im = array_bus.acc_im;
 
     for (genvar lane = 0; lane < MAC_LANES; lane++) begin : g_lane
       assign array_bus.a_re[lane] = ARRAY_WIDTH'($signed(mac.a_re[lane]));
@@ -129,13 +127,14 @@ module tb_align
       assign array_bus.b_im[lane] = ARRAY_WIDTH'($signed(mac.b_im[lane]));
       assign array_bus.c_re[lane] = ARRAY_WIDTH'($signed(mac.c_re[lane]));
       assign array_bus.c_im[lane] = ARRAY_WIDTH'($signed(mac.c_im[lane]));
+      assign mac.acc_re[lane] = array_bus.acc_re[lane][ACC_WIDTH-1:0];
+      assign mac.acc_im[lane] = array_bus.acc_im[lane][ACC_WIDTH-1:0];
     end
 
     hmp_adapt_mac u_array (
         .clk(clk),
         .rst_n(rst_n),
-        .round_terms('0),
-        .clear_bias('0),
+        .clear_bias(1'b0),
         .mac(array_bus)
     );
 
