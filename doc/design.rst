@@ -774,19 +774,19 @@ Accumulation and the arithmetic array
 ``hmp_gram`` holds the one arithmetic array of the adaptation path
 (``hmp_adapt_mac``), the Gram RAM and the Gram accumulation. The array has four
 complex lanes. Each lane forms the four real products of a complex product of
-20-bit operands and accumulates the real and imaginary sums in two 48-bit
+20-bit operands and accumulates the real and imaginary sums in two 52-bit
 accumulators, in four stages (MAC_LATENCY):
 
 ==========  =====================================================================
 stage       contents
 ==========  =====================================================================
 operand     20-bit operands, with the ``MAC_CORR`` selection in front of them,
-            and the lane's negate, rounding and bias flags
+            and the lane's negate flags
 product     two partial products of each real product, 30 bits each
-sum         one 41-bit sum per component of its four partial products, the
-            negation carries and the rounding bias, then the rounding select
-accumulate  48-bit accumulators, with the clear, and its bias, selected
-            after the adders
+sum         one 41-bit sum per component of its four partial products and the
+            negation carries
+accumulate  52-bit accumulators, with the clear, and its bias, selected after
+            the adders
 ==========  =====================================================================
 
 A product ``a b`` is registered as ``b a_h`` and ``b a_l``, where ``a_h`` is
@@ -796,41 +796,46 @@ operand ``a`` share its halves. No stage holds a 20 by 20 product, because a
 product of that size between two registers does not fit the clock after
 placement. The product that a component subtracts (``MAC_MUL`` and
 ``MAC_MUL_CONJ``) is registered with its partial products inverted, and the
-two carries that complete the negation enter the sum with the rounding bias,
-so the sum stage holds one multi-operand adder and a select. Every lane takes
-its own registered copy of the negate, rounding and bias flags (``hmp_keep_reg``),
-because one flag register that drove the sums of all four lanes missed the
-clock by 3.00 ns after placement. A clear loads the sum, or the sum and the
-bias, in place of the accumulator adders' result, because a select in front of the adders missed
-the clock after placement. The accumulators hold between issues on a clock
-gated by the issue, so they need no enable multiplexer. The operands come from
-the unit whose phase runs (``cfg.phase``), and the owner code travels with the
-issue, so ``acc_valid`` reaches only the client that issued even when the
-phase changes while results are in flight. The accumulators are shared by all
-clients.
+two carries that complete the negation enter the sum, so the sum stage holds
+one multi-operand adder. Every lane takes its own registered copy of the
+negate flags (``hmp_keep_reg``), because one flag register that drove the
+sums of all four lanes missed the clock by 3.00 ns after placement. A clear
+loads the sum, or the sum and the bias, in place of the accumulator adders'
+result, because a select in front of the adders missed the clock after
+placement. A Gram or cross-vector sum of 4,096 rows of 20-bit basis components
+stays below 2^51 in magnitude, so it never wraps. The accumulators hold
+between issues on a clock gated by the issue, so they need no enable
+multiplexer. The operands come from the unit whose phase runs
+(``cfg.phase``), and the owner code travels with the issue, so ``acc_valid``
+reaches only the client that issued even when the phase changes while results
+are in flight. The accumulators are shared by all clients.
 
-The Gram unit raises ``round_terms`` on the lanes of Gram entries and
-``clear_bias`` on the lanes of cross-vector entries. On a Gram lane each
-component of the sum is rounded by 4 bits, half up, before it is accumulated:
-the sum stage adds 2^3 and shifts right arithmetically by 4. A component of a
-row's product of basis values is below 2^39 in magnitude and its rounded value
-below 2^35, so the sums of 4,096 rows stay below 2^47 and the Gram words are
-written as the accumulators hold them. A cross-vector lane accumulates exactly,
-because rounding every cross term half up would add about an eighth of an LSB
-per row to each word and bias the solution. Its clear starts the accumulators
-at 2^1, a component of ``conj(phi~) v`` is below 2^35, and the word is written
-as the accumulator shifted right by 2, which is ``round(sum, 2)`` with no
-adder in front of the RAM. Client issues are neither rounded nor biased.
+The client ports (``hmp_mac_if`` at its default widths) keep 18-bit operands
+and 48-bit accumulators, and only the bus inside ``hmp_gram`` is built at the
+array widths. A client operand is sign-extended into the array, and a client
+reads the low 48 bits of each accumulator. These bits are exactly the 48-bit
+sums that a 48-bit accumulator would hold, because every operation of the
+array (``MAC_MUL``, ``MAC_MUL_CONJ`` and ``MAC_CORR``) only clears and adds,
+and none shifts or saturates an accumulator.
 
 =============  ========  ============  ============================================
 bus            operands  accumulators  users
 =============  ========  ============  ============================================
 client ports   18 bits   48 bits       ``hmp_align``, ``hmp_solve``, ``hmp_lutgen``
-array bus      20 bits   48 bits       ``hmp_adapt_mac`` and the Gram lanes
+array bus      20 bits   52 bits       ``hmp_adapt_mac`` and the Gram lanes
 =============  ========  ============  ============================================
 
-A client operand is sign-extended into the array, and a client reads the
-accumulators as they are.
+A Gram word is stored as ``round(sum, 4)`` and a cross-vector word as
+``round(sum, 2)``, with no adder between the accumulators and the RAM. A
+clear issued by the Gram unit starts the accumulators at 2^3 instead of zero
+(``clear_bias`` of ``hmp_adapt_mac``), and the reference enters the array
+multiplied by 4, which fits its 20-bit operand. The sum of a cross-vector lane
+is then four times the cross-vector sum, every accumulator holds its sum plus
+2^3, and bits 51 to 4 of it are the rounded 48-bit word. The sums are not
+rounded term by term to fit 48-bit accumulators, because at low capture
+levels, where the prescale of the high orders is clamped and their diagonal
+words hold a few LSB, rounded terms make the loaded matrix indefinite and the
+solve rejects with PIVOT.
 
 The accumulation streams the aligned range one sample a clock through
 ``hmp_gram_basis``:

@@ -991,13 +991,13 @@ leave ``c_ls`` and ``c_new`` partly written.
 
 The defaults LAMBDA = 14 and PIVOT_LOG2 = 1 come from the solve's unit
 testbench on Gram matrices of 4,096-sample captures with the default build.
-The worst normalized error against the double-precision solution was -62.5 dB
-for wideband captures and -57.1 dB for narrowband ones at LAMBDA 14, -51.3 dB
-for narrowband ones at LAMBDA 15 and -45.3 dB at LAMBDA 16, a margin to the
-bound of 17 dB at LAMBDA 14 and 11 dB at LAMBDA 15. At LAMBDA 14 the smallest
-pivot over its loading term was 17 for wideband and 5.0 for narrowband
-captures and 1.05 for a constant-envelope capture, whose orders are collinear,
-so a factor of 2 rejects the last and passes the others.
+The worst normalized error against the double-precision solution was -63.8 dB
+for wideband captures and -57.0 dB for narrowband ones at LAMBDA 14, and
+-44.9 dB for narrowband ones at LAMBDA 16, so 14 is the largest value with a
+margin of 10 dB. At LAMBDA 14 the smallest pivot over its loading term was 17
+for wideband and 5.0 for narrowband captures and 1.05 for a constant-envelope
+capture, whose orders are collinear, so a factor of 2 rejects the last and
+passes the others.
 
 ``c_ls`` is ``c_i`` rounded half up to 24 fractional bits, per component.
 
@@ -1055,15 +1055,12 @@ Because ``|y'| < R + 1`` and ``rho_k`` grows with ``r``, the largest component
 of power *k* lies in ``[2^17, 2^19)`` unless ``E_k`` was clamped. A silent range (``R = 0``) gives
 ``E_k = 15`` and a zero basis.
 
-The Gram RAM holds ``G~_pq = sum_n round(conj(phi~_p[n]) phi~_q[n], 4)`` for
-``p <= q`` at word ``p N - p (p - 1) / 2 + (q - p)``, with ``N = 8 M``, and the
-cross vector ``round(sum_n conj(phi~_p[n]) v[n], 2)`` at word ``528 + p``, each
-as a complex 48-bit integer (I in bits 47 to 0, Q in bits 95 to 48). Each
-component of a row's Gram product is rounded before the rows are summed, and
-each component of a cross-vector sum is rounded once, from the exact sum. A
-rounded Gram component and a component of ``conj(phi~_p[n]) v[n]`` lie below
-2^35 in magnitude and a capture has at most 4,096 rows, so the sums are exact
-and never wrap. When no row is valid (``n_last < n_first + M``) every entry and
+The Gram RAM holds ``G~_pq = round(sum conj(phi~_p) phi~_q, 4)`` for ``p <=
+q`` at word ``p N - p (p - 1) / 2 + (q - p)``, with ``N = 8 M``, and the cross
+vector ``round(sum conj(phi~_p) v, 2)`` at word ``528 + p``, each as a complex
+48-bit integer (I in bits 47 to 0, Q in bits 95 to 48). The sums are exact over
+the rows and never wrap, and each component is rounded once, as it is
+written. When no row is valid (``n_last < n_first + M``) every entry and
 cross-vector word is zero. The solve returns ``c_i = c~_i 2^(E_k - 2)`` from
 the solution ``c~`` of the scaled problem. The solve factors the loaded matrix
 in place and overwrites every Gram and cross-vector word, and the Gram window
