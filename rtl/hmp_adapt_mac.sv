@@ -81,10 +81,16 @@ module hmp_adapt_mac
     operand_t operand_b_im_q;
     operand_t operand_x_re_q;
     operand_t operand_x_im_q;
+    operand_t operand_a_re_copy;
+    operand_t operand_a_im_copy;
     high_t a_re_high;
     high_t a_im_high;
+    high_t a_re_copy_high;
+    high_t a_im_copy_high;
     low_t a_re_low;
     low_t a_im_low;
+    low_t a_re_copy_low;
+    low_t a_im_copy_low;
     logic operand_negate_im_q;
     logic operand_negate_re_q;
     high_product_t high_product[4];
@@ -118,6 +124,16 @@ module hmp_adapt_mac
       end
     end
 
+    // The products with x read their own copy of a, because one register that drives the four
+    // partial products of a misses the clock after placement.
+    hmp_keep_reg #(
+        .WIDTH(2 * ARRAY_WIDTH)
+    ) u_a_copy (
+        .clk(clk),
+        .d  ({mac.a_im[lane], mac.a_re[lane]}),
+        .q  ({operand_a_im_copy, operand_a_re_copy})
+    );
+
     // Every lane takes its own copy of the negate flags, because one flag register spread over
     // the four lanes misses the clock after placement.
     hmp_keep_reg #(
@@ -133,16 +149,20 @@ module hmp_adapt_mac
     assign a_im_high = operand_a_im_q[ARRAY_WIDTH-1:LOW_WIDTH];
     assign a_re_low = {1'b0, operand_a_re_q[LOW_WIDTH-1:0]};
     assign a_im_low = {1'b0, operand_a_im_q[LOW_WIDTH-1:0]};
+    assign a_re_copy_high = operand_a_re_copy[ARRAY_WIDTH-1:LOW_WIDTH];
+    assign a_im_copy_high = operand_a_im_copy[ARRAY_WIDTH-1:LOW_WIDTH];
+    assign a_re_copy_low = {1'b0, operand_a_re_copy[LOW_WIDTH-1:0]};
+    assign a_im_copy_low = {1'b0, operand_a_im_copy[LOW_WIDTH-1:0]};
 
     // partial products of a_re b_re, a_im b_im, a_re x_re and a_im x_im
     assign high_product[0] = HIGH_PRODUCT_WIDTH'(operand_b_re_q * a_re_high);
     assign high_product[1] = HIGH_PRODUCT_WIDTH'(operand_b_im_q * a_im_high);
-    assign high_product[2] = HIGH_PRODUCT_WIDTH'(operand_x_re_q * a_re_high);
-    assign high_product[3] = HIGH_PRODUCT_WIDTH'(operand_x_im_q * a_im_high);
+    assign high_product[2] = HIGH_PRODUCT_WIDTH'(operand_x_re_q * a_re_copy_high);
+    assign high_product[3] = HIGH_PRODUCT_WIDTH'(operand_x_im_q * a_im_copy_high);
     assign low_product[0] = LOW_PRODUCT_WIDTH'(operand_b_re_q * a_re_low);
     assign low_product[1] = LOW_PRODUCT_WIDTH'(operand_b_im_q * a_im_low);
-    assign low_product[2] = LOW_PRODUCT_WIDTH'(operand_x_re_q * a_re_low);
-    assign low_product[3] = LOW_PRODUCT_WIDTH'(operand_x_im_q * a_im_low);
+    assign low_product[2] = LOW_PRODUCT_WIDTH'(operand_x_re_q * a_re_copy_low);
+    assign low_product[3] = LOW_PRODUCT_WIDTH'(operand_x_im_q * a_im_copy_low);
 
     // The product subtracted in a component is registered inverted, and the sum stage adds the
     // carries that complete its negation.
