@@ -791,8 +791,9 @@ accumulate  52-bit accumulators, with the clear, and its bias, selected after
 
 A product ``a b`` is registered as ``b a_h`` and ``b a_l``, where ``a_h`` is
 the signed upper ten bits of ``a`` and ``a_l`` its unsigned lower ten bits,
-and the sum stage adds ``2^10 b a_h + b a_l``. The two products that share an
-operand ``a`` share its halves. No stage holds a 20 by 20 product, because a
+and the sum stage adds ``2^10 b a_h + b a_l``. The products with ``b`` and the products
+with ``x`` read their own registered copy of ``a`` (``hmp_keep_reg``), so each
+copy drives two partial products. No stage holds a 20 by 20 product, because a
 product of that size between two registers does not fit the clock after
 placement. The product that a component subtracts (``MAC_MUL`` and
 ``MAC_MUL_CONJ``) is registered with its partial products inverted, and the

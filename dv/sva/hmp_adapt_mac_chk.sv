@@ -6,7 +6,9 @@ module hmp_adapt_mac_chk
     input logic enable,
     input logic acc_valid,
     input logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] acc_re,
-    input logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] acc_im
+    input logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] acc_im,
+    input logic [MAC_LANES-1:0][2*ARRAY_WIDTH-1:0] operand_a,
+    input logic [MAC_LANES-1:0][2*ARRAY_WIDTH-1:0] operand_a_copy
 );
 
   logic [MAC_LATENCY-1:0] issued_q;
@@ -43,6 +45,12 @@ module hmp_adapt_mac_chk
       acc_im
   ));
 
+  // every kept copy of an a operand equals its original
+  for (genvar lane = 0; lane < MAC_LANES; lane++) begin : g_lane
+    operand_a_copy_equal :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) operand_a_copy[lane] == operand_a[lane]);
+  end
+
 endmodule
 
 bind hmp_adapt_mac hmp_adapt_mac_chk u_adapt_mac_chk (
@@ -51,5 +59,17 @@ bind hmp_adapt_mac hmp_adapt_mac_chk u_adapt_mac_chk (
     .enable(mac.enable),
     .acc_valid(mac.acc_valid),
     .acc_re(mac.acc_re),
-    .acc_im(mac.acc_im)
+    .acc_im(mac.acc_im),
+    .operand_a({
+      {g_lane[3].operand_a_im_q, g_lane[3].operand_a_re_q},
+      {g_lane[2].operand_a_im_q, g_lane[2].operand_a_re_q},
+      {g_lane[1].operand_a_im_q, g_lane[1].operand_a_re_q},
+      {g_lane[0].operand_a_im_q, g_lane[0].operand_a_re_q}
+    }),
+    .operand_a_copy({
+      {g_lane[3].operand_a_im_copy, g_lane[3].operand_a_re_copy},
+      {g_lane[2].operand_a_im_copy, g_lane[2].operand_a_re_copy},
+      {g_lane[1].operand_a_im_copy, g_lane[1].operand_a_re_copy},
+      {g_lane[0].operand_a_im_copy, g_lane[0].operand_a_re_copy}
+    })
 );
