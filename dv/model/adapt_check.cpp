@@ -426,9 +426,10 @@ void basis_ranges() {
   int component_misses = 0;
   int magnitude_misses = 0;
   std::string first_magnitude_miss;
+  int64_t widest_gram_sum = 0;
+  int64_t widest_cross_sum = 0;
   int64_t widest_gram = 0;
   int64_t widest_cross = 0;
-  int64_t widest_term = 0;
   for (int64_t peak = 1; peak <= kLargestPeak; ++peak) {
     const hmp::BasisScale scale = hmp::basis_scale(peak);
     const auto rho = hmp::basis_powers(peak, scale.length);
@@ -470,30 +471,31 @@ void basis_ranges() {
                                "gives " + std::to_string(unclamped_top);
       }
     }
-    // A component of conj(a) b is at most |a| |b|, reached with a and b on one axis. A Gram word sums
-    // one rounded term per row, and a cross-vector word is rounded once from the exact sum of its terms.
+    // A component of conj(a) b is at most |a| |b|, reached with a and b on one axis, and every word is
+    // its exact sum over the rows rounded once.
     for (int p = 0; p < hmp::kBasisPowers; ++p) {
-      const int64_t cross = hmp::cross_term(largest[p], 0, kReferenceMagnitude, 0).re;
-      widest_term = std::max(widest_term, cross);
-      widest_cross = std::max(widest_cross, kRows * cross);
+      const int64_t cross = kRows * hmp::basis_product(largest[p], 0, kReferenceMagnitude, 0).re;
+      widest_cross_sum = std::max(widest_cross_sum, cross);
+      widest_cross = std::max(widest_cross, hmp::basis_round(cross, hmp::kCrossRound));
       for (int q = 0; q < hmp::kBasisPowers; ++q) {
-        const int64_t term = hmp::gram_term(largest[p], 0, largest[q], 0).re;
-        widest_term = std::max(widest_term, term);
-        widest_gram = std::max(widest_gram, kRows * term);
+        const int64_t gram = kRows * hmp::basis_product(largest[p], 0, largest[q], 0).re;
+        widest_gram_sum = std::max(widest_gram_sum, gram);
+        widest_gram = std::max(widest_gram, hmp::basis_round(gram, hmp::kGramRound));
       }
     }
   }
   expect(component_misses == 0, std::to_string(component_misses) + " cases of R and power saturate a scaled "
                                 "component or put the largest one of an unclamped power outside [2^17, 2^19)");
-  expect(widest_term < hmp::kTermLimit, "a Gram or cross term can reach 2^35");
+  expect(widest_gram_sum < hmp::kSumLimit && widest_cross_sum < hmp::kSumLimit,
+         "an exact Gram or cross-vector sum can reach 2^51");
   expect(widest_gram <= hmp::kWordMax && widest_cross <= hmp::kWordMax,
-         "a Gram word or an exact cross-vector sum can exceed 48 bits");
-  std::printf("basis ranges: %d cases of R and power outside the component range, widest term %.2f bits, "
-              "widest Gram word %.2f bits and exact cross-vector sum %.2f bits with the sign, %d cases of R and "
-              "power with the largest magnitude below 2^18%s%s\n",
-              component_misses, std::log2(static_cast<double>(widest_term)) + 1.0,
-              std::log2(static_cast<double>(widest_gram)) + 1.0, std::log2(static_cast<double>(widest_cross)) + 1.0,
-              magnitude_misses, magnitude_misses ? ", first " : "", first_magnitude_miss.c_str());
+         "a Gram or cross-vector word can exceed 48 bits");
+  auto width = [](int64_t value) { return std::log2(static_cast<double>(value)) + 1.0; };
+  std::printf("basis ranges: %d cases of R and power outside the component range, widest exact Gram sum %.2f bits "
+              "and cross-vector sum %.2f bits, widest Gram word %.2f bits and cross-vector word %.2f bits, all with "
+              "the sign, %d cases of R and power with the largest magnitude below 2^18%s%s\n",
+              component_misses, width(widest_gram_sum), width(widest_cross_sum), width(widest_gram),
+              width(widest_cross), magnitude_misses, magnitude_misses ? ", first " : "", first_magnitude_miss.c_str());
 }
 
 int main() {

@@ -81,7 +81,7 @@ inline int64_t basis_component(int64_t component, int64_t power, int shift) {
 // Gram and cross-vector words
 constexpr int kWordBits = 48;
 constexpr int64_t kWordMax = (int64_t{1} << (kWordBits - 1)) - 1;
-constexpr int64_t kTermLimit = int64_t{1} << 35;
+constexpr int64_t kSumLimit = int64_t{1} << 51;
 
 struct BasisTerm {
   int64_t re = 0;
@@ -93,33 +93,29 @@ inline BasisTerm basis_product(int64_t a_re, int64_t a_im, int64_t b_re, int64_t
   return {a_re * b_re + a_im * b_im, a_re * b_im - a_im * b_re};
 }
 
-// one row's Gram term conj(phi~_p) phi~_q, each component rounded half up before the rows are summed
-inline BasisTerm gram_term(int64_t a_re, int64_t a_im, int64_t b_re, int64_t b_im) {
-  const BasisTerm product = basis_product(a_re, a_im, b_re, b_im);
-  return {basis_round(product.re, kGramRound), basis_round(product.im, kGramRound)};
-}
-
-// one row's cross term conj(phi~_p) v, exact, because the cross-vector word is rounded once from its sum
-inline BasisTerm cross_term(int64_t a_re, int64_t a_im, int64_t v_re, int64_t v_im) {
-  return basis_product(a_re, a_im, v_re, v_im);
-}
-
-// A sum over the rows. A term of 2^35 or more, or a partial sum outside the 48-bit word,
-// breaks the range the specification gives and is a failure of the model, not of the design.
+// An exact sum over the rows, rounded once as its word is written. A sum component of 2^51 or more,
+// or a rounded word outside the signed 48-bit range, breaks the range the specification gives and is
+// a failure of the model, not of the design.
 struct BasisWord {
   int64_t re = 0;
   int64_t im = 0;
-  bool out_of_range = false;
+  bool sum_out_of_range = false;
 
-  void add(const BasisTerm& term) {
-    out_of_range |= std::max(std::abs(term.re), std::abs(term.im)) >= kTermLimit;
-    re += term.re;
-    im += term.im;
-    out_of_range |= std::max(std::abs(re), std::abs(im)) > kWordMax;
+  void add(const BasisTerm& product) {
+    re += product.re;
+    im += product.im;
+    sum_out_of_range |= std::max(std::abs(re), std::abs(im)) >= kSumLimit;
   }
 
-  // a cross-vector word, rounded once from the exact sum
-  BasisTerm cross_word() const { return {basis_round(re, kCrossRound), basis_round(im, kCrossRound)}; }
+  BasisTerm rounded(int shift) const { return {basis_round(re, shift), basis_round(im, shift)}; }
+
+  bool out_of_range(int shift) const {
+    const BasisTerm word = rounded(shift);
+    return sum_out_of_range || std::max(word.re, word.im) > kWordMax || std::min(word.re, word.im) < -kWordMax - 1;
+  }
+
+  BasisTerm gram_word() const { return rounded(kGramRound); }
+  BasisTerm cross_word() const { return rounded(kCrossRound); }
 };
 
 }  // namespace hmp

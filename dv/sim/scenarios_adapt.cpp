@@ -1637,7 +1637,7 @@ struct GramFigures {
   double entry_high = 0.0;    // log2 of the largest component of any Gram word
   double cross_high = 0.0;    // log2 of the largest component of any cross-vector word
   double pivot_ratio = 0.0;   // smallest pivot of the loaded G~ over its loading term, NaN if not positive definite
-  bool out_of_range = false;  // a Gram term or partial sum beyond the range the specification gives
+  bool out_of_range = false;  // an exact sum or a rounded word beyond the range the specification gives
 };
 
 GramFigures gram_figures(const Context& context, const std::vector<hmp::Iq>& y, const std::vector<hmp::Iq>& v,
@@ -1653,9 +1653,9 @@ GramFigures gram_figures(const Context& context, const std::vector<hmp::Iq>& y, 
   std::vector<std::array<int64_t, hmp::kBasisPowers>> powers(y.size());
   for (size_t n = 0; n < y.size(); n++) powers[n] = hmp::basis_powers(hmp::magnitude(y[n]), scale.length);
 
-  // rows with n - M >= n_first and n <= n_last, each Gram term rounded before the sum and each cross sum once
+  // rows with n - M >= n_first and n <= n_last, exact sums rounded once
   std::vector<hmp::BasisWord> gram(static_cast<size_t>(columns * columns));
-  std::vector<std::array<int64_t, 2>> cross(static_cast<size_t>(columns));
+  std::vector<hmp::BasisWord> cross(static_cast<size_t>(columns));
   std::vector<std::array<int64_t, 2>> row(static_cast<size_t>(columns));
   for (int n = std::max(n_first + depth, depth); n <= n_last; n++) {
     figures.rows++;
@@ -1674,14 +1674,10 @@ GramFigures gram_figures(const Context& context, const std::vector<hmp::Iq>& y, 
       const auto& a = row[p];
       for (int q = p; q < columns; q++) {
         const auto& b = row[q];
-        gram[static_cast<size_t>(p * columns + q)].add(hmp::gram_term(a[0], a[1], b[0], b[1]));
+        gram[static_cast<size_t>(p * columns + q)].add(hmp::basis_product(a[0], a[1], b[0], b[1]));
       }
-      cross[p][0] += a[0] * reference.i + a[1] * reference.q;
-      cross[p][1] += a[0] * reference.q - a[1] * reference.i;
+      cross[p].add(hmp::basis_product(a[0], a[1], reference.i, reference.q));
     }
-  }
-  for (auto& word : cross) {
-    for (auto& component : word) component = hmp::basis_round(component, hmp::kCrossRound);
   }
 
   auto bits = [](int64_t value) { return std::log2(std::max<double>(1.0, std::fabs(static_cast<double>(value)))); };
@@ -1689,15 +1685,19 @@ GramFigures gram_figures(const Context& context, const std::vector<hmp::Iq>& y, 
   figures.diagonal_low = INFINITY;
   for (int p = 0; p < columns; p++) {
     for (int q = p; q < columns; q++) {
-      const hmp::BasisWord& word = gram[static_cast<size_t>(p * columns + q)];
-      figures.out_of_range |= word.out_of_range;
+      const hmp::BasisWord& sum = gram[static_cast<size_t>(p * columns + q)];
+      figures.out_of_range |= sum.out_of_range(hmp::kGramRound);
+      const hmp::BasisTerm word = sum.gram_word();
       figures.entry_high = std::max({figures.entry_high, bits(word.re), bits(word.im)});
       loaded(p, q) = std::complex<double>(static_cast<double>(word.re), static_cast<double>(word.im));
       loaded(q, p) = std::conj(loaded(p, q));
     }
-    figures.diagonal_low = std::min(figures.diagonal_low, bits(gram[static_cast<size_t>(p * columns + p)].re));
-    figures.diagonal_high = std::max(figures.diagonal_high, bits(gram[static_cast<size_t>(p * columns + p)].re));
-    figures.cross_high = std::max({figures.cross_high, bits(cross[p][0]), bits(cross[p][1])});
+    const double diagonal = bits(gram[static_cast<size_t>(p * columns + p)].gram_word().re);
+    figures.diagonal_low = std::min(figures.diagonal_low, diagonal);
+    figures.diagonal_high = std::max(figures.diagonal_high, diagonal);
+    figures.out_of_range |= cross[p].out_of_range(hmp::kCrossRound);
+    const hmp::BasisTerm word = cross[p].cross_word();
+    figures.cross_high = std::max({figures.cross_high, bits(word.re), bits(word.im)});
   }
 
   // the pivots of L D L^H are the squared diagonal of the Cholesky factor
@@ -1753,8 +1753,8 @@ void full_range_envelope(Context& context) {
                          adapt.loop_delay() - adapt.obs_delay()) +
                   gram_text(figures));
     checks().expect(!figures.out_of_range, "scenario",
-                    what + ": a Gram term or partial sum of the specified basis leaves the range the specification "
-                           "gives");
+                    what + ": an exact sum or a rounded Gram or cross-vector word of the specified basis leaves "
+                           "the range the specification gives");
     checks().expect(figures.rows >= 4000 && figures.diagonal_low >= 45.0, "scenario",
                     format("%s: %d rows and diagonal Gram words from 2^%.3f, the case needs every diagonal word at "
                            "2^45 or more",

@@ -95,8 +95,8 @@ struct Reference {
   std::vector<Complex> cross;  // per coefficient
   int rows = 0;
   int64_t largest_basis = 0;      // largest scaled basis component
-  int64_t largest_sum = 0;        // largest component of a Gram sum or an exact cross-vector sum
-  std::vector<int> out_of_range;  // words whose model sum leaves the specified range
+  int64_t largest_sum = 0;        // largest component of an exact Gram or cross-vector sum
+  std::vector<int> out_of_range;  // words whose model sum or rounded word leaves the specified range
 };
 
 int gram_word(int p, int q) { return p * kCoefs - p * (p - 1) / 2 + (q - p); }
@@ -142,28 +142,29 @@ Reference reference_model(const std::vector<Sample>& y, const std::vector<Sample
       }
     }
 
-    // Gram terms rounded per row, cross terms summed exactly
     for (int p = 0; p < kCoefs; ++p) {
       const Complex& a = phi[p];
       for (int q = p; q < kCoefs; ++q) {
-        gram[gram_word(p, q)].add(hmp::gram_term(a.re, a.im, phi[q].re, phi[q].im));
+        gram[gram_word(p, q)].add(hmp::basis_product(a.re, a.im, phi[q].re, phi[q].im));
       }
-      cross[p].add(hmp::cross_term(a.re, a.im, v[n].i, v[n].q));
+      cross[p].add(hmp::basis_product(a.re, a.im, v[n].i, v[n].q));
     }
   }
 
-  auto take = [&result](const hmp::BasisWord& sum, const hmp::BasisTerm& word, int address) {
-    if (sum.out_of_range) {
+  // exact sums, each component rounded once
+  auto take = [&result](const hmp::BasisWord& sum, int shift, int address) {
+    if (sum.out_of_range(shift)) {
       result.out_of_range.push_back(address);
     }
     result.largest_sum = std::max({result.largest_sum, std::abs(sum.re), std::abs(sum.im)});
+    const hmp::BasisTerm word = sum.rounded(shift);
     return Complex{word.re, word.im};
   };
   for (int w = 0; w < kGramEntries; ++w) {
-    result.gram.push_back(take(gram[w], {gram[w].re, gram[w].im}, w));
+    result.gram.push_back(take(gram[w], hmp::kGramRound, w));
   }
   for (int p = 0; p < kCoefs; ++p) {
-    result.cross.push_back(take(cross[p], cross[p].cross_word(), kCrossBase + p));
+    result.cross.push_back(take(cross[p], hmp::kCrossRound, kCrossBase + p));
   }
   return result;
 }
@@ -444,7 +445,7 @@ uint64_t check_accumulation(Bench& bench, const std::vector<Sample>& y, const st
   const Reference expected = reference_model(y, v, first, last);
   if (!expected.out_of_range.empty()) {
     bench.fail(label + ": model failure, " + std::to_string(expected.out_of_range.size()) +
-               " model sums leave the specified range of a term below 2^35 and a word within 2^47 - 1, first word " +
+               " words leave the specified range of an exact sum below 2^51 and a signed 48-bit word, first word " +
                std::to_string(expected.out_of_range.front()));
   }
   if (model != nullptr) {
@@ -753,9 +754,10 @@ void test_accum_full_scale(Bench& bench) {
   run_signal(bench, Signal::full_scale, 0, kCapture - 1, "full scale");
 }
 
-// Captures whose every scaled power lies near 2^19 give words near the largest that the specification
-// allows, of both signs in I and Q: one direction held, turned by 90 degrees a sample, and negated a
-// sample. The small offsets give the products low bits, so every Gram term and cross-vector word is rounded.
+// Captures whose every scaled power lies near 2^19 give exact sums near the largest that the 20-bit basis
+// allows, rows times 2^38, and Gram words near round(rows 2^38, 4), of both signs in I and Q: one direction
+// held, turned by 90 degrees a sample, and negated a sample. The small offsets give the sums low bits, so
+// every word is rounded.
 void test_accum_largest(Bench& bench) {
   bench.reset();
   bench.wait_init();
@@ -785,7 +787,19 @@ void test_accum_largest(Bench& bench) {
     return value;
   };
 
-  const double bound = static_cast<double>(kCapture - kDepth) * std::ldexp(1.0, 34);
+  // the model's range checks fire at the limits of the specification
+  auto flagged = [](int64_t sum, int shift) {
+    hmp::BasisWord word;
+    word.add({sum, -sum});
+    return word.out_of_range(shift);
+  };
+  bench.expect(!flagged(hmp::kSumLimit - 9, hmp::kGramRound) && flagged(hmp::kSumLimit - 8, hmp::kGramRound) &&
+                   flagged(hmp::kSumLimit, 0) && !flagged(hmp::kWordMax, 0),
+               "model range checks: an exact sum of 2^51 or a word outside 48 bits is not flagged, or a word "
+               "inside them is");
+
+  const double sum_bound = static_cast<double>(kCapture - kDepth) * std::ldexp(1.0, 38);
+  const double word_bound = std::ldexp(sum_bound, -hmp::kGramRound);
   int64_t highest_re = 0;
   int64_t lowest_re = 0;
   int64_t highest_im = 0;
@@ -811,8 +825,8 @@ void test_accum_largest(Bench& bench) {
     }
     Reference model;
     check_accumulation(bench, y, v, 0, kCapture - 1, capture.label, &model);
-    tb::expect_stimulus(bench, static_cast<double>(model.largest_sum) > 0.99 * bound,
-                        std::string(capture.label) + ": a word within 1 % of the largest of the specification");
+    tb::expect_stimulus(bench, static_cast<double>(model.largest_sum) > 0.99 * sum_bound,
+                        std::string(capture.label) + ": an exact sum within 1 % of rows times 2^38");
     for (const Complex& word : model.gram) {
       highest_re = std::max(highest_re, word.re);
       lowest_re = std::min(lowest_re, word.re);
@@ -824,8 +838,8 @@ void test_accum_largest(Bench& bench) {
   }
   const double least_extreme = std::min({static_cast<double>(highest_re), static_cast<double>(-lowest_re),
                                          static_cast<double>(highest_im), static_cast<double>(-lowest_im)});
-  tb::expect_stimulus(bench, least_extreme > 0.99 * bound,
-                      "Gram words within 1 % of the largest in both signs of I and Q");
+  tb::expect_stimulus(bench, least_extreme > 0.99 * word_bound,
+                      "Gram words within 1 % of round(rows 2^38, 4) in both signs of I and Q");
   char text[160];
   std::snprintf(text, sizeof text,
                 "largest sum 2^%.4f, basis component up to %lld, Gram words from %.4f to %.4f of 2^47",

@@ -160,24 +160,25 @@ Problem build_problem(const std::vector<Complex>& y, const std::vector<Complex>&
     for (int p = 0; p < count; ++p) {
       const Cint a = phi[p];
       for (int q = p; q < count; ++q) {
-        gram[p * count + q].add(hmp::gram_term(a.real(), a.imag(), phi[q].real(), phi[q].imag()));
+        gram[p * count + q].add(hmp::basis_product(a.real(), a.imag(), phi[q].real(), phi[q].imag()));
       }
-      cross[p].add(hmp::cross_term(a.real(), a.imag(), target.real(), target.imag()));
+      cross[p].add(hmp::basis_product(a.real(), a.imag(), target.real(), target.imag()));
     }
   }
   problem.gram.assign(count * count, Cint(0, 0));
   problem.cross.assign(count, Cint(0, 0));
   for (int p = 0; p < count; ++p) {
     for (int q = p; q < count; ++q) {
-      const hmp::BasisWord& word = gram[p * count + q];
-      if (word.out_of_range) {
+      const hmp::BasisWord& sum = gram[p * count + q];
+      if (sum.out_of_range(hmp::kGramRound)) {
         throw std::runtime_error("model failure: Gram word " + std::to_string(p) + ", " + std::to_string(q) +
                                  " leaves the specified range");
       }
+      const hmp::BasisTerm word = sum.gram_word();
       problem.gram[p * count + q] = Cint(word.re, word.im);
     }
-    if (cross[p].out_of_range) {
-      throw std::runtime_error("model failure: cross-vector sum " + std::to_string(p) + " leaves the specified range");
+    if (cross[p].out_of_range(hmp::kCrossRound)) {
+      throw std::runtime_error("model failure: cross-vector word " + std::to_string(p) + " leaves the specified range");
     }
     const hmp::BasisTerm word = cross[p].cross_word();
     problem.cross[p] = Cint(word.re, word.im);
@@ -1189,8 +1190,7 @@ void test_coef_range_capture(Bench& bench) {
   bool rejected = false;
   int reason = 0;
   std::string text;
-  // At a few hundred LSB rms the prescale limit of 15 leaves the top powers a few LSB wide, and their
-  // terms, rounded by 4 bits in every row, can make the Gram words indefinite, which is a PIVOT case.
+  // Below about 300 LSB rms the prescale limit of 15 rounds the top order to zero, which is a PIVOT case.
   // The pivot of the model's words decides which reject a capture expects.
   int range_cases = 0;
   for (double level : {300.0, 600.0, 1200.0, 800.0}) {
