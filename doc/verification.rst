@@ -44,9 +44,10 @@ statistics and alignment (``hmp_align_ref``), and a double-precision model of
 the on-chip adaptation (``hmp_adapt_ref``). ``make adapt-check`` checks the
 streaming PA and observation models against the whole-vector ones, the LUT
 build, damped update, alignment and DC removal against known answers, the
-ranges of the scaled Gram basis, the widths of the Gram and cross terms, of
-the Gram words and of the exact cross-vector sums for every peak magnitude of
-a 16-bit ``y'``, and ``check_coef.py`` on synthetic captures.
+ranges of the scaled Gram basis, the widths of the exact Gram and
+cross-vector sums (below 2^51) and of the words rounded from them (within 48
+bits) for every peak magnitude of a 16-bit ``y'``, and ``check_coef.py`` on
+synthetic captures.
 ``dv/scripts/analyze.py`` computes ACLR
 (E-UTRA definition, adjacent channels at ±B/0.9 over the occupied bandwidth
 B), EVM and the PAPR at a CCDF of 0.01 % with ``scipy.signal.welch`` and
@@ -112,17 +113,18 @@ accumulation        reset values of the vectors with an access right after
                     reset, the coefficient window, the arithmetic array on
                     random operands, uniform, full-scale, small and Gaussian
                     captures with odd and even range ends, one row, no rows
-                    and a silent capture, three captures whose words come
-                    within 1 % of the largest that the specification allows
+                    and a silent capture, three captures whose exact sums
+                    come within 1 % of the largest that the 20-bit basis
+                    allows (the rows times 2^38) and whose Gram words do so
                     in both signs of I and Q (a peak of 32,766 held on the I
                     axis, turned by a quarter and negated each sample, with
-                    small offsets so that every Gram term and cross-vector
-                    word is rounded), every Gram and cross-vector word and the
-                    prescales bit-exact against the specified arithmetic (the
-                    20-bit scaled basis, each component of a row's Gram term
-                    rounded before the rows are summed, each cross-vector word
-                    rounded once from its exact sum, and a model sum outside
-                    the 48-bit word reported as a model failure),
+                    small offsets so that every word is rounded), every Gram
+                    and cross-vector word and the prescales bit-exact against
+                    the specified arithmetic (the 20-bit scaled basis, each
+                    word summed exactly over the rows and rounded once, an
+                    exact sum of 2^51 or more or a word outside 48 bits
+                    reported as a model failure, and that report checked at
+                    both limits),
                     the cycle count within 5 % of the MAC minimum, aborts
                     while idle and in a pass, random initial state, one cycle
                     of reset as the first reset from random initial state,
@@ -137,10 +139,10 @@ solve and build     healthy and narrow-band Gram matrices, written from
                     16 (COEF_RANGE where the solution leaves the format), the
                     exact damped update, a constant envelope and a zero basis
                     rejected with PIVOT,
-                    aborts, COEF_RANGE of a solution, of low-level captures,
-                    of the damped update at both ends of the format and of a
-                    solution beyond its word, low-level captures whose words
-                    are indefinite rejected with PIVOT, LAMBDA 31 with
+                    aborts, COEF_RANGE of a solution, of low-level captures
+                    (the expected reject taken from the pivots of the model's
+                    words), of the damped update at both ends of the format
+                    and of a solution beyond its word, LAMBDA 31 with
                     PIVOT_LOG2 0,
                     identity, random, overflowing and gain-bound builds
                     against the specified Horner arithmetic, the hold above
@@ -573,6 +575,17 @@ min_adapt_build_reject_then_adapt  a BUILD rejected by the gain bound leaves
                                    follows starts from it
 min_adapt_constant_envelope        a tone capture rejects with PIVOT at the
                                    default LAMBDA and leaves the vectors
+adapt_full_range_envelope          an envelope held at its peak but for short
+                                   dips, whose diagonal Gram words, computed
+                                   from the read-back captures by the
+                                   specified basis, all reach 2^45 within the
+                                   specified range: PIVOT at the default
+                                   SOLVE_CTRL with the model's smallest loaded
+                                   pivot below 1.8 times its loading term, an
+                                   accepted iteration at PIVOT_LOG2 0 with it
+                                   above 1.01, and every component of the
+                                   model's solution below 64 with a LUT build
+                                   that passes
 min_adapt_capture_edges            residual lags 0, +60 and -60 with
                                    ALIGN_DELAY, ALIGN_RANGE and the
                                    coefficients against the reference, then
@@ -1156,9 +1169,10 @@ and the design gives -38.05 dB.
 The solve testbench checks LAMBDA 0 to 16 against the double-precision
 solution of the words it is given. Against the unscaled basis of the capture,
 the specified words themselves can miss the bound. In the sweep at MEM_DEPTH 2
-(``tb --test sweep`` of the ``solve_m2_l16`` build) the wideband capture of
-4,000 LSB rms gives -35.9 dB at LAMBDA 16, while the solve lies -52.7 dB from
-the solution of its words.
+(``tb --test sweep`` of the ``solve_m2_l16`` build) the wideband captures of
+4,000 and 7,000 LSB rms give up to -38.4 dB at LAMBDA 16 and -48.5 dB at
+LAMBDA 14, while the solve lies at most -60.5 dB and -67.6 dB from the
+solution of its words.
 
 Two trips of both causes in one window, and an IRQ_STATUS write-one-to-clear
 in the same cycle as a new event, cannot be placed at an exact cycle from the
