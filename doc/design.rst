@@ -887,10 +887,8 @@ multiplexer and an 18 by 18 product did not fit one clock after placement. The
 slot sources of a pass are loaded at stage 19, one clock ahead of the lanes,
 so that the power of the pass's first sample already enters with them. The
 lanes then take ``conj`` of a row slot times a column slot or the reference,
-with ``MAC_MUL_CONJ``. The five worst paths of ``make unit-timing UNIT=u_gram``
-(slow corner, before placement) run from a registered partial product through
-the sum stage of the array, from 3.90 ns of slack. ``make timing`` has not
-been run on the split products.
+with ``MAC_MUL_CONJ``. The worst path of ``make unit-timing UNIT=u_gram``
+(slow corner, before placement) has 3.78 ns of slack.
 
 A pass computes exactly four entries over the valid rows and writes them to
 the Gram RAM once. Two kinds of pass cover the triangle:

@@ -137,6 +137,28 @@ document (17 macros, 2.534 mm²).
 Timing by unit
 --------------
 
+On tree 9fcb4d9 (the RTL of main), with the Gram array's products split into
+registered halves and a copy of each a operand, ``make timing`` gives -0.841 ns
+worst and -25.7 ns in total on 79 endpoints, in about 95 minutes beside a
+second timing run and a CI run. The failing groups are the predistorter's
+diagonal gain products into the branch sum (-0.841 ns, 14 endpoints) and its
+LUT write data into the shadow latches (-0.266 ns, 20), the sequencer phase
+into the Gram array's operand select (-0.728 ns, 19), the Gram basis slot
+products (-0.535 ns, 3), the array's upper partial products (-0.382 ns, 4),
+the APB address into the Gram RAM data (-0.242 ns, 5) and the CFR power
+squares (stage 2 -0.620 ns, 7, stage 1 -0.295 ns, 6). Every other unit meets:
+``hmp_guard`` +0.797, ``hmp_obs`` +0.943, ``hmp_carrier`` +1.038,
+``hmp_regs`` +1.707, ``hmp_solve`` +1.822, ``hmp_align`` +1.904,
+``hmp_interp`` +2.705 and ``hmp_lutgen`` +5.629. Standard-cell area is 5.941
+mm² without the synthesis buffers (``hmp_gram`` 1.225 mm²) and 6.638 mm² after
+placement and resize, 0.447 mm² of it resize buffers. The split products
+without the operand copy (tree e36d738, whose array also rounded each Gram
+term into 48-bit accumulators) gave -1.097 ns and -40.4 ns, with the array's
+a operand into its upper partial products at -1.097 ns through a fanout tree
+of 2 ns. At the max build's sizes (``make timing SYN_CONFIG=max``) tree 9fcb4d9
+gives -1.335 ns and -92.1 ns, with no array product failing, against -1.666 ns
+and -143.1 ns on tree 74914c2, and 7.214 mm² without the synthesis buffers.
+
 On tree e13bd67, with the 20-bit Gram basis, ``make timing`` gives -2.000 ns
 worst and -20.0 ns in total, in about 50 minutes beside a CI run. The failing
 groups are the Gram array's 20 by 20 products from their operand registers
@@ -266,7 +288,8 @@ Adaptation in every build
 -------------------------
 
 All runs are at 6 dB back-off on the default PA unless named, from
-``make test`` in the CI run of tree e13bd67:
+``make test`` in the CI runs of trees e13bd67 and e191c9b, which give the same
+figures:
 
 .. list-table::
    :header-rows: 1
@@ -480,15 +503,16 @@ Netlist test
 ------------
 
 ``make netlist-test`` replays one harness run on the synthesized netlist of
-the whole design from ``make synth`` (728,861 cells, the SRAM macros as the
-kit's simulation models, the IHP cell models without timing) in Icarus. The
+the whole design from ``make synth`` (the SRAM macros as the kit's simulation
+models, the IHP cell models without timing) in Icarus. The
 run is the scenario ``netlist_trace`` with seed 11 and a frame of 800
 cycles, described with the netlist test in the verification document. The
 harness first runs the RTL against the model and writes every port of every
 cycle, and the netlist then starts from unknown state and is compared on
 every control output and ``prdata`` in every cycle and on the DAC word
-whenever ``dac_valid`` is set. The figures are from the ``make synth``
-netlist that gave the synthesis areas above.
+whenever ``dac_valid`` is set. The figures are from the netlist that the
+synthesis step of ``make timing`` wrote for tree 9fcb4d9, whose RTL is the RTL
+of main.
 
 .. list-table::
    :header-rows: 1
@@ -496,9 +520,9 @@ netlist that gave the synthesis areas above.
    * - figure
      - value
    * - cycles replayed
-     - 5,275, the whole trace
+     - 5,281, the whole trace
    * - cycles compared after reset
-     - 5,270
+     - 5,276
    * - DAC pairs compared
      - 5,071, 924 of them from the carrier
    * - carrier transfers
@@ -511,10 +535,8 @@ netlist that gave the synthesis areas above.
      - 0
    * - control outputs unknown after reset
      - none, from the first cycle
-   * - Icarus time for the replay
-     - 14 minutes
    * - the whole target, with the reference run and the compile
-     - 15 minutes 20 seconds, with a load average of 4 to 17 on the 8-core
+     - 942 seconds, beside two ``make timing`` runs and a CI run on the 8-core
        machine
 
 The reset check of each unit netlist (``make pnr-gate``) is given with the

@@ -695,7 +695,7 @@ four stages, so its body (line 306) is counted and never hit:
 ====================  =================  =================
 module                lines              branches
 ====================  =================  =================
-hmp_adapt_mac         100.0 % (7/7)      100.0 % (12/12)
+hmp_adapt_mac         100.0 % (7/7)      100.0 % (10/10)
 hmp_adapt_seq         100.0 % (55/55)    100.0 % (38/38)
 hmp_align             100.0 % (65/65)    100.0 % (82/82)
 hmp_align_divider     100.0 % (5/5)      100.0 % (14/14)
