@@ -556,25 +556,27 @@ with an empty HOME, alone on the 8-core machine:
      - time (s)
      - what it holds
    * - ``make lint``
-     - 14
+     - 30
      - Verilator and slang on the four shipped builds
    * - ``make coverage``
-     - 1,042
+     - 2,214
      - the four harness builds, the model, signal and adaptation checks and
-       the unit testbenches side by side, then the 131 top-level tests (the
+       the unit testbenches side by side, then the 132 top-level tests (the
        longest started first from the times in
        ``dv/tests/cases/durations.txt``) and the coverage figures
    * - ``make elab``
-     - 8
+     - 15
      - Yosys elaboration of the whole design
    * - ``make formal``
-     - 40
+     - 84
      - 12 proofs
    * - ``make mutants-all``
-     - 397
+     - 664
      - 112 rows on six at once: 92 killed, 18 proved equivalent, 2 waived
    * - total
-     - 1,519, with the package installs
+     - 3,035, with the package installs
      -
 
-The CI run of the landing before took 2,378 s.
+The run is of tree e1f88b3. The CI run of tree 47fdee5 took 1,519 s alone on
+the same machine.
+
