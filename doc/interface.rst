@@ -1040,7 +1040,8 @@ and from *L*, the bit length of ``max(R, 1)``:
 * ``c_0 = 18`` and ``c_k = 19 + k (15 - L)`` for *k* from 1 to 4,
 * ``E_k = min(15, max(0, 19 + c_k - B_k))``, where ``B_k`` is the bit length of
   ``(R + 1) rho_k`` taken at ``r = R``,
-* ``t_k = c_k - E_k``.
+* ``t_k = c_k - E_k``,
+* ``h_k = min(4, max(0, 3 + c_k - B_k))``, the headroom of power *k*.
 
 ``round(a, s)`` is the rounding of the transmit path, ``round(a, 0) = a``. The
 scaled basis of a sample *y* with the powers ``rho_k`` of a magnitude is
@@ -1052,15 +1053,30 @@ and 524287:
   ``k = o + 1``.
 
 Because ``|y'| < R + 1`` and ``rho_k`` grows with ``r``, the largest component
-of power *k* lies in ``[2^17, 2^19)`` unless ``E_k`` was clamped. A silent range (``R = 0``) gives
-``E_k = 15`` and a zero basis.
+of power *k* lies in ``[2^17, 2^19)`` unless ``E_k`` was clamped. A headroom
+above zero means that ``E_k`` was clamped at 15 with ``h_k + 1`` bits or more
+to spare, so every component of power *k* is then at most ``2^(18 - h_k)`` in
+magnitude, and in every case below ``2^(19 - h_k)``. A silent range
+(``R = 0``) gives ``E_k = 15`` and a zero basis.
 
-The Gram RAM holds ``G~_pq = round(sum conj(phi~_p) phi~_q, 4)`` for ``p <=
-q`` at word ``p N - p (p - 1) / 2 + (q - p)``, with ``N = 8 M``, and the cross
+The Gram RAM holds, for ``p <= q``, the word
+
+``G~_pq = round(sum round(conj(phi~_p) phi~_q, 4 - e_pq), e_pq)``
+
+at word ``p N - p (p - 1) / 2 + (q - p)``, with ``N = 8 M``, and the cross
 vector ``round(sum conj(phi~_p) v, 2)`` at word ``528 + p``, each as a complex
-48-bit integer (I in bits 47 to 0, Q in bits 95 to 48). The sums are exact over
-the rows and never wrap, and each component is rounded once, as it is
-written. When no row is valid (``n_last < n_first + M``) every entry and
+48-bit integer (I in bits 47 to 0, Q in bits 95 to 48). The sums run over the
+rows and every rounding applies per component. The word's exponent is
+``e_pq = min(4, h_kp + h_kq)``, with ``k_p`` and ``k_q`` the powers of ``r`` in
+``phi_p`` and ``phi_q``, so a word of two bases with four bits of headroom
+between them is the exact sum rounded once, and a word of two bases that were
+not clamped is the sum of its products each rounded by 4. The bound on the
+components above keeps every sum of rounded products, and every cross-vector
+sum, inside the signed 48-bit range, so each is accumulated in 48 bits and
+never wraps. Rounding every product of the full-scale bases costs the solve
+nothing measurable, while the exact sums keep the small words of clamped
+high orders, which hold a few LSB at low drive levels, from turning the
+loaded matrix indefinite. When no row is valid (``n_last < n_first + M``) every entry and
 cross-vector word is zero. The solve returns ``c_i = c~_i 2^(E_k - 2)`` from
 the solution ``c~`` of the scaled problem. The solve factors the loaded matrix
 in place and overwrites every Gram and cross-vector word, and the Gram window
