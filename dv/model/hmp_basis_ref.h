@@ -48,9 +48,10 @@ struct BasisScale {
   std::array<int, kBasisPowers> exponent{};  // E_k, PRESCALE field k
   std::array<int, kBasisPowers> shift{};     // t_k
   std::array<bool, kBasisPowers> clamped{};  // E_k limited to 0 or 15
+  std::array<int, kBasisPowers> headroom{};  // h_k
 };
 
-// E_k and t_k from the peak magnitude R of the aligned range
+// E_k, t_k and h_k from the peak magnitude R of the aligned range
 inline BasisScale basis_scale(int64_t peak) {
   BasisScale scale;
   scale.peak = peak;
@@ -63,6 +64,7 @@ inline BasisScale basis_scale(int64_t peak) {
     scale.exponent[k] = std::clamp(wanted, 0, 15);
     scale.clamped[k] = wanted != scale.exponent[k];
     scale.shift[k] = offset - scale.exponent[k];
+    scale.headroom[k] = std::clamp(3 + offset - bits, 0, 4);
   }
   return scale;
 }
@@ -78,10 +80,15 @@ inline int64_t basis_component(int64_t component, int64_t power, int shift) {
   return std::clamp<int64_t>(basis_round(component * power, shift), -kBasisMax, kBasisMax);
 }
 
+// exponent e_pq of a Gram word from the headroom of both powers
+inline int gram_exponent(const BasisScale& scale, int power_p, int power_q) {
+  return std::min(4, scale.headroom[power_p] + scale.headroom[power_q]);
+}
+
 // Gram and cross-vector words
 constexpr int kWordBits = 48;
 constexpr int64_t kWordMax = (int64_t{1} << (kWordBits - 1)) - 1;
-constexpr int64_t kSumLimit = int64_t{1} << 51;
+constexpr int64_t kSumLimit = int64_t{1} << (kWordBits - 1);
 
 struct BasisTerm {
   int64_t re = 0;
@@ -93,18 +100,18 @@ inline BasisTerm basis_product(int64_t a_re, int64_t a_im, int64_t b_re, int64_t
   return {a_re * b_re + a_im * b_im, a_re * b_im - a_im * b_re};
 }
 
-// An exact sum over the rows, rounded once as its word is written. A sum component of 2^51 or more,
-// or a rounded word outside the signed 48-bit range, breaks the range the specification gives and is
-// a failure of the model, not of the design.
+// A sum over the rows of products rounded by term_shift, rounded again as its word is written. A
+// running sum outside the signed 48-bit range, or a rounded word outside it, breaks the range the
+// specification gives and is a failure of the model, not of the design.
 struct BasisWord {
   int64_t re = 0;
   int64_t im = 0;
   bool sum_out_of_range = false;
 
-  void add(const BasisTerm& product) {
-    re += product.re;
-    im += product.im;
-    sum_out_of_range |= std::max(std::abs(re), std::abs(im)) >= kSumLimit;
+  void add(const BasisTerm& product, int term_shift = 0) {
+    re += basis_round(product.re, term_shift);
+    im += basis_round(product.im, term_shift);
+    sum_out_of_range |= std::max(re, im) >= kSumLimit || std::min(re, im) < -kSumLimit;
   }
 
   BasisTerm rounded(int shift) const { return {basis_round(re, shift), basis_round(im, shift)}; }
@@ -114,7 +121,7 @@ struct BasisWord {
     return sum_out_of_range || std::max(word.re, word.im) > kWordMax || std::min(word.re, word.im) < -kWordMax - 1;
   }
 
-  BasisTerm gram_word() const { return rounded(kGramRound); }
+  BasisTerm gram_word(int exponent) const { return rounded(exponent); }
   BasisTerm cross_word() const { return rounded(kCrossRound); }
 };
 
