@@ -4,8 +4,10 @@ module hmp_adapt_mac
     input logic clk,
     input logic rst_n,
 
-    // a clear issued with clear_bias high starts the accumulators at half an LSB of a Gram word
-    input logic clear_bias,
+    // Per lane, the exponent e of the word that an issue adds to and the shift s by which its
+    // product is rounded. A clear starts the accumulator at 2^(e - 1), half an LSB of the word.
+    input logic [MAC_LANES-1:0][EXPONENT_WIDTH-1:0] word_exponent,
+    input logic [MAC_LANES-1:0][EXPONENT_WIDTH-1:0] term_shift,
 
     hmp_mac_if.array mac
 );
@@ -18,6 +20,8 @@ module hmp_adapt_mac
   localparam int unsigned LOW_PRODUCT_WIDTH = ARRAY_WIDTH + LOW_WIDTH;
   localparam int unsigned HIGH_PRODUCT_WIDTH = ARRAY_WIDTH + HIGH_WIDTH;
   localparam int unsigned SUM_WIDTH = 2 * ARRAY_WIDTH + 1;
+  localparam int unsigned SHIFTS = GRAM_ROUND_SHIFT + 1;
+  localparam int unsigned ROUND_WIDTH = GRAM_ROUND_SHIFT + 1;
 
   typedef logic signed [ARRAY_WIDTH-1:0] operand_t;
   typedef logic signed [HIGH_WIDTH-1:0] high_t;
@@ -26,19 +30,21 @@ module hmp_adapt_mac
   typedef logic signed [LOW_PRODUCT_WIDTH-1:0] low_product_t;
   typedef logic signed [SUM_WIDTH-1:0] sum_t;
   typedef logic signed [ARRAY_ACC_WIDTH-1:0] acc_t;
-
-  localparam acc_t ROUND_BIAS = acc_t'(1) <<< (GRAM_ROUND_SHIFT - 1);
+  typedef logic [ROUND_WIDTH-1:0] round_t;
+  typedef logic [EXPONENT_WIDTH-1:0] exponent_t;
 
   // stage flags
   logic operand_enable_q;
   logic [MAC_LANES-1:0] operand_clear_q;
-  logic operand_bias_q;
+  exponent_t operand_exponent_q[MAC_LANES];
+  exponent_t operand_shift_q[MAC_LANES];
   logic product_enable_q;
   logic [MAC_LANES-1:0] product_clear_q;
-  logic product_bias_q;
+  round_t product_round_q[MAC_LANES];
+  exponent_t product_shift_q[MAC_LANES];
   logic sum_enable_q;
   logic [MAC_LANES-1:0] sum_clear_q;
-  logic sum_bias_q;
+  logic [SHIFTS-1:0] sum_shift_q[MAC_LANES];
   logic acc_clk;
   logic acc_valid_q;
 
@@ -57,13 +63,21 @@ module hmp_adapt_mac
     end
   end
 
+  // The rounding constant of a term and, on a clear, the bias of its word are formed a stage
+  // ahead of the sum, and the term's shift reaches the accumulate stage one-hot.
   always_ff @(posedge clk) begin
     operand_clear_q <= mac.clear;
-    operand_bias_q <= clear_bias;
     product_clear_q <= operand_clear_q;
-    product_bias_q <= operand_bias_q;
     sum_clear_q <= product_clear_q;
-    sum_bias_q <= product_bias_q;
+    for (int lane = 0; lane < MAC_LANES; lane++) begin
+      operand_exponent_q[lane] <= word_exponent[lane];
+      operand_shift_q[lane] <= term_shift[lane];
+      product_round_q[lane] <= round_constant(
+          operand_exponent_q[lane], operand_shift_q[lane], operand_clear_q[lane]
+      );
+      product_shift_q[lane] <= operand_shift_q[lane];
+      sum_shift_q[lane] <= SHIFTS'(1) << product_shift_q[lane];
+    end
   end
 
   // The accumulators hold between issues, so they run on a gated clock instead of an enable
@@ -103,9 +117,8 @@ module hmp_adapt_mac
     sum_t total_im;
     sum_t sum_re_q;
     sum_t sum_im_q;
-    acc_t acc_start;
-    acc_t first_re;
-    acc_t first_im;
+    acc_t term_re;
+    acc_t term_im;
     acc_t acc_re_q;
     acc_t acc_im_q;
 
@@ -185,14 +198,16 @@ module hmp_adapt_mac
         low_product_q[0],
         high_product_q[1],
         low_product_q[1],
-        product_negate_re_q
+        product_negate_re_q,
+        product_round_q[lane]
     );
     assign total_im = join_terms(
         high_product_q[3],
         low_product_q[3],
         high_product_q[2],
         low_product_q[2],
-        product_negate_im_q
+        product_negate_im_q,
+        product_round_q[lane]
     );
 
     always_ff @(posedge clk) begin
@@ -200,20 +215,20 @@ module hmp_adapt_mac
       sum_im_q <= total_im;
     end
 
-    // A clear starts from the sum alone, or from the sum and the bias. The clear selects after
-    // the adders, because a select in front of the accumulator adders misses the clock after
-    // placement.
-    assign acc_start = sum_bias_q ? ROUND_BIAS : '0;
-    assign first_re  = ARRAY_ACC_WIDTH'(sum_re_q) + acc_start;
-    assign first_im  = ARRAY_ACC_WIDTH'(sum_im_q) + acc_start;
+    // rounded terms
+    assign term_re = shift_term(sum_re_q, sum_shift_q[lane]);
+    assign term_im = shift_term(sum_im_q, sum_shift_q[lane]);
 
+    // A clear loads the term, whose sum already holds the bias. The clear selects after the
+    // adders, because a select in front of the accumulator adders misses the clock after
+    // placement.
     always_ff @(posedge acc_clk) begin
       if (sum_clear_q[lane]) begin
-        acc_re_q <= first_re;
-        acc_im_q <= first_im;
+        acc_re_q <= term_re;
+        acc_im_q <= term_im;
       end else begin
-        acc_re_q <= acc_re_q + ARRAY_ACC_WIDTH'(sum_re_q);
-        acc_im_q <= acc_im_q + ARRAY_ACC_WIDTH'(sum_im_q);
+        acc_re_q <= acc_re_q + term_re;
+        acc_im_q <= acc_im_q + term_im;
       end
     end
 
@@ -223,15 +238,43 @@ module hmp_adapt_mac
 
   assign mac.acc_valid = acc_valid_q;
 
-  // One multi-operand sum of the first product and the second, inverted or not. An inverted
-  // product is completed to its negation by one carry into each of its partial products.
+  // One multi-operand sum of the first product and the second, inverted or not, and the rounding
+  // constant. An inverted product is completed to its negation by one carry into each of its
+  // partial products.
   function automatic sum_t join_terms(high_product_t first_high, low_product_t first_low,
                                       high_product_t second_high, low_product_t second_low,
-                                      logic negate);
+                                      logic negate, round_t round);
     sum_t carries;
     carries = negate ? (sum_t'(1) <<< LOW_WIDTH) + sum_t'(1) : sum_t'(0);
     return (sum_t'(first_high) <<< LOW_WIDTH) + sum_t'(first_low) +
-        (sum_t'(second_high) <<< LOW_WIDTH) + sum_t'(second_low) + carries;
+        (sum_t'(second_high) <<< LOW_WIDTH) + sum_t'(second_low) + carries + sum_t'(round);
+  endfunction
+
+  // A term is rounded half up by s bits, 2^(s - 1) before the shift. A clear adds the bias
+  // 2^(e - 1) of its word as 2^(e - 1 + s) before the shift, so the accumulators need no adder
+  // of their own for it.
+  function automatic round_t round_constant(exponent_t exponent, exponent_t shift, logic clear);
+    round_t constant;
+    constant = '0;
+    if (shift != '0) begin
+      constant = round_t'(1) << (shift - 1'b1);
+    end
+    if (clear && (exponent != '0)) begin
+      constant = constant + (round_t'(1) << (exponent + shift - 1'b1));
+    end
+    return constant;
+  endfunction
+
+  // arithmetic shift of a sum by its one-hot rounding shift
+  function automatic acc_t shift_term(sum_t sum, logic [SHIFTS-1:0] select);
+    acc_t term;
+    acc_t shifted;
+    term = '0;
+    for (int shift = 0; shift < SHIFTS; shift++) begin
+      shifted = acc_t'(sum) >>> shift;
+      term = term | ({ARRAY_ACC_WIDTH{select[shift]}} & shifted);
+    end
+    return term;
   endfunction
 
 endmodule

@@ -42,7 +42,7 @@ module hmp_gram
   localparam int unsigned PEAK_WIDTH = SAMPLE_WIDTH + 1;
   localparam int unsigned LEADING_LOW = 16;
   localparam int unsigned LEADING_HIGH = 34;
-  localparam int unsigned REFERENCE_SHIFT = GRAM_ROUND_SHIFT - CROSS_ROUND_SHIFT;
+  localparam int unsigned HEADROOM_OFFSET = RHO_BITS - 3;
   localparam int unsigned LEAF_CONTROL = 0;
   localparam int unsigned LEAF_SCHEDULE = 1;
   localparam int unsigned LEAF_ARRAY = 2;
@@ -107,6 +107,9 @@ module hmp_gram
   logic [SLOTS-1:0][SLOT_SELECT_WIDTH-1:0] lane_row;
   logic [SLOTS-1:0][SLOT_SELECT_WIDTH-1:0] lane_column;
   logic [SLOTS-1:0] lane_reference;
+  logic [MAC_LANES-1:0][POWER_SELECT_WIDTH-1:0] lane_row_power;
+  logic [MAC_LANES-1:0][POWER_SELECT_WIDTH-1:0] lane_column_power;
+  logic issue_last;
   iq_t reference;
   logic write_start;
   logic [GRAM_ADDR_WIDTH-1:0] write_addr;
@@ -116,8 +119,17 @@ module hmp_gram
   logic [4:0] norm_shift_q;
   logic [POWERS-1:0][SHIFT_WIDTH-1:0] shift_q;
   logic [POWERS-1:0][PRESCALE_WIDTH-1:0] prescale_q;
+  logic [POWERS-1:0][HEADROOM_WIDTH-1:0] headroom_q;
   logic [POWERS-1:0][SHIFT_WIDTH-1:0] shift_next;
   logic [POWERS-1:0][PRESCALE_WIDTH-1:0] prescale_next;
+  logic [POWERS-1:0][HEADROOM_WIDTH-1:0] headroom_next;
+
+  // word exponents and term shifts
+  logic [MAC_LANES-1:0][EXPONENT_WIDTH-1:0] lane_exponent;
+  logic [MAC_LANES-1:0][EXPONENT_WIDTH-1:0] lane_shift;
+  logic [MAC_LANES-1:0][EXPONENT_WIDTH-1:0] issue_exponent;
+  logic [MAC_LANES-1:0][EXPONENT_WIDTH-1:0] issue_shift;
+  logic [MAC_LANES-1:0][EXPONENT_WIDTH-1:0] write_exponent_q;
 
   // write-out
   logic write_active_q;
@@ -287,6 +299,9 @@ module hmp_gram
       .lane_row(lane_row),
       .lane_column(lane_column),
       .lane_reference(lane_reference),
+      .lane_row_power(lane_row_power),
+      .lane_column_power(lane_column_power),
+      .issue_last(issue_last),
       .reference(reference),
       .write_start(write_start),
       .write_addr(write_addr)
@@ -322,6 +337,7 @@ module hmp_gram
       norm_shift_q <= '0;
       shift_q <= '0;
       prescale_q <= '0;
+      headroom_q <= '0;
     end else begin
       if ((state_q == STATE_IDLE) && phase.start) begin
         peak_q <= '0;
@@ -334,16 +350,18 @@ module hmp_gram
       if ((state_q == STATE_SCALE) && (scale_count_q == 4'(SCALE_CYCLES - 1))) begin
         shift_q <= shift_next;
         prescale_q <= prescale_next;
+        headroom_q <= headroom_next;
       end
     end
   end
 
-  // E_k = clamp(19 + c_k - B_k, 0, 15) and t_k = c_k - E_k
+  // E_k = clamp(19 + c_k - B_k, 0, 15), t_k = c_k - E_k and h_k = clamp(3 + c_k - B_k, 0, 4)
   always_comb begin
     int length;
     int offset;
     int exponent;
     int shift;
+    int headroom;
     length = peak_length((PEAK_WIDTH)'(peak_q | SAMPLE_WIDTH'(1)));
     for (int power = 0; power < POWERS; power++) begin
       int bits;
@@ -355,6 +373,13 @@ module hmp_gram
         bits   = product_length(slot_product[power-1]);
       end
       exponent = int'(RHO_BITS) + offset - bits;
+      headroom = exponent - int'(HEADROOM_OFFSET);
+      if (headroom < 0) begin
+        headroom = 0;
+      end
+      if (headroom > int'(GRAM_ROUND_SHIFT)) begin
+        headroom = int'(GRAM_ROUND_SHIFT);
+      end
       if (exponent < 0) begin
         exponent = 0;
       end
@@ -367,6 +392,7 @@ module hmp_gram
       end
       prescale_next[power] = PRESCALE_WIDTH'(exponent);
       shift_next[power] = SHIFT_WIDTH'(shift);
+      headroom_next[power] = HEADROOM_WIDTH'(headroom);
     end
   end
 
@@ -398,6 +424,13 @@ module hmp_gram
   assign cfg.prescale = prescale_q;
   assign cfg.peak = peak_q;
   assign cfg.vec_init = init_q;
+
+  // The accumulators start at half an LSB of the word, so bits e and up are the word rounded
+  // half up.
+  function automatic logic [ACC_WIDTH-1:0] word_bits(logic signed [ARRAY_ACC_WIDTH-1:0] accumulator,
+                                                     logic [EXPONENT_WIDTH-1:0] exponent);
+    return ACC_WIDTH'(accumulator >>> exponent);
+  endfunction
 
   // accumulators are written out over four cycles after the last row of a pass
   always_ff @(posedge clk) begin
@@ -472,14 +505,13 @@ module hmp_gram
         array_bus.c_im = widen(lutgen_mac.c_im);
       end
       OWNER_GRAM: begin
-        // Column (or reference) times the conjugate of the row. The reference enters scaled by
-        // 2^REFERENCE_SHIFT, so every Gram and cross-vector word is rounded by the same shift.
+        // column (or reference) times the conjugate of the row
         array_bus.enable = issue;
         array_bus.clear  = {MAC_LANES{issue_clear}};
         for (int lane = 0; lane < MAC_LANES; lane++) begin
           if (lane_reference[lane]) begin
-            array_bus.a_re[lane] = ARRAY_WIDTH'(reference.i) <<< REFERENCE_SHIFT;
-            array_bus.a_im[lane] = ARRAY_WIDTH'(reference.q) <<< REFERENCE_SHIFT;
+            array_bus.a_re[lane] = ARRAY_WIDTH'(reference.i);
+            array_bus.a_im[lane] = ARRAY_WIDTH'(reference.q);
           end else begin
             array_bus.a_re[lane] = basis_re[lane_column[lane]];
             array_bus.a_im[lane] = basis_im[lane_column[lane]];
@@ -503,23 +535,43 @@ module hmp_gram
     return wide;
   endfunction
 
-  // Clients read the low ACC_WIDTH bits of each accumulator, which are exact because the array
-  // only adds to them.
-  function automatic logic [MAC_LANES-1:0][ACC_WIDTH-1:0] narrow(
-      logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] accumulator);
-    logic [MAC_LANES-1:0][ACC_WIDTH-1:0] low;
+  // Word exponent e = min(4, h_kp + h_kq) of a Gram lane, whose products are rounded by 4 - e,
+  // and CROSS_ROUND_SHIFT of a cross-vector lane, whose products are exact. Only the unit's own
+  // issues round, so the other clients see plain sums.
+  always_comb begin
     for (int lane = 0; lane < MAC_LANES; lane++) begin
-      low[lane] = accumulator[lane][ACC_WIDTH-1:0];
+      logic [HEADROOM_WIDTH:0] total;
+      total = {1'b0, headroom_q[lane_row_power[lane]]} + {1'b0, headroom_q[lane_column_power[lane]]};
+      if (lane_reference[lane]) begin
+        lane_exponent[lane] = EXPONENT_WIDTH'(CROSS_ROUND_SHIFT);
+        lane_shift[lane] = '0;
+      end else if (total >= (HEADROOM_WIDTH + 1)'(GRAM_ROUND_SHIFT)) begin
+        lane_exponent[lane] = EXPONENT_WIDTH'(GRAM_ROUND_SHIFT);
+        lane_shift[lane] = '0;
+      end else begin
+        lane_exponent[lane] = EXPONENT_WIDTH'(total);
+        lane_shift[lane] = EXPONENT_WIDTH'(GRAM_ROUND_SHIFT) - EXPONENT_WIDTH'(total);
+      end
+      issue_exponent[lane] = issue ? lane_exponent[lane] : '0;
+      issue_shift[lane] = issue ? lane_shift[lane] : '0;
     end
-    return low;
-  endfunction
+  end
 
   hmp_adapt_mac u_mac (
       .clk(clk),
       .rst_n(array_rst_n),
-      .clear_bias(owner == OWNER_GRAM),
+      .word_exponent(issue_exponent),
+      .term_shift(issue_shift),
       .mac(array_bus)
   );
+
+  // The exponents of a pass are kept from its last row, because the lanes can take the next
+  // pass before its words are written out.
+  always_ff @(posedge clk) begin
+    if (issue_last) begin
+      write_exponent_q <= lane_exponent;
+    end
+  end
 
   // results go to every client, the valid only to the one that issued
   always_ff @(posedge clk) begin
@@ -536,14 +588,14 @@ module hmp_gram
   end
 
   assign align_mac.acc_valid = array_bus.acc_valid && (owner_q[MAC_LATENCY-1] == OWNER_ALIGN);
-  assign align_mac.acc_re = narrow(array_bus.acc_re);
-  assign align_mac.acc_im = narrow(array_bus.acc_im);
+  assign align_mac.acc_re = array_bus.acc_re;
+  assign align_mac.acc_im = array_bus.acc_im;
   assign solve_mac.acc_valid = array_bus.acc_valid && (owner_q[MAC_LATENCY-1] == OWNER_SOLVE);
-  assign solve_mac.acc_re = narrow(array_bus.acc_re);
-  assign solve_mac.acc_im = narrow(array_bus.acc_im);
+  assign solve_mac.acc_re = array_bus.acc_re;
+  assign solve_mac.acc_im = array_bus.acc_im;
   assign lutgen_mac.acc_valid = array_bus.acc_valid && (owner_q[MAC_LATENCY-1] == OWNER_LUTGEN);
-  assign lutgen_mac.acc_re = narrow(array_bus.acc_re);
-  assign lutgen_mac.acc_im = narrow(array_bus.acc_im);
+  assign lutgen_mac.acc_re = array_bus.acc_re;
+  assign lutgen_mac.acc_im = array_bus.acc_im;
 
   // coefficient vectors, identity c_cur and c_new, zero c_ls
   assign init_write = init_q && (cfg.phase == PHASE_IDLE) && !window_take && (window_q == WINDOW_IDLE);
@@ -654,13 +706,12 @@ module hmp_gram
           ram_write  = 1'b1;
           ram_addr   = zero_addr_q;
         end else if (write_enable) begin
-          // the accumulators start at half an LSB of the word, so the shift rounds half up
           ram_enable = '1;
           ram_write = 1'b1;
           ram_addr = write_addr;
           ram_wdata = {
-            array_bus.acc_im[write_lane][GRAM_ROUND_SHIFT+:ACC_WIDTH],
-            array_bus.acc_re[write_lane][GRAM_ROUND_SHIFT+:ACC_WIDTH]
+            word_bits(array_bus.acc_im[write_lane], write_exponent_q[write_lane]),
+            word_bits(array_bus.acc_re[write_lane], write_exponent_q[write_lane])
           };
         end
       end

@@ -39,6 +39,9 @@ module hmp_gram_sched
     output logic [SLOTS-1:0][SLOT_SELECT_WIDTH-1:0] lane_row,
     output logic [SLOTS-1:0][SLOT_SELECT_WIDTH-1:0] lane_column,
     output logic [SLOTS-1:0] lane_reference,
+    output logic [MAC_LANES-1:0][POWER_SELECT_WIDTH-1:0] lane_row_power,
+    output logic [MAC_LANES-1:0][POWER_SELECT_WIDTH-1:0] lane_column_power,
+    output logic issue_last,
     output iq_t reference,
     output logic write_start,
     output logic [GRAM_ADDR_WIDTH-1:0] write_addr
@@ -155,6 +158,8 @@ module hmp_gram_sched
   logic [SLOTS-1:0][SAMPLE_SELECT_WIDTH-1:0] slot_sample_rho_q;
   logic [SLOTS-1:0][POWER_SELECT_WIDTH-1:0] slot_power_q;
   lane_t lane_q[MAC_LANES];
+  logic [POWER_SELECT_WIDTH-1:0] lane_row_power_q[MAC_LANES];
+  logic [POWER_SELECT_WIDTH-1:0] lane_column_power_q[MAC_LANES];
   pass_t config_pass_q;
 
   // write-out addresses
@@ -474,10 +479,14 @@ module hmp_gram_sched
     end
   end
 
+  // The lanes keep the powers of their own pass, because the slot sources of the next pass can
+  // change in the clock before the last row of this pass issues.
   always_ff @(posedge clk) begin
     if (flags_q[STAGE_CONFIG].pass && accumulate_q) begin
       for (int lane = 0; lane < MAC_LANES; lane++) begin
         lane_q[lane] <= pattern_now.lanes[lane];
+        lane_row_power_q[lane] <= slot_power_q[pattern_now.lanes[lane].row];
+        lane_column_power_q[lane] <= slot_power_q[pattern_now.lanes[lane].column];
       end
       config_pass_q <= pass_now;
     end
@@ -509,10 +518,13 @@ module hmp_gram_sched
     assign lane_row[lane] = lane_q[lane].row;
     assign lane_column[lane] = lane_q[lane].column;
     assign lane_reference[lane] = lane_q[lane].to_reference;
+    assign lane_row_power[lane] = lane_row_power_q[lane];
+    assign lane_column_power[lane] = lane_column_power_q[lane];
   end
 
   assign issue = flags_q[STAGE_ISSUE].row;
   assign issue_clear = flags_q[STAGE_ISSUE].clear;
+  assign issue_last = flags_q[STAGE_ISSUE].last;
   assign reference = reference_q;
   assign write_start = flags_q[STAGE_WRITE].last;
   assign write_addr = write_addr_q;

@@ -56,12 +56,15 @@ package hmp_pkg;
   localparam int unsigned RAM_READ_LATENCY = 2;
   localparam int unsigned CAP_DATA_WIDTH = LANES * IQ_WIDTH;
   localparam int unsigned CAP_ADDR_WIDTH = 11;
-  // Array sums of 4,096 complex products of basis operands never wrap. Clients issue MAC_WIDTH
-  // operands and read the low ACC_WIDTH bits of each accumulator.
+  // The array takes BASIS_WIDTH operands and clients sign-extend their MAC_WIDTH operands. A Gram
+  // word of exponent e sums its products rounded by GRAM_ROUND_SHIFT - e, and a cross-vector word
+  // sums them exactly, so no sum of a capture leaves the 48-bit accumulators.
   localparam int unsigned ARRAY_WIDTH = BASIS_WIDTH;
-  localparam int unsigned ARRAY_ACC_WIDTH = 2 * ARRAY_WIDTH + CAP_ADDR_WIDTH + 1;
+  localparam int unsigned ARRAY_ACC_WIDTH = ACC_WIDTH;
   localparam int unsigned GRAM_ROUND_SHIFT = 4;
   localparam int unsigned CROSS_ROUND_SHIFT = 2;
+  localparam int unsigned HEADROOM_WIDTH = 3;
+  localparam int unsigned EXPONENT_WIDTH = 3;
   localparam int unsigned GRAM_WORDS = 1024;
   localparam int unsigned GRAM_ADDR_WIDTH = 10;
   localparam int unsigned GRAM_DATA_WIDTH = 96;

@@ -134,7 +134,8 @@ module tb_align
     hmp_adapt_mac u_array (
         .clk(clk),
         .rst_n(rst_n),
-        .clear_bias(1'b0),
+        .word_exponent('0),
+        .term_shift('0),
         .mac(array_bus)
     );
 
