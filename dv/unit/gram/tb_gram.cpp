@@ -6,6 +6,7 @@
 #include <deque>
 #include <fstream>
 #include <functional>
+#include <initializer_list>
 #include <memory>
 #include <random>
 #include <stdexcept>
@@ -91,11 +92,14 @@ using Sample = hmp::Iq;
 
 struct Reference {
   hmp::BasisScale scale;
-  std::vector<Complex> gram;   // upper triangle, word order
-  std::vector<Complex> cross;  // per coefficient
+  std::vector<Complex> gram;      // upper triangle, word order
+  std::vector<Complex> gram_sum;  // the sums of the rounded products before the final rounding
+  std::vector<int> exponent;      // e_pq of every Gram word
+  std::vector<Complex> cross;     // per coefficient
+  std::vector<Complex> cross_sum;
   int rows = 0;
   int64_t largest_basis = 0;      // largest scaled basis component
-  int64_t largest_sum = 0;        // largest component of an exact Gram or cross-vector sum
+  int64_t largest_sum = 0;        // largest component of a Gram or cross-vector sum
   std::vector<int> out_of_range;  // words whose model sum or rounded word leaves the specified range
 };
 
@@ -119,6 +123,24 @@ Reference reference_model(const std::vector<Sample>& y, const std::vector<Sample
   for (int n = first; n <= last; ++n) {
     rho[n] = hmp::basis_powers(magnitude[n], scale.length);
   }
+
+  // power of r in every basis, and the exponent and term shift of every Gram word
+  std::vector<int> power_of(kCoefs);
+  for (int b = 0; b < kBranches; ++b) {
+    for (int o = 0; o < 4; ++o) {
+      power_of[4 * b + o] = b < kDepth ? o : o + 1;
+    }
+  }
+  std::vector<int> term_shift(kGramEntries);
+  result.exponent.resize(kGramEntries);
+  for (int p = 0; p < kCoefs; ++p) {
+    for (int q = p; q < kCoefs; ++q) {
+      const int exponent = hmp::gram_exponent(scale, power_of[p], power_of[q]);
+      result.exponent[gram_word(p, q)] = exponent;
+      term_shift[gram_word(p, q)] = hmp::kGramRound - exponent;
+    }
+  }
+
   std::vector<Complex> phi(kCoefs);
   for (int n = first + kDepth; n <= last; ++n) {
     ++result.rows;
@@ -145,13 +167,14 @@ Reference reference_model(const std::vector<Sample>& y, const std::vector<Sample
     for (int p = 0; p < kCoefs; ++p) {
       const Complex& a = phi[p];
       for (int q = p; q < kCoefs; ++q) {
-        gram[gram_word(p, q)].add(hmp::basis_product(a.re, a.im, phi[q].re, phi[q].im));
+        const int word = gram_word(p, q);
+        gram[word].add(hmp::basis_product(a.re, a.im, phi[q].re, phi[q].im), term_shift[word]);
       }
       cross[p].add(hmp::basis_product(a.re, a.im, v[n].i, v[n].q));
     }
   }
 
-  // exact sums, each component rounded once
+  // every sum rounded once more as its word is written
   auto take = [&result](const hmp::BasisWord& sum, int shift, int address) {
     if (sum.out_of_range(shift)) {
       result.out_of_range.push_back(address);
@@ -161,10 +184,12 @@ Reference reference_model(const std::vector<Sample>& y, const std::vector<Sample
     return Complex{word.re, word.im};
   };
   for (int w = 0; w < kGramEntries; ++w) {
-    result.gram.push_back(take(gram[w], hmp::kGramRound, w));
+    result.gram.push_back(take(gram[w], result.exponent[w], w));
+    result.gram_sum.push_back({gram[w].re, gram[w].im});
   }
   for (int p = 0; p < kCoefs; ++p) {
     result.cross.push_back(take(cross[p], hmp::kCrossRound, kCrossBase + p));
+    result.cross_sum.push_back({cross[p].re, cross[p].im});
   }
   return result;
 }
@@ -445,7 +470,7 @@ uint64_t check_accumulation(Bench& bench, const std::vector<Sample>& y, const st
   const Reference expected = reference_model(y, v, first, last);
   if (!expected.out_of_range.empty()) {
     bench.fail(label + ": model failure, " + std::to_string(expected.out_of_range.size()) +
-               " words leave the specified range of an exact sum below 2^51 and a signed 48-bit word, first word " +
+               " words leave the specified signed 48-bit range of a running sum or a rounded word, first word " +
                std::to_string(expected.out_of_range.front()));
   }
   if (model != nullptr) {
@@ -754,19 +779,21 @@ void test_accum_full_scale(Bench& bench) {
   run_signal(bench, Signal::full_scale, 0, kCapture - 1, "full scale");
 }
 
-// Captures whose every scaled power lies near 2^19 give exact sums near the largest that the 20-bit basis
-// allows, rows times 2^38, and Gram words near round(rows 2^38, 4), of both signs in I and Q: one direction
-// held, turned by 90 degrees a sample, and negated a sample. The small offsets give the sums low bits, so
-// every word is rounded.
-void test_accum_largest(Bench& bench) {
-  bench.reset();
-  bench.wait_init();
-  // A peak of 32,766 puts every power just below 2^19. At full scale (32,768) the prescale leaves
-  // the powers near 2^18, so that peak gives words of a quarter of the size.
-  constexpr int32_t kAxis = 32766;
-  constexpr int32_t kCorner = 23169;
+// Gram sums near their largest, of both signs in I and Q, from captures held near the peak magnitude: one
+// direction held, turned by 90 degrees a sample, and negated a sample. The small offsets give the sums low
+// bits, so every product and word is rounded.
+struct LargestSums {
+  int64_t highest_re = 0;
+  int64_t lowest_re = 0;
+  int64_t highest_im = 0;
+  int64_t lowest_im = 0;
+  int64_t largest_basis = 0;
+  int words = 0;
+};
+
+LargestSums run_largest(Bench& bench, int32_t axis, int spread, int exponent, const std::string& label) {
+  const int32_t corner = static_cast<int32_t>(std::floor(axis / std::sqrt(2.0)));
   constexpr int32_t kReference = 32767;
-  constexpr int kSpread = 16;
   enum class Turn { none, quarter, half };
   struct Capture {
     const char* label;
@@ -775,9 +802,9 @@ void test_accum_largest(Bench& bench) {
     Sample reference;
   };
   const Capture captures[] = {
-      {"largest, constant on the I axis", {kAxis, 0}, Turn::none, {-kReference - 1, -kReference - 1}},
-      {"largest, both components, turning", {kCorner, kCorner}, Turn::quarter, {kReference, -kReference}},
-      {"largest, I axis, alternating", {kAxis, 0}, Turn::half, {kReference, kReference}},
+      {"constant on the I axis", {axis, 0}, Turn::none, {-kReference - 1, -kReference - 1}},
+      {"both components, turning", {corner, corner}, Turn::quarter, {kReference, -kReference}},
+      {"I axis, alternating", {axis, 0}, Turn::half, {kReference, kReference}},
   };
   auto turned = [](Sample value, Turn turn, int n) {
     const int steps = turn == Turn::quarter ? n % 4 : (turn == Turn::half ? 2 * (n % 2) : 0);
@@ -787,26 +814,8 @@ void test_accum_largest(Bench& bench) {
     return value;
   };
 
-  // the model's range checks fire at the limits of the specification
-  auto flagged = [](int64_t sum, int shift) {
-    hmp::BasisWord word;
-    word.add({sum, -sum});
-    return word.out_of_range(shift);
-  };
-  bench.expect(!flagged(hmp::kSumLimit - 9, hmp::kGramRound) && flagged(hmp::kSumLimit - 8, hmp::kGramRound) &&
-                   flagged(hmp::kSumLimit, 0) && !flagged(hmp::kWordMax, 0),
-               "model range checks: an exact sum of 2^51 or a word outside 48 bits is not flagged, or a word "
-               "inside them is");
-
-  const double sum_bound = static_cast<double>(kCapture - kDepth) * std::ldexp(1.0, 38);
-  const double word_bound = std::ldexp(sum_bound, -hmp::kGramRound);
-  int64_t highest_re = 0;
-  int64_t lowest_re = 0;
-  int64_t highest_im = 0;
-  int64_t lowest_im = 0;
-  int64_t largest = 0;
-  int64_t largest_basis = 0;
-  std::uniform_int_distribution<int32_t> offset(0, kSpread - 1);
+  LargestSums result;
+  std::uniform_int_distribution<int32_t> offset(0, spread - 1);
   for (const Capture& capture : captures) {
     std::vector<Sample> y(kCapture);
     std::vector<Sample> v(kCapture);
@@ -815,7 +824,7 @@ void test_accum_largest(Bench& bench) {
       // one exact sample sets the peak, the others lie a little inside it
       if (n != kCapture / 2) {
         if (capture.base.q == 0) {
-          sample = {capture.base.i - offset(bench.rng), offset(bench.rng) - kSpread / 2};
+          sample = {capture.base.i - offset(bench.rng), offset(bench.rng) - spread / 2};
         } else {
           sample = {capture.base.i - offset(bench.rng), capture.base.q - offset(bench.rng)};
         }
@@ -824,29 +833,119 @@ void test_accum_largest(Bench& bench) {
       v[n] = turned(capture.reference, capture.turn, n);
     }
     Reference model;
-    check_accumulation(bench, y, v, 0, kCapture - 1, capture.label, &model);
-    tb::expect_stimulus(bench, static_cast<double>(model.largest_sum) > 0.99 * sum_bound,
-                        std::string(capture.label) + ": an exact sum within 1 % of rows times 2^38");
-    for (const Complex& word : model.gram) {
-      highest_re = std::max(highest_re, word.re);
-      lowest_re = std::min(lowest_re, word.re);
-      highest_im = std::max(highest_im, word.im);
-      lowest_im = std::min(lowest_im, word.im);
+    check_accumulation(bench, y, v, 0, kCapture - 1, label + ", " + capture.label, &model);
+    for (int w = 0; w < kGramEntries; ++w) {
+      if (model.exponent[w] != exponent) {
+        continue;
+      }
+      ++result.words;
+      const Complex& sum = model.gram_sum[w];
+      result.highest_re = std::max(result.highest_re, sum.re);
+      result.lowest_re = std::min(result.lowest_re, sum.re);
+      result.highest_im = std::max(result.highest_im, sum.im);
+      result.lowest_im = std::min(result.lowest_im, sum.im);
     }
-    largest = std::max(largest, model.largest_sum);
-    largest_basis = std::max(largest_basis, model.largest_basis);
+    result.largest_basis = std::max(result.largest_basis, model.largest_basis);
   }
-  const double least_extreme = std::min({static_cast<double>(highest_re), static_cast<double>(-lowest_re),
-                                         static_cast<double>(highest_im), static_cast<double>(-lowest_im)});
-  tb::expect_stimulus(bench, least_extreme > 0.99 * word_bound,
-                      "Gram words within 1 % of round(rows 2^38, 4) in both signs of I and Q");
-  char text[160];
-  std::snprintf(text, sizeof text,
-                "largest sum 2^%.4f, basis component up to %lld, Gram words from %.4f to %.4f of 2^47",
-                std::log2(static_cast<double>(largest)), static_cast<long long>(largest_basis),
-                std::ldexp(static_cast<double>(std::min(lowest_re, lowest_im)), -47),
-                std::ldexp(static_cast<double>(std::max(highest_re, highest_im)), -47));
-  bench.note = text;
+  return result;
+}
+
+// The largest Gram sums that the specification allows: the full-scale bases, every component just below
+// 2^19, sum their products rounded by 4 into words of exponent 0, up to the rows times 2^34. The exact sums
+// of exponent 4 are largest at a peak of 2,047, where power 1 is just below 2^19 with no headroom and power
+// 3 just below 2^14 with four bits, up to the rows times 2^33.
+void test_accum_largest(Bench& bench) {
+  bench.reset();
+  bench.wait_init();
+
+  // the model's range checks fire at the limits of the specification, every running sum and every word
+  // within the signed 48-bit range
+  const int64_t limit = int64_t{1} << 47;
+  auto flagged = [](std::initializer_list<hmp::BasisTerm> products, int term_shift, int exponent) {
+    hmp::BasisWord word;
+    for (const hmp::BasisTerm& product : products) {
+      word.add(product, term_shift);
+    }
+    return word.out_of_range(exponent);
+  };
+  bench.expect(!flagged({{limit - 1, -limit}}, 0, 4) && flagged({{limit, 0}}, 0, 4) &&
+                   flagged({{0, -limit - 1}}, 0, 0) && !flagged({{16 * limit - 9, 0}}, 4, 0) &&
+                   flagged({{16 * limit - 8, 0}}, 4, 0) && !flagged({{limit / 2, 0}, {limit / 2 - 1, 0}}, 0, 4) &&
+                   flagged({{limit / 2, 0}, {limit / 2, 0}}, 0, 0),
+               "model range checks: a running sum outside the signed 48-bit range is not flagged, or one inside "
+               "it is");
+
+  const double rows = static_cast<double>(kCapture - kDepth);
+  struct Level {
+    const char* label;
+    int32_t axis;
+    int spread;
+    int exponent;
+    double bound;
+  };
+  // A peak of 32,766 puts every power just below 2^19. At full scale (32,768) the prescale leaves the
+  // powers near 2^18, so that peak gives sums of a quarter of the size.
+  const Level levels[] = {
+      {"largest rounded", 32766, 16, 0, rows * std::ldexp(1.0, 34)},
+      {"largest exact", 2047, 2, 4, rows * std::ldexp(1.0, 33)},
+  };
+  std::string figures;
+  for (const Level& level : levels) {
+    const LargestSums sums = run_largest(bench, level.axis, level.spread, level.exponent, level.label);
+    const double least_extreme =
+        std::min({static_cast<double>(sums.highest_re), static_cast<double>(-sums.lowest_re),
+                  static_cast<double>(sums.highest_im), static_cast<double>(-sums.lowest_im)});
+    const double most_extreme =
+        std::max({static_cast<double>(sums.highest_re), static_cast<double>(-sums.lowest_re),
+                  static_cast<double>(sums.highest_im), static_cast<double>(-sums.lowest_im)});
+    tb::expect_stimulus(bench, sums.words > 0 && least_extreme > 0.99 * level.bound,
+                        std::string(level.label) + ": sums of exponent " + std::to_string(level.exponent) +
+                            " words within 1 % of " + std::to_string(level.bound) + " in both signs of I and Q");
+    char text[160];
+    std::snprintf(text, sizeof text, "%s%s sums of exponent %d up to 2^%.4f, basis component up to %lld",
+                  figures.empty() ? "" : ", ", level.label, level.exponent, std::log2(most_extreme),
+                  static_cast<long long>(sums.largest_basis));
+    figures += text;
+  }
+  bench.note = figures;
+}
+
+// Low capture levels clamp the prescales of the high orders, so the words of two such bases take an
+// exponent above zero and sum products rounded by less, or exactly. A peak of 3,000 gives the headrooms 0,
+// 0, 0, 1 and 4 and the exponents 0, 1, 2 and 4, and a peak of 2,200 the headrooms 0, 0, 0, 3 and 4 and the
+// exponents 0, 3 and 4. No peak gives all five, because exponent 3 comes only from the headrooms 0 and 3.
+void test_accum_exponents(Bench& bench) {
+  bench.reset();
+  bench.wait_init();
+  std::array<int, kPowers> words{};
+  // a word of 16 or more, which a wrong exponent would change
+  std::array<bool, kPowers> large{};
+  const int32_t peaks[] = {3000, 2200};
+  for (int32_t peak : peaks) {
+    std::uniform_int_distribution<int32_t> component(-peak, peak);
+    std::vector<Sample> y(kCapture);
+    for (Sample& sample : y) {
+      do {
+        sample = {component(bench.rng), component(bench.rng)};
+      } while (int64_t{sample.i} * sample.i + int64_t{sample.q} * sample.q > int64_t{peak} * peak);
+    }
+    y[kCapture / 3] = {peak, 0};
+    const auto v = make_signal(bench.rng, Signal::uniform);
+    Reference model;
+    check_accumulation(bench, y, v, 0, kCapture - 1, "peak " + std::to_string(peak), &model);
+    for (int w = 0; w < kGramEntries; ++w) {
+      const int exponent = model.exponent[w];
+      ++words[exponent];
+      large[exponent] = large[exponent] || std::max(std::abs(model.gram[w].re), std::abs(model.gram[w].im)) >= 16;
+    }
+  }
+  std::string counts;
+  for (int exponent = 0; exponent < kPowers; ++exponent) {
+    tb::expect_stimulus(bench, words[exponent] > 0 && large[exponent],
+                        "Gram words of exponent " + std::to_string(exponent) + " of 16 or more");
+    counts += (exponent == 0 ? "" : ", ") + std::to_string(words[exponent]);
+  }
+  bench.note = "Gram words of exponents 0 to 4: " + counts;
 }
 
 void test_accum_small(Bench& bench) {
@@ -971,6 +1070,7 @@ const tb::Test<Bench> kTests[] = {
     {"accum_random", test_accum_random, 4, false},
     {"accum_full_scale", test_accum_full_scale, 5, false},
     {"accum_largest", test_accum_largest, 12, false},
+    {"accum_exponents", test_accum_exponents, 13, false},
     {"accum_small", test_accum_small, 6, false},
     {"accum_gaussian_edges", test_accum_gaussian_edges, 7, false},
     {"accum_degenerate", test_accum_degenerate, 8, false},
