@@ -4,6 +4,12 @@ module hmp_adapt_mac_chk
     input logic clk,
     input logic rst_n,
     input logic enable,
+    input logic [MAC_LANES-1:0][EXPONENT_WIDTH-1:0] word_exponent,
+    input logic [MAC_LANES-1:0][EXPONENT_WIDTH-1:0] term_shift,
+    input logic add_enable,
+    input logic [MAC_LANES-1:0] add_clear,
+    input logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] term_re,
+    input logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] term_im,
     input logic acc_valid,
     input logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] acc_re,
     input logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] acc_im,
@@ -45,6 +51,39 @@ module hmp_adapt_mac_chk
       acc_im
   ));
 
+  // Every issue names a word exponent of 0 to GRAM_ROUND_SHIFT, and its term shift leaves the
+  // bias of the word within the rounding constant.
+  for (genvar lane = 0; lane < MAC_LANES; lane++) begin : g_exponent
+    exponent_range :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        enable |-> 32'(word_exponent[lane]) <= GRAM_ROUND_SHIFT);
+    shift_range :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        enable |-> 32'(word_exponent[lane]) + 32'(term_shift[lane]) <= GRAM_ROUND_SHIFT);
+  end
+
+  // No accumulator add overflows: operands of one sign never give a sum of the other.
+  function automatic logic overflows(logic [ARRAY_ACC_WIDTH-1:0] accumulator,
+                                     logic [ARRAY_ACC_WIDTH-1:0] term);
+    logic [ARRAY_ACC_WIDTH-1:0] total;
+    total = accumulator + term;
+    return (accumulator[ARRAY_ACC_WIDTH-1] == term[ARRAY_ACC_WIDTH-1]) &&
+        (total[ARRAY_ACC_WIDTH-1] != accumulator[ARRAY_ACC_WIDTH-1]);
+  endfunction
+
+  for (genvar lane = 0; lane < MAC_LANES; lane++) begin : g_overflow
+    acc_re_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        add_enable && !add_clear[lane] |-> !overflows(
+        acc_re[lane], term_re[lane]
+    ));
+    acc_im_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        add_enable && !add_clear[lane] |-> !overflows(
+        acc_im[lane], term_im[lane]
+    ));
+  end
+
   // every kept copy of an a operand equals its original
   for (genvar lane = 0; lane < MAC_LANES; lane++) begin : g_lane
     operand_a_copy_equal :
@@ -57,6 +96,12 @@ bind hmp_adapt_mac hmp_adapt_mac_chk u_adapt_mac_chk (
     .clk(clk),
     .rst_n(rst_n),
     .enable(mac.enable),
+    .word_exponent(word_exponent),
+    .term_shift(term_shift),
+    .add_enable(sum_enable_q),
+    .add_clear(sum_clear_q),
+    .term_re({g_lane[3].term_re, g_lane[2].term_re, g_lane[1].term_re, g_lane[0].term_re}),
+    .term_im({g_lane[3].term_im, g_lane[2].term_im, g_lane[1].term_im, g_lane[0].term_im}),
     .acc_valid(mac.acc_valid),
     .acc_re(mac.acc_re),
     .acc_im(mac.acc_im),
