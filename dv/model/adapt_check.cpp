@@ -1,5 +1,6 @@
 #include <Eigen/Dense>
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <random>
@@ -426,9 +427,13 @@ void basis_ranges() {
   int component_misses = 0;
   int magnitude_misses = 0;
   std::string first_magnitude_miss;
-  int64_t widest_gram_sum = 0;
+  constexpr int kExponents = hmp::kGramRound + 1;
+  std::array<int, kExponents> exponent_cases{};
+  std::array<int64_t, kExponents> widest_product{};
+  std::array<int64_t, kExponents> widest_gram_sum{};
+  std::array<int64_t, kExponents> widest_gram{};
+  int64_t widest_cross_product = 0;
   int64_t widest_cross_sum = 0;
-  int64_t widest_gram = 0;
   int64_t widest_cross = 0;
   for (int64_t peak = 1; peak <= kLargestPeak; ++peak) {
     const hmp::BasisScale scale = hmp::basis_scale(peak);
@@ -471,31 +476,63 @@ void basis_ranges() {
                                "gives " + std::to_string(unclamped_top);
       }
     }
-    // A component of conj(a) b is at most |a| |b|, reached with a and b on one axis, and every word is
-    // its exact sum over the rows rounded once.
+    // A component of conj(a) b is at most |a| |b|, reached with a and b on one axis. The rounding is
+    // monotonic and never rounds -x to more than round(x) in magnitude, so every row at that bound, all
+    // of one sign, gives the largest partial sum of either sign.
     for (int p = 0; p < hmp::kBasisPowers; ++p) {
-      const int64_t cross = kRows * hmp::basis_product(largest[p], 0, kReferenceMagnitude, 0).re;
-      widest_cross_sum = std::max(widest_cross_sum, cross);
+      const int64_t cross_product = hmp::basis_product(largest[p], 0, kReferenceMagnitude, 0).re;
+      const int64_t cross = kRows * cross_product;
+      if (cross > widest_cross_sum) {
+        widest_cross_product = cross_product;
+        widest_cross_sum = cross;
+      }
       widest_cross = std::max(widest_cross, hmp::basis_round(cross, hmp::kCrossRound));
       for (int q = 0; q < hmp::kBasisPowers; ++q) {
-        const int64_t gram = kRows * hmp::basis_product(largest[p], 0, largest[q], 0).re;
-        widest_gram_sum = std::max(widest_gram_sum, gram);
-        widest_gram = std::max(widest_gram, hmp::basis_round(gram, hmp::kGramRound));
+        const int exponent = hmp::gram_exponent(scale, p, q);
+        const int64_t product = hmp::basis_product(largest[p], 0, largest[q], 0).re;
+        const int64_t gram = kRows * hmp::basis_round(product, hmp::kGramRound - exponent);
+        ++exponent_cases[exponent];
+        if (gram > widest_gram_sum[exponent]) {
+          widest_product[exponent] = product;
+          widest_gram_sum[exponent] = gram;
+        }
+        widest_gram[exponent] = std::max(widest_gram[exponent], hmp::basis_round(gram, exponent));
       }
     }
   }
   expect(component_misses == 0, std::to_string(component_misses) + " cases of R and power saturate a scaled "
                                 "component or put the largest one of an unclamped power outside [2^17, 2^19)");
-  expect(widest_gram_sum < hmp::kSumLimit && widest_cross_sum < hmp::kSumLimit,
-         "an exact Gram or cross-vector sum can reach 2^51");
-  expect(widest_gram <= hmp::kWordMax && widest_cross <= hmp::kWordMax,
-         "a Gram or cross-vector word can exceed 48 bits");
-  auto width = [](int64_t value) { return std::log2(static_cast<double>(value)) + 1.0; };
-  std::printf("basis ranges: %d cases of R and power outside the component range, widest exact Gram sum %.2f bits "
-              "and cross-vector sum %.2f bits, widest Gram word %.2f bits and cross-vector word %.2f bits, all with "
-              "the sign, %d cases of R and power with the largest magnitude below 2^18%s%s\n",
-              component_misses, width(widest_gram_sum), width(widest_cross_sum), width(widest_gram),
-              width(widest_cross), magnitude_misses, magnitude_misses ? ", first " : "", first_magnitude_miss.c_str());
+
+  // the widest case of each word kind once more through the model's accumulation, both signs
+  auto accumulate = [](int64_t product, int term_shift, int word_shift) {
+    hmp::BasisWord word;
+    for (int64_t row = 0; row < kRows; ++row) word.add({product, -product}, term_shift);
+    return !word.out_of_range(word_shift);
+  };
+  auto width = [](int64_t value) { return std::log2(static_cast<double>(std::max<int64_t>(value, 1))) + 1.0; };
+  std::string gram_text;
+  for (int exponent = 0; exponent < kExponents; ++exponent) {
+    const std::string kind = "a Gram word of exponent " + std::to_string(exponent);
+    expect(exponent_cases[exponent] > 0, "no peak magnitude gives " + kind);
+    expect(widest_gram_sum[exponent] < hmp::kSumLimit,
+           "a partial sum of " + kind + " can reach 2^47 (" + std::to_string(widest_gram_sum[exponent]) + ")");
+    expect(widest_gram[exponent] <= hmp::kWordMax, kind + " can exceed 48 bits");
+    expect(accumulate(widest_product[exponent], hmp::kGramRound - exponent, exponent),
+           "the model flags the widest case of " + kind);
+    char line[160];
+    std::snprintf(line, sizeof line, "%sexponent %d %.2f and %.2f bits (%d cases)", exponent ? ", " : "", exponent,
+                  width(widest_gram_sum[exponent]), width(widest_gram[exponent]), exponent_cases[exponent]);
+    gram_text += line;
+  }
+  expect(widest_cross_sum < hmp::kSumLimit,
+         "a cross-vector partial sum can reach 2^47 (" + std::to_string(widest_cross_sum) + ")");
+  expect(widest_cross <= hmp::kWordMax, "a cross-vector word can exceed 48 bits");
+  expect(accumulate(widest_cross_product, 0, hmp::kCrossRound), "the model flags the widest cross-vector word");
+  std::printf("basis ranges: %d cases of R and power outside the component range, widest partial sum and word with "
+              "the sign, Gram words at %s, cross-vector words %.2f and %.2f bits, %d cases of R and power with the "
+              "largest magnitude below 2^18%s%s\n",
+              component_misses, gram_text.c_str(), width(widest_cross_sum), width(widest_cross), magnitude_misses,
+              magnitude_misses ? ", first " : "", first_magnitude_miss.c_str());
 }
 
 int main() {

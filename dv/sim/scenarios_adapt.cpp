@@ -1637,7 +1637,7 @@ struct GramFigures {
   double entry_high = 0.0;    // log2 of the largest component of any Gram word
   double cross_high = 0.0;    // log2 of the largest component of any cross-vector word
   double pivot_ratio = 0.0;   // smallest pivot of the loaded G~ over its loading term, NaN if not positive definite
-  bool out_of_range = false;  // an exact sum or a rounded word beyond the range the specification gives
+  bool out_of_range = false;  // a running sum or a rounded word beyond the range the specification gives
 };
 
 GramFigures gram_figures(const Context& context, const std::vector<hmp::Iq>& y, const std::vector<hmp::Iq>& v,
@@ -1653,9 +1653,16 @@ GramFigures gram_figures(const Context& context, const std::vector<hmp::Iq>& y, 
   std::vector<std::array<int64_t, hmp::kBasisPowers>> powers(y.size());
   for (size_t n = 0; n < y.size(); n++) powers[n] = hmp::basis_powers(hmp::magnitude(y[n]), scale.length);
 
-  // rows with n - M >= n_first and n <= n_last, exact sums rounded once
+  // rows with n - M >= n_first and n <= n_last, each Gram product rounded by 4 - e_pq and its sum by e_pq
   std::vector<hmp::BasisWord> gram(static_cast<size_t>(columns * columns));
   std::vector<hmp::BasisWord> cross(static_cast<size_t>(columns));
+  std::vector<int> exponent(static_cast<size_t>(columns * columns));
+  auto column_power = [depth](int column) { return column / 4 < depth ? column % 4 : column % 4 + 1; };
+  for (int p = 0; p < columns; p++) {
+    for (int q = p; q < columns; q++) {
+      exponent[static_cast<size_t>(p * columns + q)] = hmp::gram_exponent(scale, column_power(p), column_power(q));
+    }
+  }
   std::vector<std::array<int64_t, 2>> row(static_cast<size_t>(columns));
   for (int n = std::max(n_first + depth, depth); n <= n_last; n++) {
     figures.rows++;
@@ -1674,7 +1681,8 @@ GramFigures gram_figures(const Context& context, const std::vector<hmp::Iq>& y, 
       const auto& a = row[p];
       for (int q = p; q < columns; q++) {
         const auto& b = row[q];
-        gram[static_cast<size_t>(p * columns + q)].add(hmp::basis_product(a[0], a[1], b[0], b[1]));
+        const size_t word = static_cast<size_t>(p * columns + q);
+        gram[word].add(hmp::basis_product(a[0], a[1], b[0], b[1]), hmp::kGramRound - exponent[word]);
       }
       cross[p].add(hmp::basis_product(a[0], a[1], reference.i, reference.q));
     }
@@ -1685,14 +1693,16 @@ GramFigures gram_figures(const Context& context, const std::vector<hmp::Iq>& y, 
   figures.diagonal_low = INFINITY;
   for (int p = 0; p < columns; p++) {
     for (int q = p; q < columns; q++) {
-      const hmp::BasisWord& sum = gram[static_cast<size_t>(p * columns + q)];
-      figures.out_of_range |= sum.out_of_range(hmp::kGramRound);
-      const hmp::BasisTerm word = sum.gram_word();
+      const size_t index = static_cast<size_t>(p * columns + q);
+      const hmp::BasisWord& sum = gram[index];
+      figures.out_of_range |= sum.out_of_range(exponent[index]);
+      const hmp::BasisTerm word = sum.gram_word(exponent[index]);
       figures.entry_high = std::max({figures.entry_high, bits(word.re), bits(word.im)});
       loaded(p, q) = std::complex<double>(static_cast<double>(word.re), static_cast<double>(word.im));
       loaded(q, p) = std::conj(loaded(p, q));
     }
-    const double diagonal = bits(gram[static_cast<size_t>(p * columns + p)].gram_word().re);
+    const size_t index = static_cast<size_t>(p * columns + p);
+    const double diagonal = bits(gram[index].gram_word(exponent[index]).re);
     figures.diagonal_low = std::min(figures.diagonal_low, diagonal);
     figures.diagonal_high = std::max(figures.diagonal_high, diagonal);
     figures.out_of_range |= cross[p].out_of_range(hmp::kCrossRound);
@@ -1753,7 +1763,7 @@ void full_range_envelope(Context& context) {
                          adapt.loop_delay() - adapt.obs_delay()) +
                   gram_text(figures));
     checks().expect(!figures.out_of_range, "scenario",
-                    what + ": an exact sum or a rounded Gram or cross-vector word of the specified basis leaves "
+                    what + ": a running sum or a rounded Gram or cross-vector word of the specified basis leaves "
                            "the range the specification gives");
     checks().expect(figures.rows >= 4000 && figures.diagonal_low >= 45.0, "scenario",
                     format("%s: %d rows and diagonal Gram words from 2^%.3f, the case needs every diagonal word at "

@@ -145,6 +145,12 @@ Problem build_problem(const std::vector<Complex>& y, const std::vector<Complex>&
   const int count = kCoefs;
   std::vector<hmp::BasisWord> gram(count * count);
   std::vector<hmp::BasisWord> cross(count);
+  std::vector<int> exponent(count * count);
+  for (int p = 0; p < count; ++p) {
+    for (int q = p; q < count; ++q) {
+      exponent[p * count + q] = hmp::gram_exponent(scale, basis_power(p), basis_power(q));
+    }
+  }
   std::vector<Cint> phi(count);
   for (int n = kDepth; n < length; ++n) {
     for (int index = 0; index < count; ++index) {
@@ -160,7 +166,8 @@ Problem build_problem(const std::vector<Complex>& y, const std::vector<Complex>&
     for (int p = 0; p < count; ++p) {
       const Cint a = phi[p];
       for (int q = p; q < count; ++q) {
-        gram[p * count + q].add(hmp::basis_product(a.real(), a.imag(), phi[q].real(), phi[q].imag()));
+        gram[p * count + q].add(hmp::basis_product(a.real(), a.imag(), phi[q].real(), phi[q].imag()),
+                                hmp::kGramRound - exponent[p * count + q]);
       }
       cross[p].add(hmp::basis_product(a.real(), a.imag(), target.real(), target.imag()));
     }
@@ -170,11 +177,11 @@ Problem build_problem(const std::vector<Complex>& y, const std::vector<Complex>&
   for (int p = 0; p < count; ++p) {
     for (int q = p; q < count; ++q) {
       const hmp::BasisWord& sum = gram[p * count + q];
-      if (sum.out_of_range(hmp::kGramRound)) {
+      if (sum.out_of_range(exponent[p * count + q])) {
         throw std::runtime_error("model failure: Gram word " + std::to_string(p) + ", " + std::to_string(q) +
                                  " leaves the specified range");
       }
-      const hmp::BasisTerm word = sum.gram_word();
+      const hmp::BasisTerm word = sum.gram_word(exponent[p * count + q]);
       problem.gram[p * count + q] = Cint(word.re, word.im);
     }
     if (cross[p].out_of_range(hmp::kCrossRound)) {
@@ -1221,8 +1228,11 @@ void test_coef_range_capture(Bench& bench) {
     bench.expect(vector_snapshot(bench) == before,
                  expected + " at rms " + std::to_string(level) + " changed c_cur, c_new or c_ls");
     bench.expect(cycles <= kSolveBudget, expected + " solve took " + std::to_string(cycles) + " cycles");
+    char ratio_text[32];
+    std::snprintf(ratio_text, sizeof ratio_text, "%.3g", ratio);
     text += (text.empty() ? "" : ", ") + std::to_string(static_cast<int>(level)) + " rms " +
-            (pivot_case ? std::string("PIVOT") : "largest " + std::to_string(static_cast<int>(peak)));
+            (pivot_case ? std::string("PIVOT") : "largest " + std::to_string(static_cast<int>(peak))) +
+            " pivot over loading " + ratio_text;
   }
   bench.expect(range_cases >= 2, "stimulus gave " + std::to_string(range_cases) +
                                      " low-level captures outside the coefficient format, not two");
