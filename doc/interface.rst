@@ -991,9 +991,9 @@ leave ``c_ls`` and ``c_new`` partly written.
 
 The defaults LAMBDA = 14 and PIVOT_LOG2 = 1 come from the solve's unit
 testbench on Gram matrices of 4,096-sample captures with the default build.
-The worst normalized error against the double-precision solution was -63.8 dB
-for wideband captures and -57.0 dB for narrowband ones at LAMBDA 14, and
--44.9 dB for narrowband ones at LAMBDA 16, so 14 is the largest value with a
+The worst normalized error against the double-precision solution was -63.7 dB
+for wideband captures and -57.3 dB for narrowband ones at LAMBDA 14, and
+-45.0 dB for narrowband ones at LAMBDA 16, so 14 is the largest value with a
 margin of 10 dB. At LAMBDA 14 the smallest pivot over its loading term was 17
 for wideband and 5.0 for narrowband captures and 1.05 for a constant-envelope
 capture, whose orders are collinear, so a factor of 2 rejects the last and
@@ -1073,11 +1073,13 @@ between them is the exact sum rounded once, and a word of two bases that were
 not clamped is the sum of its products each rounded by 4. The bound on the
 components above keeps every sum of rounded products, and every cross-vector
 sum, inside the signed 48-bit range, so each is accumulated in 48 bits and
-never wraps. Rounding every product of the full-scale bases costs the solve
-nothing measurable, while the exact sums keep the small words of clamped
-high orders, which hold a few LSB at low drive levels, from turning the
-loaded matrix indefinite. When no row is valid (``n_last < n_first + M``) every entry and
-cross-vector word is zero. The solve returns ``c_i = c~_i 2^(E_k - 2)`` from
+never wraps. Rounding every product of the full-scale bases instead of their
+sum moved the worst error against the double-precision solution of the
+capture by at most 0.6 dB either way in the solve's unit testbench (default
+build, LAMBDA 0 to 16), while the exact sums keep the small words of clamped
+high orders, which hold a few LSB at low drive levels, from turning the loaded
+matrix indefinite. When no row is valid (``n_last < n_first + M``) every entry
+and cross-vector word is zero. The solve returns ``c_i = c~_i 2^(E_k - 2)`` from
 the solution ``c~`` of the scaled problem. The solve factors the loaded matrix
 in place and overwrites every Gram and cross-vector word, and the Gram window
 is busy whenever the RAM holds ``G~``, so the window never shows ``G~``.

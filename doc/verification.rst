@@ -44,10 +44,16 @@ statistics and alignment (``hmp_align_ref``), and a double-precision model of
 the on-chip adaptation (``hmp_adapt_ref``). ``make adapt-check`` checks the
 streaming PA and observation models against the whole-vector ones, the LUT
 build, damped update, alignment and DC removal against known answers, the
-ranges of the scaled Gram basis, the widths of the exact Gram and
-cross-vector sums (below 2^51) and of the words rounded from them (within 48
-bits) for every peak magnitude of a 16-bit ``y'``, and ``check_coef.py`` on
-synthetic captures.
+ranges of the scaled Gram basis for every peak magnitude of a 16-bit ``y'``,
+and ``check_coef.py`` on synthetic captures. For every peak magnitude it also
+bounds every partial sum of a Gram word at each exponent, with its products
+rounded, and of a cross-vector word, summed exactly, and requires each bound
+and each rounded word to lie inside the signed 48-bit range. The widest case
+of each word kind is then accumulated once more by the model, which must not
+flag it, and an exponent that no peak magnitude gives fails the check.
+``make elab`` finds the accumulators of the arithmetic array as the flops of
+``hmp_adapt_mac`` whose output returns to their input through an adder, and
+fails unless it finds eight, each 48 bits wide.
 ``dv/scripts/analyze.py`` computes ACLR
 (E-UTRA definition, adjacent channels at ±B/0.9 over the occupied bandwidth
 B), EVM and the PAPR at a CCDF of 0.01 % with ``scipy.signal.welch`` and
@@ -1170,8 +1176,8 @@ The solve testbench checks LAMBDA 0 to 16 against the double-precision
 solution of the words it is given. Against the unscaled basis of the capture,
 the specified words themselves can miss the bound. In the sweep at MEM_DEPTH 2
 (``tb --test sweep`` of the ``solve_m2_l16`` build) the wideband captures of
-4,000 and 7,000 LSB rms give up to -38.4 dB at LAMBDA 16 and -48.5 dB at
-LAMBDA 14, while the solve lies at most -60.5 dB and -67.6 dB from the
+4,000 and 7,000 LSB rms give up to -38.6 dB at LAMBDA 16 and -48.5 dB at
+LAMBDA 14, while the solve lies at most -59.1 dB and -68.6 dB from the
 solution of its words.
 
 Two trips of both causes in one window, and an IRQ_STATUS write-one-to-clear
