@@ -26,7 +26,11 @@ module hmp_lut_array #(
     output logic [READ_PORTS-1:0][WIDTH-1:0] odd_data
 );
 
-  logic [WIDTH-1:0] write_data_q;
+  // one registered copy of the write data per group of entries
+  localparam int unsigned COPY_ENTRIES = 32;
+  localparam int unsigned COPIES = (ENTRIES + COPY_ENTRIES - 1) / COPY_ENTRIES;
+
+  logic [COPIES-1:0][WIDTH-1:0] write_data_q;
   logic [ENTRIES-1:0][WIDTH-1:0] shadow;
   logic [HALF_ENTRIES-1:0][WIDTH-1:0] active_even;
   logic [HALF_ENTRIES-1:0][WIDTH-1:0] active_odd;
@@ -42,10 +46,18 @@ module hmp_lut_array #(
   end
 
   // Write data is registered on the rising edge and the gated latch is open in the
-  // following high phase, so the latch input never moves while its gate is open. The
-  // register loads every cycle, so the arrays of all branches share one copy.
-  always_ff @(posedge clk) begin
-    write_data_q <= write_data;
+  // following high phase, so the latch input never moves while its gate is open. Every
+  // group of up to 32 entries has its own kept copy, placed beside its latches, because the
+  // latch input has only the high phase, and one register shared by every branch would
+  // drive a latch of every entry in the unit.
+  for (genvar group = 0; group < COPIES; group++) begin : g_write_data
+    hmp_keep_reg #(
+        .WIDTH(WIDTH)
+    ) u_write_data (
+        .clk(clk),
+        .d  (write_data),
+        .q  (write_data_q[group])
+    );
   end
 
   // Every latch clears while its reset leaf is low, with its gate closed. The shadow and
@@ -66,7 +78,7 @@ module hmp_lut_array #(
     ) u_latch (
         .gate(write_clk),
         .rst_n(latch_rst_n[entry*RESET_LEAVES/ENTRIES]),
-        .d(write_data_q),
+        .d(write_data_q[entry/COPY_ENTRIES]),
         .q(shadow[entry])
     );
   end
