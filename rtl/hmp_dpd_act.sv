@@ -47,6 +47,9 @@ module hmp_dpd_act #(
   localparam int unsigned SUM_WIDTH = SAMPLE_WIDTH + LUT_WIDTH + $clog2(BRANCHES) + 2;
   localparam int unsigned SUM_TERMS = 2 * MEM_DEPTH + 1;
   localparam int unsigned ROUNDED_WIDTH = SUM_WIDTH - LUT_FRAC;
+  localparam int unsigned SUM_LOW_WIDTH = LUT_FRAC + 6;
+  localparam int unsigned SUM_HIGH_WIDTH = SUM_WIDTH - SUM_LOW_WIDTH;
+  localparam int unsigned LOW_KEPT = SUM_LOW_WIDTH - LUT_FRAC;
   localparam int unsigned GAIN_PRODUCT_WIDTH = 2 * SAMPLE_WIDTH;
   localparam int unsigned GAIN_ROUNDED_WIDTH = GAIN_PRODUCT_WIDTH - GAIN_FRAC;
 
@@ -60,9 +63,9 @@ module hmp_dpd_act #(
   localparam int unsigned STAGE_INPUT = 1;
   localparam int unsigned STAGE_INDEX = 6;
   localparam int unsigned STAGE_READ = 7;
-  localparam int unsigned STAGE_CARRY_SAVE = 9;
-  localparam int unsigned STAGE_LINT = 10;
-  localparam int unsigned STAGE_PRODUCT = 11;
+  localparam int unsigned STAGE_LOOKUP = 8;
+  localparam int unsigned STAGE_GAIN = 9;
+  localparam int unsigned STAGE_PARTIAL = 11;
   localparam int unsigned STAGE_SCALE = 13;
   localparam int unsigned STAGE_OUT = 14;
 
@@ -148,7 +151,7 @@ module hmp_dpd_act #(
 
   // control and sample delay lines
   pair_ctrl_t ctrl_q[1:STAGE_OUT];
-  pair_t x_q[1:STAGE_LINT-1];
+  pair_t x_q[1:STAGE_LOOKUP];
 
   // index window
   logic [HALF_INDEX_WIDTH-1:0] even_index[WINDOW];
@@ -158,7 +161,6 @@ module hmp_dpd_act #(
   logic [HALF_INDEX_WIDTH-1:0] odd_history_q[MEM_DEPTH];
   logic [WEIGHT_WIDTH-1:0] weight_history_q[MEM_DEPTH];
   logic index_history_clk;
-  logic [WEIGHT_WIDTH-1:0] weight_q[WINDOW];
 
   // lookup and interpolation
   logic [BRANCHES-1:0][LANES-1:0][ENTRY_WIDTH-1:0] even_data;
@@ -168,9 +170,7 @@ module hmp_dpd_act #(
   logic [WEIGHT_WIDTH-1:0] weight_read_q[WINDOW];
   lookup_t lookup_i_q[LANES][BRANCHES];
   lookup_t lookup_q_q[LANES][BRANCHES];
-  logic [PREADD0_WIDTH-1:0] gain0_sum_q[LANES][2];
-  logic [PREADD0_WIDTH-1:0] gain0_carry_q[LANES][2];
-  logic signed [LUT_WIDTH-1:0] diagonal_q[LANES][2][1:MEM_DEPTH-1];
+  logic [WEIGHT_WIDTH-1:0] weight_term_q[LANES][BRANCHES];
   entry_t lint_q[LANES][1:MEM_DEPTH-1];
   logic signed [PREADD_WIDTH-1:0] lint_total_q[LANES][1:MEM_DEPTH-1];
   logic signed [GAIN0_WIDTH-1:0] gain0_i_q[LANES];
@@ -188,6 +188,12 @@ module hmp_dpd_act #(
   // products and branch sum
   logic [SUM_WIDTH-1:0] re_terms[LANES][SUM_TERMS];
   logic [SUM_WIDTH-1:0] im_terms[LANES][SUM_TERMS];
+  logic [SUM_HIGH_WIDTH-1:0] re_sum_q[LANES];
+  logic [SUM_HIGH_WIDTH-1:0] re_carry_q[LANES];
+  logic [LOW_KEPT:0] re_low_q[LANES];
+  logic [SUM_HIGH_WIDTH-1:0] im_sum_q[LANES];
+  logic [SUM_HIGH_WIDTH-1:0] im_carry_q[LANES];
+  logic [LOW_KEPT:0] im_low_q[LANES];
   logic signed [ROUNDED_WIDTH-1:0] rounded_re[LANES];
   logic signed [ROUNDED_WIDTH-1:0] rounded_im[LANES];
   pair_t branch_sum_q;
@@ -322,7 +328,7 @@ module hmp_dpd_act #(
 
   always_ff @(posedge clk) begin
     x_q[1] <= in.data;
-    for (int stage = 2; stage < STAGE_LINT; stage++) begin
+    for (int stage = 2; stage <= STAGE_LOOKUP; stage++) begin
       x_q[stage] <= x_q[stage-1];
     end
   end
@@ -432,8 +438,19 @@ module hmp_dpd_act #(
         );
       end
     end
-    for (int position = 0; position < WINDOW; position++) begin
-      weight_q[position] <= weight_read_q[position];
+  end
+
+  // Every lookup takes its own copy of its weight for the rows of the next clock. A weight
+  // register shared by a window position would drive the rows of every branch that reads it.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_weight
+    for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_branch
+      hmp_keep_reg #(
+          .WIDTH(WEIGHT_WIDTH)
+      ) u_weight_copy (
+          .clk(clk),
+          .d  (weight_read_q[read_position(lane, branch)]),
+          .q  (weight_term_q[lane][branch])
+      );
     end
   end
 
@@ -453,14 +470,17 @@ module hmp_dpd_act #(
         (weight[FRACTION_BITS-1] ? (delta <<< (FRACTION_BITS - 1)) : '0);
   endfunction
 
-  // Interpolation, and the gain of x(n): Lint_0 plus the cross-term gains. The rows of the
-  // gain are only reduced to a sum and a carry word in this stage, and the diagonal values
-  // are completed.
+  // Interpolation, and the gain of x(n): Lint_0 plus the cross-term gains. Every value is
+  // completed in this clock, each with the sum of its two components, so the products start
+  // in the next clock.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lint
+    logic [PREADD0_WIDTH-1:0] gain0_sum[2];
+    logic [PREADD0_WIDTH-1:0] gain0_carry[2];
+    logic [PREADD_WIDTH-1:0] diagonal_sum[2][1:MEM_DEPTH-1];
+    logic [PREADD_WIDTH-1:0] diagonal_carry[2][1:MEM_DEPTH-1];
+
     for (genvar component = 0; component < 2; component++) begin : g_component
-      logic [PREADD0_WIDTH-1:0] gain0_terms [GAIN0_TERMS];
-      logic [PREADD0_WIDTH-1:0] gain0_sum;
-      logic [PREADD0_WIDTH-1:0] gain0_carry;
+      logic [PREADD0_WIDTH-1:0] gain0_terms[GAIN0_TERMS];
 
       for (genvar term = 0; term <= MEM_DEPTH; term++) begin : g_gain0_term
         localparam int unsigned BRANCH = (term == 0) ? 0 : MEM_DEPTH + term - 1;
@@ -468,7 +488,7 @@ module hmp_dpd_act #(
         always_comb begin
           logic signed [GAIN0_WIDTH-1:0] rows[LINT_TERMS];
           lint_rows(component == 0 ? lookup_i_q[lane][BRANCH] : lookup_q_q[lane][BRANCH],
-                    weight_q[read_position(lane, BRANCH)], rows);
+                    weight_term_q[lane][BRANCH], rows);
           for (int row = 0; row < LINT_TERMS; row++) begin
             gain0_terms[term*LINT_TERMS+row] = PREADD0_WIDTH'(rows[row]);
           end
@@ -480,25 +500,17 @@ module hmp_dpd_act #(
           .TERMS(GAIN0_TERMS)
       ) u_gain0_csa (
           .terms(gain0_terms),
-          .sum  (gain0_sum),
-          .carry(gain0_carry)
+          .sum  (gain0_sum[component]),
+          .carry(gain0_carry[component])
       );
 
-      always_ff @(posedge clk) begin
-        gain0_sum_q[lane][component]   <= gain0_sum;
-        gain0_carry_q[lane][component] <= gain0_carry;
-      end
-
       for (genvar m = 1; m < MEM_DEPTH; m++) begin : g_diagonal
-        logic [PREADD_WIDTH-1:0] terms [LINT_TERMS];
-        logic [PREADD_WIDTH-1:0] sum;
-        logic [PREADD_WIDTH-1:0] carry;
-        logic [PREADD_WIDTH-1:0] value;
+        logic [PREADD_WIDTH-1:0] terms[LINT_TERMS];
 
         always_comb begin
           logic signed [GAIN0_WIDTH-1:0] rows[LINT_TERMS];
           lint_rows(component == 0 ? lookup_i_q[lane][m] : lookup_q_q[lane][m],
-                    weight_q[read_position(lane, m)], rows);
+                    weight_term_q[lane][m], rows);
           for (int row = 0; row < LINT_TERMS; row++) begin
             terms[row] = rows[row][PREADD_WIDTH-1:0];
           end
@@ -509,18 +521,9 @@ module hmp_dpd_act #(
             .TERMS(LINT_TERMS)
         ) u_csa (
             .terms(terms),
-            .sum  (sum),
-            .carry(carry)
+            .sum  (diagonal_sum[component][m]),
+            .carry(diagonal_carry[component][m])
         );
-
-        assign value = sum + carry;
-
-        always_ff @(posedge clk) begin
-          diagonal_q[lane][component][m] <= value[LUT_WIDTH-1:0];
-        end
-
-        logic unused_value_bit;
-        assign unused_value_bit = value[PREADD_WIDTH-1];
       end
     end
 
@@ -532,13 +535,13 @@ module hmp_dpd_act #(
     logic [PREADD0_WIDTH-1:0] gain0_total_carry;
     logic [PREADD0_WIDTH-1:0] gain0_total;
 
-    assign gain0_i = gain0_sum_q[lane][0] + gain0_carry_q[lane][0];
-    assign gain0_q = gain0_sum_q[lane][1] + gain0_carry_q[lane][1];
+    assign gain0_i = gain0_sum[0] + gain0_carry[0];
+    assign gain0_q = gain0_sum[1] + gain0_carry[1];
 
-    assign gain0_total_terms[0] = gain0_sum_q[lane][0];
-    assign gain0_total_terms[1] = gain0_carry_q[lane][0];
-    assign gain0_total_terms[2] = gain0_sum_q[lane][1];
-    assign gain0_total_terms[3] = gain0_carry_q[lane][1];
+    assign gain0_total_terms[0] = gain0_sum[0];
+    assign gain0_total_terms[1] = gain0_carry[0];
+    assign gain0_total_terms[2] = gain0_sum[1];
+    assign gain0_total_terms[3] = gain0_carry[1];
 
     hmp_dpd_csa #(
         .WIDTH(PREADD0_WIDTH),
@@ -553,7 +556,7 @@ module hmp_dpd_act #(
 
     // bypass is x(n) times unity through the same products
     always_ff @(posedge clk) begin
-      if (ctrl_q[STAGE_CARRY_SAVE].enable) begin
+      if (ctrl_q[STAGE_LOOKUP].enable) begin
         gain0_i_q[lane] <= gain0_i[GAIN0_WIDTH-1:0];
         gain0_q_q[lane] <= gain0_q[GAIN0_WIDTH-1:0];
         gain0_total_q[lane] <= gain0_total;
@@ -567,30 +570,58 @@ module hmp_dpd_act #(
     logic unused_gain0_bits;
     assign unused_gain0_bits = gain0_i[PREADD0_WIDTH-1] ^ gain0_q[PREADD0_WIDTH-1];
 
-    // diagonal gains and the sum of their components
-    always_ff @(posedge clk) begin
-      for (int m = 1; m < MEM_DEPTH; m++) begin
-        if (ctrl_q[STAGE_CARRY_SAVE].enable) begin
-          lint_q[lane][m].i <= diagonal_q[lane][0][m];
-          lint_q[lane][m].q <= diagonal_q[lane][1][m];
-          lint_total_q[lane][m] <= PREADD_WIDTH'(diagonal_q[lane][0][m]) +
-              PREADD_WIDTH'(diagonal_q[lane][1][m]);
+    // diagonal gains and the sum of their components, zero in bypass
+    for (genvar m = 1; m < MEM_DEPTH; m++) begin : g_diagonal_total
+      logic [PREADD_WIDTH-1:0] value_i;
+      logic [PREADD_WIDTH-1:0] value_q;
+      logic [PREADD_WIDTH-1:0] total_terms [4];
+      logic [PREADD_WIDTH-1:0] total_sum;
+      logic [PREADD_WIDTH-1:0] total_carry;
+      logic [PREADD_WIDTH-1:0] total;
+
+      assign value_i = diagonal_sum[0][m] + diagonal_carry[0][m];
+      assign value_q = diagonal_sum[1][m] + diagonal_carry[1][m];
+
+      assign total_terms[0] = diagonal_sum[0][m];
+      assign total_terms[1] = diagonal_carry[0][m];
+      assign total_terms[2] = diagonal_sum[1][m];
+      assign total_terms[3] = diagonal_carry[1][m];
+
+      hmp_dpd_csa #(
+          .WIDTH(PREADD_WIDTH),
+          .TERMS(4)
+      ) u_total_csa (
+          .terms(total_terms),
+          .sum  (total_sum),
+          .carry(total_carry)
+      );
+
+      assign total = total_sum + total_carry;
+
+      always_ff @(posedge clk) begin
+        if (ctrl_q[STAGE_LOOKUP].enable) begin
+          lint_q[lane][m].i <= value_i[LUT_WIDTH-1:0];
+          lint_q[lane][m].q <= value_q[LUT_WIDTH-1:0];
+          lint_total_q[lane][m] <= total;
         end else begin
           lint_q[lane][m] <= '0;
           lint_total_q[lane][m] <= '0;
         end
       end
+
+      logic unused_value_bits;
+      assign unused_value_bits = value_i[PREADD_WIDTH-1] ^ value_q[PREADD_WIDTH-1];
     end
   end
 
   // sample window for the products, with a + b and b - a formed once per sample
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      x_operand[lane].i = x_q[STAGE_LINT-1][lane].i;
-      x_operand[lane].total = X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].i) +
-          X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].q);
-      x_operand[lane].difference = X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].q) -
-          X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].i);
+      x_operand[lane].i = x_q[STAGE_LOOKUP][lane].i;
+      x_operand[lane].total = X_SUM_WIDTH'(x_q[STAGE_LOOKUP][lane].i) +
+          X_SUM_WIDTH'(x_q[STAGE_LOOKUP][lane].q);
+      x_operand[lane].difference = X_SUM_WIDTH'(x_q[STAGE_LOOKUP][lane].q) -
+          X_SUM_WIDTH'(x_q[STAGE_LOOKUP][lane].i);
     end
   end
 
@@ -606,7 +637,7 @@ module hmp_dpd_act #(
 
   hmp_clock_gate u_x_history_gate (
       .clk(clk),
-      .enable(ctrl_q[STAGE_LINT].valid || !datapath_rst_n),
+      .enable(ctrl_q[STAGE_GAIN].valid || !datapath_rst_n),
       .gated_clk(x_history_clk)
   );
 
@@ -689,14 +720,17 @@ module hmp_dpd_act #(
     assign im_terms[lane][SUM_TERMS-1] = IM_CONSTANT;
   end
 
-  // exact branch sum, rounded and saturated to v, or x in bypass
+  // Branch sum in two clocks. The first reduces the terms to sum and carry words and adds
+  // their low bits, of which only the bits from the rounding position on are kept, with the
+  // carry out of the low part. The second adds the high words and that carry, then rounds
+  // and saturates to v, or x in bypass.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_sum
-    logic [SUM_WIDTH-1:0] re_sum;
-    logic [SUM_WIDTH-1:0] re_carry;
-    logic [SUM_WIDTH-1:0] im_sum;
-    logic [SUM_WIDTH-1:0] im_carry;
-    logic [SUM_WIDTH-1:0] re_total;
-    logic [SUM_WIDTH-1:0] im_total;
+    logic [  SUM_WIDTH-1:0] re_sum;
+    logic [  SUM_WIDTH-1:0] re_carry;
+    logic [  SUM_WIDTH-1:0] im_sum;
+    logic [  SUM_WIDTH-1:0] im_carry;
+    logic [SUM_LOW_WIDTH:0] re_low;
+    logic [SUM_LOW_WIDTH:0] im_low;
 
     hmp_dpd_csa #(
         .WIDTH(SUM_WIDTH),
@@ -716,13 +750,30 @@ module hmp_dpd_act #(
         .carry(im_carry)
     );
 
-    assign re_total = re_sum + re_carry;
-    assign im_total = im_sum + im_carry;
-    assign rounded_re[lane] = re_total[SUM_WIDTH-1:LUT_FRAC];
-    assign rounded_im[lane] = im_total[SUM_WIDTH-1:LUT_FRAC];
+    assign re_low = (SUM_LOW_WIDTH + 1)'(re_sum[SUM_LOW_WIDTH-1:0]) +
+        (SUM_LOW_WIDTH + 1)'(re_carry[SUM_LOW_WIDTH-1:0]);
+    assign im_low = (SUM_LOW_WIDTH + 1)'(im_sum[SUM_LOW_WIDTH-1:0]) +
+        (SUM_LOW_WIDTH + 1)'(im_carry[SUM_LOW_WIDTH-1:0]);
+
+    always_ff @(posedge clk) begin
+      re_sum_q[lane]   <= re_sum[SUM_WIDTH-1:SUM_LOW_WIDTH];
+      re_carry_q[lane] <= re_carry[SUM_WIDTH-1:SUM_LOW_WIDTH];
+      re_low_q[lane]   <= re_low[SUM_LOW_WIDTH:LUT_FRAC];
+      im_sum_q[lane]   <= im_sum[SUM_WIDTH-1:SUM_LOW_WIDTH];
+      im_carry_q[lane] <= im_carry[SUM_WIDTH-1:SUM_LOW_WIDTH];
+      im_low_q[lane]   <= im_low[SUM_LOW_WIDTH:LUT_FRAC];
+    end
 
     logic unused_low_bits;
-    assign unused_low_bits = ^{re_total[LUT_FRAC-1:0], im_total[LUT_FRAC-1:0]};
+    assign unused_low_bits = ^{re_low[LUT_FRAC-1:0], im_low[LUT_FRAC-1:0]};
+
+    logic [SUM_HIGH_WIDTH-1:0] re_total;
+    logic [SUM_HIGH_WIDTH-1:0] im_total;
+
+    assign re_total = re_sum_q[lane] + re_carry_q[lane] + SUM_HIGH_WIDTH'(re_low_q[lane][LOW_KEPT]);
+    assign im_total = im_sum_q[lane] + im_carry_q[lane] + SUM_HIGH_WIDTH'(im_low_q[lane][LOW_KEPT]);
+    assign rounded_re[lane] = {re_total, re_low_q[lane][LOW_KEPT-1:0]};
+    assign rounded_im[lane] = {im_total, im_low_q[lane][LOW_KEPT-1:0]};
   end
 
   always_ff @(posedge clk) begin
@@ -741,7 +792,7 @@ module hmp_dpd_act #(
   // between commits on a gated clock.
   hmp_clock_gate u_gain_gate (
       .clk(clk),
-      .enable((ctrl_q[STAGE_PRODUCT].valid && ctrl_q[STAGE_PRODUCT].mark) || !datapath_rst_n),
+      .enable((ctrl_q[STAGE_PARTIAL].valid && ctrl_q[STAGE_PARTIAL].mark) || !datapath_rst_n),
       .gated_clk(gain_clk)
   );
 
