@@ -16,3 +16,4 @@ hmp_clock_gate.sv
 hmp_reset_sync.sv
 hmp_keep_reg.sv
 hmp_reset_leaves.sv
+hmp_dpd_csa.sv

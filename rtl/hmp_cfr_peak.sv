@@ -11,12 +11,41 @@ module hmp_cfr_peak
 );
 
   localparam int unsigned POWER_BITS = 2 * SAMPLE_WIDTH;
+  localparam int unsigned SQUARE_ROWS = SAMPLE_WIDTH + 1;
+  localparam int unsigned POWER_ROWS = 2 * SQUARE_ROWS;
+  localparam int unsigned COMPARE_BITS = POWER_BITS + 2;
   localparam int unsigned BUSY_WIDTH = 8;
   localparam logic [BUSY_WIDTH-1:0] BUSY_CLOCKS = BUSY_WIDTH'(CPG_BUSY_CLOCKS);
   localparam logic [THRESH_WIDTH-1:0] THRESH_OFF = '1;
 
   typedef iq_t [LANES-1:0] pair_t;
   typedef logic [POWER_BITS-1:0] power_t;
+
+  // Rows of a square, c^2 folded for a magnitude c and 2c + 1 when the value is the ones'
+  // complement of a negative sample, (c + 1)^2 = c^2 + 2c + 1. The rows are never negative,
+  // so the sum and carry words of their tree add to the square without a wrap.
+  function automatic void square_rows(logic [SAMPLE_WIDTH-1:0] magnitude, logic complement,
+                                      output power_t rows[SQUARE_ROWS]);
+    for (int row = 0; row < SAMPLE_WIDTH; row++) begin
+      rows[row] = '0;
+      rows[row][2*row] = magnitude[row];
+      for (int column = row + 1; column < SAMPLE_WIDTH; column++) begin
+        rows[row][row+column+1] = magnitude[row] & magnitude[column];
+      end
+    end
+    rows[SAMPLE_WIDTH] = complement ? POWER_BITS'({magnitude, 1'b1}) : '0;
+  endfunction
+
+  function automatic logic [SAMPLE_WIDTH-1:0] folded(sample_t value);
+    return value ^ {SAMPLE_WIDTH{value[SAMPLE_WIDTH-1]}};
+  endfunction
+
+  // value > sum + carry, from the sign of their difference
+  function automatic logic exceeds(power_t value, power_t sum, power_t carry);
+    logic [COMPARE_BITS-1:0] difference;
+    difference = COMPARE_BITS'(sum) + COMPARE_BITS'(carry) - COMPARE_BITS'(value);
+    return difference[COMPARE_BITS-1];
+  endfunction
 
   // input register
   logic  valid_0;
@@ -50,20 +79,48 @@ module hmp_cfr_peak
     end
   end
 
-  // Input powers. The squares are taken of the raw input and not zeroed behind the valid, to keep the
-  // valid off the squarer path. Every use of a power is qualified by its own valid.
+  // Input powers, in carry-save form in the first clock and added in the second. The squares
+  // are taken of the raw input and not zeroed behind the valid, to keep the valid off the
+  // squarer path. Every use of a power is qualified by its own valid.
   logic valid_1;
   logic mark_1;
   pair_t data_1;
   logic [THRESH_WIDTH-1:0] thresh_1;
-  power_t [LANES-1:0] power_in;
+  power_t [LANES-1:0] power_sum_1;
+  power_t [LANES-1:0] power_carry_1;
   power_t [LANES-1:0] power_1;
 
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      power_in[lane] = fold_square(sample_magnitude(data_0[lane].i)) +
-          fold_square(sample_magnitude(data_0[lane].q));
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_power
+    power_t rows  [POWER_ROWS];
+    power_t sum;
+    power_t carry;
+
+    always_comb begin
+      power_t i_rows[SQUARE_ROWS];
+      power_t q_rows[SQUARE_ROWS];
+      square_rows(folded(data_0[lane].i), data_0[lane].i[SAMPLE_WIDTH-1], i_rows);
+      square_rows(folded(data_0[lane].q), data_0[lane].q[SAMPLE_WIDTH-1], q_rows);
+      for (int row = 0; row < SQUARE_ROWS; row++) begin
+        rows[2*row]   = i_rows[row];
+        rows[2*row+1] = q_rows[row];
+      end
     end
+
+    hmp_dpd_csa #(
+        .WIDTH(POWER_BITS),
+        .TERMS(POWER_ROWS)
+    ) u_csa (
+        .terms(rows),
+        .sum  (sum),
+        .carry(carry)
+    );
+
+    always_ff @(posedge clk) begin
+      power_sum_1[lane]   <= sum;
+      power_carry_1[lane] <= carry;
+    end
+
+    assign power_1[lane] = power_sum_1[lane] + power_carry_1[lane];
   end
 
   always_ff @(posedge clk) begin
@@ -79,18 +136,21 @@ module hmp_cfr_peak
   end
 
   always_ff @(posedge clk) begin
-    data_1  <= valid_0 ? data_0 : '0;
-    power_1 <= power_in;
+    data_1 <= valid_0 ? data_0 : '0;
   end
 
-  // qualification, with the next pair one stage behind
+  // qualification, with the next pair one stage behind and the threshold square in
+  // carry-save form
   logic valid_2;
   logic mark_2;
   pair_t data_2;
   logic [THRESH_WIDTH-1:0] thresh_2;
-  power_t limit_2;
+  power_t limit_sum_2;
+  power_t limit_carry_2;
   power_t [LANES-1:0] power_2;
   power_t power_previous;
+  power_t next_sum;
+  power_t next_carry;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -104,19 +164,45 @@ module hmp_cfr_peak
     end
   end
 
-  always_ff @(posedge clk) begin
-    data_2   <= data_1;
-    thresh_2 <= thresh_1;
-    limit_2  <= fold_square(thresh_1);
-    power_2  <= power_1;
+  power_t limit_rows[SQUARE_ROWS];
+  power_t limit_sum_next;
+  power_t limit_carry_next;
+
+  always_comb begin
+    square_rows(thresh_1, 1'b0, limit_rows);
   end
+
+  hmp_dpd_csa #(
+      .WIDTH(POWER_BITS),
+      .TERMS(SQUARE_ROWS)
+  ) u_limit_csa (
+      .terms(limit_rows),
+      .sum  (limit_sum_next),
+      .carry(limit_carry_next)
+  );
+
+  always_ff @(posedge clk) begin
+    data_2 <= data_1;
+    thresh_2 <= thresh_1;
+    limit_sum_2 <= limit_sum_next;
+    limit_carry_2 <= limit_carry_next;
+    power_2 <= power_1;
+  end
+
+  assign next_sum   = valid_1 ? power_sum_1[0] : '0;
+  assign next_carry = valid_1 ? power_carry_1[0] : '0;
 
   logic peak_even;
   logic peak_odd;
 
-  assign peak_even = valid_2 && (power_2[0] > limit_2) && (power_2[0] >= power_previous) && (power_2[0] > power_2[1]);
-  assign peak_odd = valid_2 && (power_2[1] > limit_2) && (power_2[1] >= power_2[0]) &&
-      (power_2[1] > (valid_1 ? power_1[0] : '0));
+  assign peak_even = valid_2 && exceeds(
+      power_2[0], limit_sum_2, limit_carry_2
+  ) && (power_2[0] >= power_previous) && (power_2[0] > power_2[1]);
+  assign peak_odd = valid_2 && exceeds(
+      power_2[1], limit_sum_2, limit_carry_2
+  ) && (power_2[1] >= power_2[0]) && exceeds(
+      power_2[1], next_sum, next_carry
+  );
 
   // scale unit input
   logic valid_3;

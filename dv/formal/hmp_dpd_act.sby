@@ -6,7 +6,7 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang -F rtl/common.f rtl/hmp_magnitude.sv rtl/hmp_latch.sv rtl/hmp_lut_array.sv rtl/hmp_dpd_csa.sv rtl/hmp_dpd_index.sv rtl/hmp_dpd_act.sv hmp_fv_reset.sv hmp_dpd_act_fv.sv --top hmp_dpd_act_fv
+read_slang -F rtl/common.f rtl/hmp_magnitude.sv rtl/hmp_latch.sv rtl/hmp_lut_array.sv rtl/hmp_dpd_index.sv rtl/hmp_dpd_act.sv hmp_fv_reset.sv hmp_dpd_act_fv.sv --top hmp_dpd_act_fv
 prep -top hmp_dpd_act_fv
 select -set gated w:*_clk %co1:+[CLK] t:$dff %i
 cutpoint @gated t:$dlatch t:$adlatch
