@@ -260,22 +260,29 @@ module hmp_cfr_cpg
     );
   end
 
-  // window read data from the copy that took the read
-  logic [WORD_WIDTH-1:0] read_word;
-  logic [  IQ_WIDTH-1:0] read_tap;
+  // Window read data from the copy that took the read. The half of every copy is selected
+  // and gated by its source flag before the copies are ORed, so no priority chain follows
+  // the macro outputs, which have only the rest of the clock after their access time. The
+  // source flags are one-hot, as the read grant is.
+  logic [NUM_CPG-1:0][IQ_WIDTH-1:0] read_half;
+  logic [IQ_WIDTH-1:0] read_word;
+  logic [IQ_WIDTH-1:0] read_tap;
+
+  for (genvar index = 0; index < NUM_CPG; index++) begin : g_read_half
+    assign read_half[index] = {IQ_WIDTH{read_source[index]}} &
+        (read_high ? table_rdata[index][WORD_WIDTH-1:IQ_WIDTH] : table_rdata[index][IQ_WIDTH-1:0]);
+  end
 
   always_comb begin
     read_word = '0;
     for (int index = 0; index < NUM_CPG; index++) begin
-      if (read_source[index]) begin
-        read_word = table_rdata[index];
-      end
+      read_word |= read_half[index];
     end
   end
 
   always_ff @(posedge clk) begin
     if (read_issued) begin
-      read_tap <= read_high ? read_word[WORD_WIDTH-1:IQ_WIDTH] : read_word[IQ_WIDTH-1:0];
+      read_tap <= read_word;
     end
   end
 
