@@ -37,7 +37,7 @@ module hmp_dpd_act #(
   localparam int unsigned DELTA_WIDTH = LUT_WIDTH + 1;
   localparam int unsigned DELTA_HIGH_WIDTH = DELTA_WIDTH - FRACTION_BITS;
   localparam int unsigned LINT_TERMS = FRACTION_BITS + 2;
-  localparam int unsigned GAIN0_TERMS = (MEM_DEPTH + 1) * LINT_TERMS;
+  localparam int unsigned GAIN0_TERMS = MEM_DEPTH + 1;
   localparam int unsigned GAIN0_WIDTH = LUT_WIDTH + $clog2(MEM_DEPTH + 1);
   localparam int unsigned X_SUM_WIDTH = SAMPLE_WIDTH + 1;
   localparam int unsigned PREADD_WIDTH = LUT_WIDTH + 1;
@@ -167,10 +167,8 @@ module hmp_dpd_act #(
   logic [BRANCHES-1:0][LANES-1:0][ENTRY_WIDTH-1:0] odd_data;
   entry_t even_read_q[LANES][BRANCHES];
   entry_t odd_read_q[LANES][BRANCHES];
-  logic [WEIGHT_WIDTH-1:0] weight_read_q[WINDOW];
-  lookup_t lookup_i_q[LANES][BRANCHES];
-  lookup_t lookup_q_q[LANES][BRANCHES];
-  logic [WEIGHT_WIDTH-1:0] weight_term_q[LANES][BRANCHES];
+  logic [WEIGHT_WIDTH-1:0] weight_read_q[LANES][BRANCHES];
+  logic signed [LUT_WIDTH-1:0] interpolated_q[LANES][BRANCHES][2];
   entry_t lint_q[LANES][1:MEM_DEPTH-1];
   logic signed [PREADD_WIDTH-1:0] lint_total_q[LANES][1:MEM_DEPTH-1];
   logic signed [GAIN0_WIDTH-1:0] gain0_i_q[LANES];
@@ -402,13 +400,24 @@ module hmp_dpd_act #(
         odd_read_q[lane][branch]  <= odd_data[branch][lane];
       end
     end
-    for (int position = 0; position < WINDOW; position++) begin
-      weight_read_q[position] <= odd_weight[position];
+  end
+
+  // Every lookup takes its own copy of its weight. A weight register shared by a window
+  // position would drive the interpolation rows of every branch that reads it.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_weight
+    for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_branch
+      hmp_keep_reg #(
+          .WIDTH(WEIGHT_WIDTH)
+      ) u_weight_copy (
+          .clk(clk),
+          .d  (odd_weight[read_position(lane, branch)]),
+          .q  (weight_read_q[lane][branch])
+      );
     end
   end
 
-  // The difference to the odd entry is split at the fraction: its low bits times the
-  // weight are rounded here, so the next stage adds rows that need no rounding.
+  // The difference to the odd entry is split at the fraction, and its low bits times the
+  // weight are rounded, so the rows of the interpolation need no rounding.
   function automatic lookup_t lookup(logic signed [LUT_WIDTH-1:0] even_value,
                                      logic signed [LUT_WIDTH-1:0] odd_value,
                                      logic [WEIGHT_WIDTH-1:0] weight);
@@ -425,44 +434,15 @@ module hmp_dpd_act #(
     return result;
   endfunction
 
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int branch = 0; branch < BRANCHES; branch++) begin
-        logic [WEIGHT_WIDTH-1:0] weight;
-        weight = weight_read_q[read_position(lane, branch)];
-        lookup_i_q[lane][branch] <= lookup(
-            even_read_q[lane][branch].i, odd_read_q[lane][branch].i, weight
-        );
-        lookup_q_q[lane][branch] <= lookup(
-            even_read_q[lane][branch].q, odd_read_q[lane][branch].q, weight
-        );
-      end
-    end
-  end
-
-  // Every lookup takes its own copy of its weight for the rows of the next clock. A weight
-  // register shared by a window position would drive the rows of every branch that reads it.
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_weight
-    for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_branch
-      hmp_keep_reg #(
-          .WIDTH(WEIGHT_WIDTH)
-      ) u_weight_copy (
-          .clk(clk),
-          .d  (weight_read_q[read_position(lane, branch)]),
-          .q  (weight_term_q[lane][branch])
-      );
-    end
-  end
-
   // Rows of one interpolation: Lint = base + low + delta_high * weight. The weight reaches
   // 2^FRACTION_BITS only when its low bits are zero, so its top row shares the multiplexer
   // of the row below.
   function automatic void lint_rows(lookup_t value, logic [WEIGHT_WIDTH-1:0] weight,
-                                    output logic signed [GAIN0_WIDTH-1:0] rows[LINT_TERMS]);
-    logic signed [GAIN0_WIDTH-1:0] delta;
-    delta   = GAIN0_WIDTH'(value.delta_high);
-    rows[0] = GAIN0_WIDTH'(value.base);
-    rows[1] = GAIN0_WIDTH'({1'b0, value.delta_low});
+                                    output logic signed [PREADD_WIDTH-1:0] rows[LINT_TERMS]);
+    logic signed [PREADD_WIDTH-1:0] delta;
+    delta   = PREADD_WIDTH'(value.delta_high);
+    rows[0] = PREADD_WIDTH'(value.base);
+    rows[1] = PREADD_WIDTH'({1'b0, value.delta_low});
     for (int row = 0; row < FRACTION_BITS - 1; row++) begin
       rows[row+2] = weight[row] ? (delta <<< row) : '0;
     end
@@ -470,29 +450,66 @@ module hmp_dpd_act #(
         (weight[FRACTION_BITS-1] ? (delta <<< (FRACTION_BITS - 1)) : '0);
   endfunction
 
-  // Interpolation, and the gain of x(n): Lint_0 plus the cross-term gains. Every value is
-  // completed in this clock, each with the sum of its two components, so the products start
-  // in the next clock.
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lint
-    logic [PREADD0_WIDTH-1:0] gain0_sum[2];
+  // Interpolation of every lookup, one tree of rows and one adder per component. The value
+  // fits LUT_WIDTH bits, so the tree is one bit wider and its top bit is dropped.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_interp
+    for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_branch
+      for (genvar component = 0; component < 2; component++) begin : g_component
+        logic [PREADD_WIDTH-1:0] terms [LINT_TERMS];
+        logic [PREADD_WIDTH-1:0] sum;
+        logic [PREADD_WIDTH-1:0] carry;
+        logic [PREADD_WIDTH-1:0] value;
+
+        always_comb begin
+          lookup_t looked_up;
+          logic signed [PREADD_WIDTH-1:0] rows[LINT_TERMS];
+          if (component == 0) begin
+            looked_up = lookup(even_read_q[lane][branch].i, odd_read_q[lane][branch].i,
+                               weight_read_q[lane][branch]);
+          end else begin
+            looked_up = lookup(even_read_q[lane][branch].q, odd_read_q[lane][branch].q,
+                               weight_read_q[lane][branch]);
+          end
+          lint_rows(looked_up, weight_read_q[lane][branch], rows);
+          for (int row = 0; row < LINT_TERMS; row++) begin
+            terms[row] = rows[row];
+          end
+        end
+
+        hmp_dpd_csa #(
+            .WIDTH(PREADD_WIDTH),
+            .TERMS(LINT_TERMS)
+        ) u_csa (
+            .terms(terms),
+            .sum  (sum),
+            .carry(carry)
+        );
+
+        assign value = sum + carry;
+
+        always_ff @(posedge clk) begin
+          interpolated_q[lane][branch][component] <= value[LUT_WIDTH-1:0];
+        end
+
+        logic unused_value_bit;
+        assign unused_value_bit = value[PREADD_WIDTH-1];
+      end
+    end
+  end
+
+  // The gain of x(n), Lint_0 plus the cross-term gains, and the sum of its two components,
+  // completed in this clock so that the products start in the next one.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_gain0
+    logic [PREADD0_WIDTH-1:0] gain0_sum  [2];
     logic [PREADD0_WIDTH-1:0] gain0_carry[2];
-    logic [PREADD_WIDTH-1:0] diagonal_sum[2][1:MEM_DEPTH-1];
-    logic [PREADD_WIDTH-1:0] diagonal_carry[2][1:MEM_DEPTH-1];
 
     for (genvar component = 0; component < 2; component++) begin : g_component
       logic [PREADD0_WIDTH-1:0] gain0_terms[GAIN0_TERMS];
 
-      for (genvar term = 0; term <= MEM_DEPTH; term++) begin : g_gain0_term
+      for (genvar term = 0; term < GAIN0_TERMS; term++) begin : g_term
         localparam int unsigned BRANCH = (term == 0) ? 0 : MEM_DEPTH + term - 1;
 
-        always_comb begin
-          logic signed [GAIN0_WIDTH-1:0] rows[LINT_TERMS];
-          lint_rows(component == 0 ? lookup_i_q[lane][BRANCH] : lookup_q_q[lane][BRANCH],
-                    weight_term_q[lane][BRANCH], rows);
-          for (int row = 0; row < LINT_TERMS; row++) begin
-            gain0_terms[term*LINT_TERMS+row] = PREADD0_WIDTH'(rows[row]);
-          end
-        end
+        assign gain0_terms[term] = PREADD0_WIDTH'(interpolated_q[lane][BRANCH][component]);
       end
 
       hmp_dpd_csa #(
@@ -503,31 +520,8 @@ module hmp_dpd_act #(
           .sum  (gain0_sum[component]),
           .carry(gain0_carry[component])
       );
-
-      for (genvar m = 1; m < MEM_DEPTH; m++) begin : g_diagonal
-        logic [PREADD_WIDTH-1:0] terms[LINT_TERMS];
-
-        always_comb begin
-          logic signed [GAIN0_WIDTH-1:0] rows[LINT_TERMS];
-          lint_rows(component == 0 ? lookup_i_q[lane][m] : lookup_q_q[lane][m],
-                    weight_term_q[lane][m], rows);
-          for (int row = 0; row < LINT_TERMS; row++) begin
-            terms[row] = rows[row][PREADD_WIDTH-1:0];
-          end
-        end
-
-        hmp_dpd_csa #(
-            .WIDTH(PREADD_WIDTH),
-            .TERMS(LINT_TERMS)
-        ) u_csa (
-            .terms(terms),
-            .sum  (diagonal_sum[component][m]),
-            .carry(diagonal_carry[component][m])
-        );
-      end
     end
 
-    // gain of x(n), its components and their sum, from the carry-save words
     logic [PREADD0_WIDTH-1:0] gain0_i;
     logic [PREADD0_WIDTH-1:0] gain0_q;
     logic [PREADD0_WIDTH-1:0] gain0_total_terms [4];
@@ -569,48 +563,22 @@ module hmp_dpd_act #(
 
     logic unused_gain0_bits;
     assign unused_gain0_bits = gain0_i[PREADD0_WIDTH-1] ^ gain0_q[PREADD0_WIDTH-1];
+  end
 
-    // diagonal gains and the sum of their components, zero in bypass
-    for (genvar m = 1; m < MEM_DEPTH; m++) begin : g_diagonal_total
-      logic [PREADD_WIDTH-1:0] value_i;
-      logic [PREADD_WIDTH-1:0] value_q;
-      logic [PREADD_WIDTH-1:0] total_terms [4];
-      logic [PREADD_WIDTH-1:0] total_sum;
-      logic [PREADD_WIDTH-1:0] total_carry;
-      logic [PREADD_WIDTH-1:0] total;
-
-      assign value_i = diagonal_sum[0][m] + diagonal_carry[0][m];
-      assign value_q = diagonal_sum[1][m] + diagonal_carry[1][m];
-
-      assign total_terms[0] = diagonal_sum[0][m];
-      assign total_terms[1] = diagonal_carry[0][m];
-      assign total_terms[2] = diagonal_sum[1][m];
-      assign total_terms[3] = diagonal_carry[1][m];
-
-      hmp_dpd_csa #(
-          .WIDTH(PREADD_WIDTH),
-          .TERMS(4)
-      ) u_total_csa (
-          .terms(total_terms),
-          .sum  (total_sum),
-          .carry(total_carry)
-      );
-
-      assign total = total_sum + total_carry;
-
-      always_ff @(posedge clk) begin
+  // diagonal gains and the sum of their components, zero in bypass
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int m = 1; m < MEM_DEPTH; m++) begin
         if (ctrl_q[STAGE_LOOKUP].enable) begin
-          lint_q[lane][m].i <= value_i[LUT_WIDTH-1:0];
-          lint_q[lane][m].q <= value_q[LUT_WIDTH-1:0];
-          lint_total_q[lane][m] <= total;
+          lint_q[lane][m].i <= interpolated_q[lane][m][0];
+          lint_q[lane][m].q <= interpolated_q[lane][m][1];
+          lint_total_q[lane][m] <= PREADD_WIDTH'(interpolated_q[lane][m][0]) +
+              PREADD_WIDTH'(interpolated_q[lane][m][1]);
         end else begin
           lint_q[lane][m] <= '0;
           lint_total_q[lane][m] <= '0;
         end
       end
-
-      logic unused_value_bits;
-      assign unused_value_bits = value_i[PREADD_WIDTH-1] ^ value_q[PREADD_WIDTH-1];
     end
   end
 
