@@ -39,8 +39,8 @@ hmp_carrier      10         cadence, channel filter, NCO, mixer, gains, sum
 hmp_interp       5          five polyphase outputs of I, then of Q, rate buffer
 CFR stage (x2)   81         input, peak pipeline and scale unit, main delay,
                             pulse sum
-hmp_dpd_act      14         input, index (5), LUT read, lookup,
-                            interpolation (2), products, branch sum, gain (2)
+hmp_dpd_act      14         input, index (5), LUT read, interpolation,
+                            gains, products, branch sum (2), gain (2)
 hmp_guard        8          power measurement, gain, rounding
 total            199        carrier slot to the DAC pair
 ===============  =========  ===================================================
@@ -226,10 +226,20 @@ clock boundaries and passes at most one peak per clock to the scale unit
 (``hmp_cfr_scale``). The peak unit registers its input before the squarers,
 because the output register of the unit in front of it is placed far away
 (-1.05 ns after placement in ``make timing`` for the interpolator output
-register into the stage-1 squares). The powers are formed in the next clock.
-They are squared from the raw input and not zeroed when the input is not
-valid, because every use of a power is qualified by its own valid, and this
-keeps the valid with its fan-out to every data bit off the squarers. The
+register into the stage-1 squares). The powers take the next two clocks.
+The first reduces the rows of both squares of a lane to sum and carry words
+in one carry-save tree and registers them, and the second adds the words. A
+negative component is squared as its ones' complement ``c``, with ``2c + 1``
+as one more row, so no negation comes before the tree. Every row is
+non-negative, so the two words add to the power without a wrap. Completed in
+the first clock, the squares missed by 0.620 ns in stage 2 and by 0.295 ns in
+stage 1 after placement in ``make timing``. The threshold square is kept in
+sum and carry words as well, and the comparisons with it and with the lane-0
+power of the next pair, which is not yet added, take the sign of the
+difference of the three words. The powers are squared from the raw input and
+not zeroed when the input is not valid, because every use of a power is
+qualified by its own valid, and this keeps the valid with its fan-out to
+every data bit off the squarers. The
 scale unit seeds the inverse square root from a 24-entry table of 9-bit
 values, refines it with one Newton step and forms the clip value and the pulse amplitude, one peak per clock. The seed
 index is the top five bits of the 14-bit mantissa ``m``, so the first Newton
@@ -266,7 +276,10 @@ copy and taken by each copy in a clock in which it does not read. A read is
 answered by the lowest-numbered copy that is not reading. Only the tap bits of
 a table word (44 of 64) are registered in the generator, and a window read
 takes the macro output of its copy into one 32-bit register in
-``hmp_cfr_cpg``. The register file drives the window address, data and
+``hmp_cfr_cpg``. The half of every copy is selected and gated by the one-hot
+source flag of the read before the copies are ORed, so only the OR follows
+the macro outputs, which have only the rest of the clock after their access
+time. The register file drives the window address, data and
 direction from its first access cycle, the cycle before it raises the request,
 and holds them until the acknowledge. Every generator takes them, with the
 shadow bank, into its own register copy (``hmp_keep_reg``) in every cycle, so
@@ -361,34 +374,42 @@ the rounding, so the two entries never change places and no order
 multiplexer follows the read. At the clamp the index is the last (odd) entry
 with weight ``2^F``. The difference ``d = o - e`` is split as
 ``d = 2^F dH + dL``, and
-``round(d w, F) = dH w + floor((dL w + 2^(F-1)) / 2^F)``. The lookup stage
-forms the second term from the ``F`` low bits, so the next stage adds whole
-rows (the base, that term and ``dH`` shifted once for each set bit of ``w``)
-without rounding. A weight of ``2^F`` has no other bit set, so its row shares
-the multiplexer of the row for ``2^(F-1)``.
+``round(d w, F) = dH w + floor((dL w + 2^(F-1)) / 2^F)``. The second term
+is formed from the ``F`` low bits, so the interpolation adds whole rows (the
+base, that term and ``dH`` shifted once for each set bit of ``w``) without
+rounding. A weight of ``2^F`` has no other bit set, so its row shares the
+multiplexer of the row for ``2^(F-1)``. Every lookup is completed in the clock
+after the read, by one carry-save tree (``hmp_dpd_csa``) of ``F + 2`` rows and
+one adder per component, 15 bits wide for a 14-bit value. Each lookup takes
+its weight from its own kept copy, loaded beside the read register, because
+a weight register shared by a window position would drive the rows of every
+branch that reads it.
 
-The diagonal branch 0 and the cross terms both multiply ``x(n)``, so the rows
-of ``Lint_0`` and of every cross-term value go into one carry-save tree
-(``hmp_dpd_csa``) whose sum is the gain of ``x(n)``. In the default build
-that tree takes 30 rows, so its sum and carry words are registered before any
-carry is propagated. The other diagonal values are summed in trees of
-``F + 2`` rows and completed in the same clock. A lane has M complex products
-of three multipliers, ``k1 = a (c + d)``, ``k2 = d (a + b)`` and ``k3 = c (b - a)`` for
+The diagonal branch 0 and the cross terms both multiply ``x(n)``, so their
+M + 1 interpolated values are summed in one carry-save tree into the gain of
+``x(n)``. A lane has M complex products of three multipliers,
+``k1 = a (c + d)``, ``k2 = d (a + b)`` and ``k3 = c (b - a)`` for
 ``x = a + jb`` and ``L = c + jd``, so ``re = k1 - k2`` and ``im = k1 + k3``.
 In this form only one product needs the sum of two gain components. For the
-gain of ``x(n)`` that sum ``c + d`` is formed in the clock after the trees
-from the registered sum and carry words of both components, through a
-four-input carry-save level and one adder, beside the two component adders.
-For the other diagonal branches it is one adder on the registered
-components. The products then start from registers with no adder in front of
-them.
-The trees are one bit wider than the value they sum (18 bits for the gain of
-``x(n)``, 15 for the diagonal values), so the sum and carry words of the two
-components add to the exact ``c + d``, and the components themselves are
-taken from the low bits. The sums ``a + b`` and ``b - a`` are formed once per
-sample and kept in the sample history with ``a``. The branch sum is one
-carry-save tree and one adder per component, with the borrows of the inverted
-``k2`` and the rounding half in a constant.
+gain of ``x(n)`` that sum ``c + d`` is formed from the sum and carry words of
+both components through a four-input carry-save level and one adder, beside
+the two component adders, and for the other diagonal branches it is one
+adder on the interpolated components. All of it is completed in the clock
+after the interpolation, so the products start from registers with no adder
+in front of them. The trees of the gain of ``x(n)`` are 18 bits wide, one
+bit more than the value, so the sum and carry words of the two components
+add to the exact ``c + d``, and the components themselves are taken from the
+low bits. The sums ``a + b`` and ``b - a`` are formed once per sample and
+kept in the sample history with ``a``.
+
+The branch sum takes two clocks. The first reduces the ``2M`` products of a
+component and a constant (the borrows of the inverted ``k2`` and the rounding
+half) to sum and carry words in one carry-save tree and adds their low 18
+bits, keeping the 6 bits from the rounding position on and the carry out.
+The second adds the high words and that carry, and rounds and saturates into
+the branch-sum register. With the tree, the whole adder and the saturation in
+the clock after the products, the branch sum missed by 0.841 ns after
+placement in ``make timing``.
 
 Every complex product reads its own copy of its sample, an ``hmp_keep_reg``
 loaded on the same edge and from the same value as its position in the sample
@@ -409,22 +430,22 @@ clock        registered at the end of the clock
              of those bits
 3 to 6       power and root steps, then bank addresses and weight of each
              lane
-7            every LUT read of the pair, even and odd entries as read, and the
-             weights
-8            every lookup of the pair: even entry, ``dH`` and the low term
-9            sum and carry words of the gain of ``x(n)``, and the diagonal
-             values of branches 1 to M-1
-10           gain of ``x(n)`` and the diagonal values, each with the sum of its
+7            every LUT read of the pair, even and odd entries as read, and a
+             copy of the weight for every lookup
+8            every interpolated value of the pair
+9            gain of ``x(n)`` and the diagonal values, each with the sum of its
              components, and ``a``, ``a + b``, ``b - a`` with a copy for
              every complex product
-11           the three products of every complex product
+10           the three products of every complex product
+11           high sum and carry words of the branch sum, and its low bits
+             from the rounding position on with their carry
 12           ``v``, rounded and saturated
 13           ``G_out v``, rounded, and ``v`` beside it
 14           ``z``, saturated, and ``v`` beside it
 ===========  ===================================================================
 
-The sample pair is delayed beside the index units, the read and the lookup to
-clock 9.
+The sample pair is delayed beside the index units, the read and the
+interpolation to clock 8.
 The index and sample histories move only with a valid pair and the output gain
 only at the marker, so each runs on a clock gated by ``hmp_clock_gate``
 rather than through an enable multiplexer per flop. Of the registers, only
@@ -432,7 +453,7 @@ the control state, the histories (samples before reset are zero), the gain
 and the output registers are reset.
 DPD_CTRL.ENABLE is sampled with each pair on the edge that captures its LUT
 reads. In bypass the gain of ``x(n)`` and its component sum are replaced by
-unity and the other diagonal values by zero at clock 10, so ``v = x`` through
+unity and the other diagonal values by zero at clock 9, so ``v = x`` through
 the same products.
 This is exact because the input never holds -32768, the CFR stages saturating
 symmetrically.
@@ -446,7 +467,12 @@ gain, as before.
 
 Each branch has an active and a shadow bank in ``hmp_lut_array``, a latch
 array with clock-gated writes. Shadow writes register their data and address
-on the rising edge and open the entry latch in the following high phase. The
+on the rising edge and open the entry latch in the following high phase.
+Every group of up to 32 entries of an array takes the data into its own kept
+register (``hmp_keep_reg``), because the latch input has only the high phase.
+With one data register for the latches of every branch, which synthesis had
+made of the registers of the arrays, the write data missed by 0.266 ns after
+placement in ``make timing`` and by 0.582 ns at the max build's sizes. The
 swap copies the whole shadow bank into the active bank in the low phase of
 the acknowledge cycle, because a high-phase copy would let the read
 registers see the new bank one pair early. A LUT write never shares the copy

@@ -220,7 +220,7 @@ out.
 | The coefficient error is bounded for LAMBDA up to 16 only, and `min_adapt_wideband_lambda31_seed135` fails. | SOLVE_CTRL accepts LAMBDA up to 31, and the requirements bound the coefficient error without a range. With less loading the rounding of the scaled basis is amplified further, so the specification states the bound for LAMBDA 0 to 16. On captures without CFR the worst default-build error was -43.2 dB at LAMBDA 16 and -38.8 dB at 18 (`hmp_sim --scenario wideband_capture --backoff 10 --lambda N`, seeds 130 to 132), and the min-build capture of seed 135 gives -38.05 dB at LAMBDA 31, where its specified 20-bit basis solved in double precision is already -38.2 dB from the reference. The solve's own error also grows with LAMBDA (-40.2 dB at 20 in its unit testbench), so a wider basis alone would not hold the bound up to 31. Inside the specified range, the solve unit testbench's sweep at MEM_DEPTH 2 (the testbench of build `solve_m2_l16` with `--test sweep`) gives -38.4 dB against the capture's solution for a wideband capture at LAMBDA 16, while the solve itself is -60.5 dB from the solution of its Gram words, so the miss lies in the specified 20-bit basis of that capture; the sweep measures and checks nothing, and the top-level min-build tests at LAMBDA 16 pass (-47.2 to -52.8 dB). |
 | The Gram array's accumulators are 52 bits wide. | The requirements describe four complex MACs with 48-bit accumulators. The 20-bit scaled basis needs 52 bits for exact sums over 4,096 rows, and the Gram and cross-vector words are stored rounded to 48 bits, so the RAM, the solve and the clients of the array keep 48 bits. Two designs that fit 48 bits were built and dropped. Rounding every Gram and cross-vector term per row biased every cross word by about an eighth of an LSB per row and cost 9 to 10 dB of coefficient error in the solve unit testbench (-52.8 against -62.2 dB at LAMBDA 14, default build, against the capture's solution, `make unit-solve-sweep`). Rounding only the Gram terms per row, with exact cross sums, made the loaded matrix indefinite at low capture levels, where the prescale of the high orders is clamped and their diagonal words hold a few LSB: `adapt_coef_range` and `min_adapt_coef_range` (-40 dBFS) rejected with PIVOT instead of COEF_RANGE, with smallest pivot ratios of -5,070 and -1.8e4 against 7.47 and 6.98 with the sums rounded once (computed from the read-back captures of the two runs). A rounding per term that depends on the prescale of both bases, exact where the sum fits, would keep both properties, and it is not built. |
 | Standard-cell area is over the 4.5 mm² target. | 5.94 mm² without synthesis buffers (synthesis step of `make timing` on tree 9fcb4d9). The 20-bit Gram basis, with its wider array and accumulators, took `hmp_gram` from 1.018 to 1.151 mm² in that step (`make unit-area UNIT=u_gram` 765,283 to 856,946 µm²), and splitting the array products into registered halves, with a copy of each a operand, took it to 1.225 mm² (`make unit-area UNIT=u_gram` 865,072 to 950,621 µm²). Before it, 5.68 mm² on tree 9234ffb and 5.65 mm² on the RTL before the reset leaves. The timing work added registers (reset leaves, register copies per macro, lane and product, pipeline stages), and three area levers took out about 0.07 mm²: the CFR pulse amplitude at 9 bits instead of 10 (`make unit-area UNIT=u_cfr1` 484,105 to 465,371 µm² per stage), the solve's reciprocal on the shared array (`u_solve` 251,407 to 235,323 µm²) and a narrower leading-one search in the Gram prescale (`u_gram` 755,284 to 753,137 µm²). By unit without buffers: CFR 1.212 mm² against its line of 1.05, `hmp_dpd_act` 1.603 against 1.47, `hmp_gram` 1.018 against 0.80, `hmp_guard` 0.337 against 0.20, `hmp_solve` 0.261 against 0.18, `hmp_obs` 0.140 against 0.08, `hmp_align` 0.175 against 0.12, `hmp_carrier` 0.580 against 0.57; under their lines `hmp_regs` 0.077, `hmp_interp` 0.213, `hmp_lutgen` 0.066. The ABC area script (`make timing ABC_AREA=1`) was not run, because it counts only at met timing. |
-| Setup timing fails at 13.02 ns at the slow corner. | `make timing` on tree 9fcb4d9 (the RTL of main): -0.841 ns worst, -25.7 ns in total, on 79 endpoints. Failing groups: the predistorter's diagonal gain products into the branch sum (-0.841 ns, 14 endpoints) and its LUT write data into the shadow latches (-0.266 ns, 20); in `hmp_gram` the sequencer phase register of `hmp_obs` into the array's operand select (-0.728 ns, 19), the basis slot products behind their kept operand copies (-0.535 ns, 3), the array's a operand into its upper partial products (-0.382 ns, 4) and the APB address into the Gram RAM data (-0.242 ns, 5); the CFR power squares (stage 2 -0.620 ns, 7, stage 1 -0.295 ns, 6). The predistorter and the CFR stages did not change since the run on tree e13bd67, where they met or failed by less, so their figures move with the placement of the rest. The array products, at -2.000 ns on 30 endpoints on tree e13bd67 with each 20 by 20 product in one stage, are split into two registered partial products summed in the sum stage, at the same latency: -1.097 ns on tree e36d738, and -0.382 ns on 4 endpoints once the products with x read their own copy of the a operand. The worst slack is thus worse than the -0.676 ns on the RTL before the 20-bit basis (tree 364de3b). Not built: a registered operand select per lane decoded from the sequencer's next phase, partial products kept in carry-save form up to the sum stage, and registers in front of the predistorter's branch sum. At the max build's sizes (`make timing SYN_CONFIG=max`, tree 9fcb4d9): -1.335 ns and -92.1 ns in total, from -1.666 ns and -143.1 ns on tree 74914c2 with whole products, and no array product fails. Failing groups: the APB address into the Gram RAM data, write enable and select (-1.335 ns, 79 endpoints), the sequencer phase into the array's operand select (-1.045 ns, 42), two basis products (-0.153 ns, 2), the CFR stage-2 power squares and pulse-table read (-0.774 ns, 15) and stage-1 power squares (-0.231 ns, 4), and in the predistorter the LUT write data into the shadow latches (-0.582 ns, 152) and the interpolation weights (-0.616 ns, 3). |
+| Setup timing fails at 13.02 ns at the slow corner. | `make timing` on tree 9fcb4d9 (the RTL of main): -0.841 ns worst, -25.7 ns in total, on 79 endpoints. Failing groups: the predistorter's diagonal gain products into the branch sum (-0.841 ns, 14 endpoints) and its LUT write data into the shadow latches (-0.266 ns, 20); in `hmp_gram` the sequencer phase register of `hmp_obs` into the array's operand select (-0.728 ns, 19), the basis slot products behind their kept operand copies (-0.535 ns, 3), the array's a operand into its upper partial products (-0.382 ns, 4) and the APB address into the Gram RAM data (-0.242 ns, 5); the CFR power squares (stage 2 -0.620 ns, 7, stage 1 -0.295 ns, 6). The predistorter and the CFR stages did not change since the run on tree e13bd67, where they met or failed by less, so their figures move with the placement of the rest. The array products, at -2.000 ns on 30 endpoints on tree e13bd67 with each 20 by 20 product in one stage, are split into two registered partial products summed in the sum stage, at the same latency: -1.097 ns on tree e36d738, and -0.382 ns on 4 endpoints once the products with x read their own copy of the a operand. The worst slack is thus worse than the -0.676 ns on the RTL before the 20-bit basis (tree 364de3b). Not built: a registered operand select per lane decoded from the sequencer's next phase and partial products kept in carry-save form up to the sum stage. At the max build's sizes (`make timing SYN_CONFIG=max`, tree 9fcb4d9): -1.335 ns and -92.1 ns in total, from -1.666 ns and -143.1 ns on tree 74914c2 with whole products, and no array product fails. Failing groups: the APB address into the Gram RAM data, write enable and select (-1.335 ns, 79 endpoints), the sequencer phase into the array's operand select (-1.045 ns, 42), two basis products (-0.153 ns, 2), the CFR stage-2 power squares and pulse-table read (-0.774 ns, 15) and stage-1 power squares (-0.231 ns, 4), and in the predistorter the LUT write data into the shadow latches (-0.582 ns, 152) and the interpolation weights (-0.616 ns, 3). |
 | `.ci/run` takes 50 minutes. | The requirements aim at half an hour. The run of tree e1f88b3 took 3,035 s alone on the 8-core machine against 1,519 s for tree 47fdee5, with each long adaptation test about half as long again; the cause was not analysed. |
 | Two mutants are waived. | M41 (carrier output data reset value) and M91 (capture RAM enable during accumulation) survive their tests, and the tool proofs that would show them equivalent did not close: M41 needs the interpolator's gated rate-buffer clocks in a multiclock proof, where `abc pdr` did not finish and k-induction fails on a held clock, and M91 needs `hmp_obs`, `hmp_gram` and `hmp_align` together with their RAM models, which ran past the time limit with the first two alone. They are the two waivers the table allows, each with its reason in the table. |
 | Two saturations have no test, Verilator cannot count a branch that returns, and one point is not covered. | `make coverage` passes: every module has at least 95 % of its lines and 90 % of its branches and every cover bin is hit, with the exclusions and their reasons listed in the verification document. The saturation of the scaled basis of `hmp_gram_basis` is never reached (`make adapt-check` shows it for every peak magnitude), and no test saturates a filtered or normalized sample of `hmp_align`, which needs an aligned observation of 2^15 or more. Verilator 5.052 leaves the counter out of the then-branch of an `if` that returns from a function. The loop that delays the Horner value in `hmp_lutgen` runs no step since the array has four stages, so its body (line 306) is counted and never hit (34 of 35 lines). |
@@ -230,7 +230,7 @@ out.
 | Very low captures can reject with COEF_RANGE. | At low drive the high-order coefficients are barely observable and relative loading does not regularize them; a capture of about 800 LSB rms gave cross-term coefficients near ±2000 in the solve testbench. The -13 and -20 dBFS tests pass. |
 | The latch arrays clear in reset through their reset pins. | The LUT latches take a reset leaf of the predistorter on their reset pin, an asynchronous clear inside the latch wrapper, because a tied-off pin costs a tie cell per latch after placement. Its release is timed against the second closing edge of the latch gates (a multicycle exception in `syn/constraint.sdc`, with assertions that no gate opens before it). The specification still calls the LUT contents unknown after reset. |
 | The Gram window is not compared after a run. | The solve factors the matrix in place, so the harness checks the coefficients instead; the Gram words are checked bit-exactly in the `hmp_gram` unit testbench. |
-| `hmp_align` (699 non-blank lines), `hmp_dpd_act` (707), `hmp_regs` (639) and `hmp_gram` (639) are past the 600-line split guideline. | What `hmp_align` and `hmp_regs` keep is their pass control and decode, most of it declarations and instance connections. `hmp_dpd_act` and `hmp_gram` were not split. |
+| `hmp_align` (699 non-blank lines), `hmp_dpd_act` (723), `hmp_regs` (639) and `hmp_gram` (639) are past the 600-line split guideline. | What `hmp_align` and `hmp_regs` keep is their pass control and decode, most of it declarations and instance connections. `hmp_dpd_act` and `hmp_gram` were not split. |
 | Some test code still repeats itself. | The formal wrappers share their interface instances and unit hookup with the unit testbenches through includes, the unit benches share one C++ base, and the harness scenarios share their counter reads, run folders and reject checks. Left: the sequencer proof wrapper beside its mutant miters, which must stay self-contained, port lists of the same shape in the unit testbenches, the openings of the adaptation scenarios and the bench loops, which each use their own members and messages, and two identical blocks of phase bins in one cover group. |
 | Most unit layouts are of the RTL before the reset leaves. | Only `u_lutgen`, `u_regs`, `u_align` and `u_obs` were laid out again on the RTL of main. Every other unit has taken reset leaves and timing changes since, so its layout must be taken again. The CFR stage layout at the min sizes (earlier RTL) missed setup by 1.259 ns in the generator's word pipeline, which now has a tap register, and hold by 0.119 ns at the slow corner and 0.094 ns at the fast one on register paths into the pulse-table and main-delay macros, left after the flow's hold repair. |
 | Three units are not laid out. | `u_carrier` at the min sizes (44,274 placed instances) ended its first two detailed-routing iterations with 24,235 and 11,052 violations in three hours and did not finish, and its congestion has not been analysed. `u_dpd_act` (119,445 synthesized cells at the min sizes) and `u_gram` (171,056) are three to four times the largest unit routed here, and the flow's hierarchical mode (`BLOCKS`) has not been set up for them. |
