@@ -167,7 +167,7 @@ module hmp_dpd_act #(
   logic [BRANCHES-1:0][LANES-1:0][ENTRY_WIDTH-1:0] odd_data;
   entry_t even_read_q[LANES][BRANCHES];
   entry_t odd_read_q[LANES][BRANCHES];
-  logic [WEIGHT_WIDTH-1:0] weight_read_q[LANES][BRANCHES];
+  logic [WEIGHT_WIDTH-1:0] weight_read_q[LANES][BRANCHES][2];
   logic signed [LUT_WIDTH-1:0] interpolated_q[LANES][BRANCHES][2];
   entry_t lint_q[LANES][1:MEM_DEPTH-1];
   logic signed [PREADD_WIDTH-1:0] lint_total_q[LANES][1:MEM_DEPTH-1];
@@ -402,17 +402,19 @@ module hmp_dpd_act #(
     end
   end
 
-  // Every lookup takes its own copy of its weight. A weight register shared by a window
-  // position would drive the interpolation rows of every branch that reads it.
+  // Every component of a lookup takes its own copy of its weight. A weight register shared
+  // by a window position would drive the interpolation rows of every branch that reads it.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_weight
     for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_branch
-      hmp_keep_reg #(
-          .WIDTH(WEIGHT_WIDTH)
-      ) u_weight_copy (
-          .clk(clk),
-          .d  (odd_weight[read_position(lane, branch)]),
-          .q  (weight_read_q[lane][branch])
-      );
+      for (genvar component = 0; component < 2; component++) begin : g_component
+        hmp_keep_reg #(
+            .WIDTH(WEIGHT_WIDTH)
+        ) u_weight_copy (
+            .clk(clk),
+            .d  (odd_weight[read_position(lane, branch)]),
+            .q  (weight_read_q[lane][branch][component])
+        );
+      end
     end
   end
 
@@ -435,8 +437,8 @@ module hmp_dpd_act #(
   endfunction
 
   // Rows of one interpolation: Lint = base + low + delta_high * weight. The weight reaches
-  // 2^FRACTION_BITS only when its low bits are zero, so its top row shares the multiplexer
-  // of the row below.
+  // 2^FRACTION_BITS only when its low bits are zero, so its top row is an and-or of the
+  // shifts for its two top bits, which are never set together.
   function automatic void lint_rows(lookup_t value, logic [WEIGHT_WIDTH-1:0] weight,
                                     output logic signed [PREADD_WIDTH-1:0] rows[LINT_TERMS]);
     logic signed [PREADD_WIDTH-1:0] delta;
@@ -446,8 +448,8 @@ module hmp_dpd_act #(
     for (int row = 0; row < FRACTION_BITS - 1; row++) begin
       rows[row+2] = weight[row] ? (delta <<< row) : '0;
     end
-    rows[FRACTION_BITS+1] = weight[FRACTION_BITS] ? (delta <<< FRACTION_BITS) :
-        (weight[FRACTION_BITS-1] ? (delta <<< (FRACTION_BITS - 1)) : '0);
+    rows[FRACTION_BITS+1] = ({PREADD_WIDTH{weight[FRACTION_BITS]}} & (delta <<< FRACTION_BITS)) |
+        ({PREADD_WIDTH{weight[FRACTION_BITS-1]}} & (delta <<< (FRACTION_BITS - 1)));
   endfunction
 
   // Interpolation of every lookup, one tree of rows and one adder per component. The value
@@ -464,13 +466,19 @@ module hmp_dpd_act #(
           lookup_t looked_up;
           logic signed [PREADD_WIDTH-1:0] rows[LINT_TERMS];
           if (component == 0) begin
-            looked_up = lookup(even_read_q[lane][branch].i, odd_read_q[lane][branch].i,
-                               weight_read_q[lane][branch]);
+            looked_up = lookup(
+              even_read_q[lane][branch].i,
+              odd_read_q[lane][branch].i,
+              weight_read_q[lane][branch][component]
+            );
           end else begin
-            looked_up = lookup(even_read_q[lane][branch].q, odd_read_q[lane][branch].q,
-                               weight_read_q[lane][branch]);
+            looked_up = lookup(
+              even_read_q[lane][branch].q,
+              odd_read_q[lane][branch].q,
+              weight_read_q[lane][branch][component]
+            );
           end
-          lint_rows(looked_up, weight_read_q[lane][branch], rows);
+          lint_rows(looked_up, weight_read_q[lane][branch][component], rows);
           for (int row = 0; row < LINT_TERMS; row++) begin
             terms[row] = rows[row];
           end

@@ -1,8 +1,9 @@
 module hmp_dpd_act_chk #(
-    parameter int unsigned MEM_DEPTH   = 4,
+    parameter int unsigned MEM_DEPTH = 4,
     parameter int unsigned LUT_ENTRIES = 32,
     parameter int unsigned READ_TO_OUT = 5,
-    parameter int unsigned OPERAND_WIDTH = 50
+    parameter int unsigned OPERAND_WIDTH = 50,
+    parameter int unsigned WEIGHT_WIDTH = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +32,9 @@ module hmp_dpd_act_chk #(
     input logic win_ack,
     input logic win_err,
     input logic [OPERAND_WIDTH-1:0] x_window[MEM_DEPTH+1],
-    input logic [OPERAND_WIDTH-1:0] x_term[hmp_pkg::LANES][MEM_DEPTH]
+    input logic [OPERAND_WIDTH-1:0] x_term[hmp_pkg::LANES][MEM_DEPTH],
+    input logic weight_valid,
+    input logic [WEIGHT_WIDTH-1:0] weight[hmp_pkg::LANES][2*MEM_DEPTH][2]
 );
 
   localparam int unsigned LATENCY = hmp_pkg::ACT_LATENCY;
@@ -176,7 +179,9 @@ module hmp_dpd_act_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !stale |-> all_seen);
 
   stale_falls :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(all_seen && !build_mark_stale) |-> !stale);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      all_seen && !build_mark_stale
+  ) |-> !stale);
 
   // every product term reads a copy that equals its window position
   for (genvar lane = 0; lane < hmp_pkg::LANES; lane++) begin : g_copy_lane
@@ -186,13 +191,25 @@ module hmp_dpd_act_chk #(
     end
   end
 
+  // the interpolation takes the two top weight bits as an and-or, so they are never set together
+  for (genvar lane = 0; lane < hmp_pkg::LANES; lane++) begin : g_weight_lane
+    for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_weight_branch
+      for (genvar component = 0; component < 2; component++) begin : g_weight_component
+        weight_top_bits :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            weight_valid |-> !(&weight[lane][branch][component][WEIGHT_WIDTH-1-:2]));
+      end
+    end
+  end
+
 endmodule
 
 bind hmp_dpd_act hmp_dpd_act_chk #(
-    .MEM_DEPTH  (MEM_DEPTH),
+    .MEM_DEPTH(MEM_DEPTH),
     .LUT_ENTRIES(LUT_ENTRIES),
     .READ_TO_OUT(STAGE_OUT - STAGE_INDEX),
-    .OPERAND_WIDTH($bits(x_operand_t))
+    .OPERAND_WIDTH($bits(x_operand_t)),
+    .WEIGHT_WIDTH(WEIGHT_WIDTH)
 ) u_dpd_act_chk (
     .clk(clk),
     .rst_n(rst_n && control_rst_n),
@@ -221,5 +238,7 @@ bind hmp_dpd_act hmp_dpd_act_chk #(
     .win_ack(lut_win.ack),
     .win_err(lut_win.err),
     .x_window(x_window),
-    .x_term(x_term_q)
+    .x_term(x_term_q),
+    .weight_valid(ctrl_q[STAGE_READ].valid),
+    .weight(weight_read_q)
 );
