@@ -377,13 +377,13 @@ with weight ``2^F``. The difference ``d = o - e`` is split as
 ``round(d w, F) = dH w + floor((dL w + 2^(F-1)) / 2^F)``. The second term
 is formed from the ``F`` low bits, so the interpolation adds whole rows (the
 base, that term and ``dH`` shifted once for each set bit of ``w``) without
-rounding. A weight of ``2^F`` has no other bit set, so its row shares the
-multiplexer of the row for ``2^(F-1)``. Every lookup is completed in the clock
+rounding. A weight of ``2^F`` has no other bit set, so its row and the row
+for ``2^(F-1)`` are one and-or. Every lookup is completed in the clock
 after the read, by one carry-save tree (``hmp_dpd_csa``) of ``F + 2`` rows and
-one adder per component, 15 bits wide for a 14-bit value. Each lookup takes
-its weight from its own kept copy, loaded beside the read register, because
-a weight register shared by a window position would drive the rows of every
-branch that reads it.
+one adder per component, 15 bits wide for a 14-bit value. Each component of
+a lookup takes its weight from its own kept copy, loaded beside the read
+register, because a weight register shared by a window position would drive
+the rows of every branch that reads it.
 
 The diagonal branch 0 and the cross terms both multiply ``x(n)``, so their
 M + 1 interpolated values are summed in one carry-save tree into the gain of
@@ -431,7 +431,7 @@ clock        registered at the end of the clock
 3 to 6       power and root steps, then bank addresses and weight of each
              lane
 7            every LUT read of the pair, even and odd entries as read, and a
-             copy of the weight for every lookup
+             copy of the weight for every component of a lookup
 8            every interpolated value of the pair
 9            gain of ``x(n)`` and the diagonal values, each with the sum of its
              components, and ``a``, ``a + b``, ``b - a`` with a copy for
