@@ -37,7 +37,7 @@ module hmp_dpd_act #(
   localparam int unsigned DELTA_WIDTH = LUT_WIDTH + 1;
   localparam int unsigned DELTA_HIGH_WIDTH = DELTA_WIDTH - FRACTION_BITS;
   localparam int unsigned LINT_TERMS = FRACTION_BITS + 2;
-  localparam int unsigned GAIN0_TERMS = (MEM_DEPTH + 1) * LINT_TERMS;
+  localparam int unsigned GAIN0_TERMS = MEM_DEPTH + 1;
   localparam int unsigned GAIN0_WIDTH = LUT_WIDTH + $clog2(MEM_DEPTH + 1);
   localparam int unsigned X_SUM_WIDTH = SAMPLE_WIDTH + 1;
   localparam int unsigned PREADD_WIDTH = LUT_WIDTH + 1;
@@ -47,6 +47,9 @@ module hmp_dpd_act #(
   localparam int unsigned SUM_WIDTH = SAMPLE_WIDTH + LUT_WIDTH + $clog2(BRANCHES) + 2;
   localparam int unsigned SUM_TERMS = 2 * MEM_DEPTH + 1;
   localparam int unsigned ROUNDED_WIDTH = SUM_WIDTH - LUT_FRAC;
+  localparam int unsigned SUM_LOW_WIDTH = LUT_FRAC + 6;
+  localparam int unsigned SUM_HIGH_WIDTH = SUM_WIDTH - SUM_LOW_WIDTH;
+  localparam int unsigned LOW_KEPT = SUM_LOW_WIDTH - LUT_FRAC;
   localparam int unsigned GAIN_PRODUCT_WIDTH = 2 * SAMPLE_WIDTH;
   localparam int unsigned GAIN_ROUNDED_WIDTH = GAIN_PRODUCT_WIDTH - GAIN_FRAC;
 
@@ -60,9 +63,9 @@ module hmp_dpd_act #(
   localparam int unsigned STAGE_INPUT = 1;
   localparam int unsigned STAGE_INDEX = 6;
   localparam int unsigned STAGE_READ = 7;
-  localparam int unsigned STAGE_CARRY_SAVE = 9;
-  localparam int unsigned STAGE_LINT = 10;
-  localparam int unsigned STAGE_PRODUCT = 11;
+  localparam int unsigned STAGE_LOOKUP = 8;
+  localparam int unsigned STAGE_GAIN = 9;
+  localparam int unsigned STAGE_PARTIAL = 11;
   localparam int unsigned STAGE_SCALE = 13;
   localparam int unsigned STAGE_OUT = 14;
 
@@ -148,7 +151,7 @@ module hmp_dpd_act #(
 
   // control and sample delay lines
   pair_ctrl_t ctrl_q[1:STAGE_OUT];
-  pair_t x_q[1:STAGE_LINT-1];
+  pair_t x_q[1:STAGE_LOOKUP];
 
   // index window
   logic [HALF_INDEX_WIDTH-1:0] even_index[WINDOW];
@@ -158,19 +161,14 @@ module hmp_dpd_act #(
   logic [HALF_INDEX_WIDTH-1:0] odd_history_q[MEM_DEPTH];
   logic [WEIGHT_WIDTH-1:0] weight_history_q[MEM_DEPTH];
   logic index_history_clk;
-  logic [WEIGHT_WIDTH-1:0] weight_q[WINDOW];
 
   // lookup and interpolation
   logic [BRANCHES-1:0][LANES-1:0][ENTRY_WIDTH-1:0] even_data;
   logic [BRANCHES-1:0][LANES-1:0][ENTRY_WIDTH-1:0] odd_data;
   entry_t even_read_q[LANES][BRANCHES];
   entry_t odd_read_q[LANES][BRANCHES];
-  logic [WEIGHT_WIDTH-1:0] weight_read_q[WINDOW];
-  lookup_t lookup_i_q[LANES][BRANCHES];
-  lookup_t lookup_q_q[LANES][BRANCHES];
-  logic [PREADD0_WIDTH-1:0] gain0_sum_q[LANES][2];
-  logic [PREADD0_WIDTH-1:0] gain0_carry_q[LANES][2];
-  logic signed [LUT_WIDTH-1:0] diagonal_q[LANES][2][1:MEM_DEPTH-1];
+  logic [WEIGHT_WIDTH-1:0] weight_read_q[LANES][BRANCHES][2];
+  logic signed [LUT_WIDTH-1:0] interpolated_q[LANES][BRANCHES][2];
   entry_t lint_q[LANES][1:MEM_DEPTH-1];
   logic signed [PREADD_WIDTH-1:0] lint_total_q[LANES][1:MEM_DEPTH-1];
   logic signed [GAIN0_WIDTH-1:0] gain0_i_q[LANES];
@@ -188,6 +186,12 @@ module hmp_dpd_act #(
   // products and branch sum
   logic [SUM_WIDTH-1:0] re_terms[LANES][SUM_TERMS];
   logic [SUM_WIDTH-1:0] im_terms[LANES][SUM_TERMS];
+  logic [SUM_HIGH_WIDTH-1:0] re_sum_q[LANES];
+  logic [SUM_HIGH_WIDTH-1:0] re_carry_q[LANES];
+  logic [LOW_KEPT:0] re_low_q[LANES];
+  logic [SUM_HIGH_WIDTH-1:0] im_sum_q[LANES];
+  logic [SUM_HIGH_WIDTH-1:0] im_carry_q[LANES];
+  logic [LOW_KEPT:0] im_low_q[LANES];
   logic signed [ROUNDED_WIDTH-1:0] rounded_re[LANES];
   logic signed [ROUNDED_WIDTH-1:0] rounded_im[LANES];
   pair_t branch_sum_q;
@@ -322,7 +326,7 @@ module hmp_dpd_act #(
 
   always_ff @(posedge clk) begin
     x_q[1] <= in.data;
-    for (int stage = 2; stage < STAGE_LINT; stage++) begin
+    for (int stage = 2; stage <= STAGE_LOOKUP; stage++) begin
       x_q[stage] <= x_q[stage-1];
     end
   end
@@ -396,13 +400,26 @@ module hmp_dpd_act #(
         odd_read_q[lane][branch]  <= odd_data[branch][lane];
       end
     end
-    for (int position = 0; position < WINDOW; position++) begin
-      weight_read_q[position] <= odd_weight[position];
+  end
+
+  // Every component of a lookup takes its own copy of its weight. A weight register shared
+  // by a window position would drive the interpolation rows of every branch that reads it.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_weight
+    for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_branch
+      for (genvar component = 0; component < 2; component++) begin : g_component
+        hmp_keep_reg #(
+            .WIDTH(WEIGHT_WIDTH)
+        ) u_weight_copy (
+            .clk(clk),
+            .d  (odd_weight[read_position(lane, branch)]),
+            .q  (weight_read_q[lane][branch][component])
+        );
+      end
     end
   end
 
-  // The difference to the odd entry is split at the fraction: its low bits times the
-  // weight are rounded here, so the next stage adds rows that need no rounding.
+  // The difference to the odd entry is split at the fraction, and its low bits times the
+  // weight are rounded, so the rows of the interpolation need no rounding.
   function automatic lookup_t lookup(logic signed [LUT_WIDTH-1:0] even_value,
                                      logic signed [LUT_WIDTH-1:0] odd_value,
                                      logic [WEIGHT_WIDTH-1:0] weight);
@@ -419,88 +436,51 @@ module hmp_dpd_act #(
     return result;
   endfunction
 
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int branch = 0; branch < BRANCHES; branch++) begin
-        logic [WEIGHT_WIDTH-1:0] weight;
-        weight = weight_read_q[read_position(lane, branch)];
-        lookup_i_q[lane][branch] <= lookup(
-            even_read_q[lane][branch].i, odd_read_q[lane][branch].i, weight
-        );
-        lookup_q_q[lane][branch] <= lookup(
-            even_read_q[lane][branch].q, odd_read_q[lane][branch].q, weight
-        );
-      end
-    end
-    for (int position = 0; position < WINDOW; position++) begin
-      weight_q[position] <= weight_read_q[position];
-    end
-  end
-
   // Rows of one interpolation: Lint = base + low + delta_high * weight. The weight reaches
-  // 2^FRACTION_BITS only when its low bits are zero, so its top row shares the multiplexer
-  // of the row below.
+  // 2^FRACTION_BITS only when its low bits are zero, so its top row is an and-or of the
+  // shifts for its two top bits, which are never set together.
   function automatic void lint_rows(lookup_t value, logic [WEIGHT_WIDTH-1:0] weight,
-                                    output logic signed [GAIN0_WIDTH-1:0] rows[LINT_TERMS]);
-    logic signed [GAIN0_WIDTH-1:0] delta;
-    delta   = GAIN0_WIDTH'(value.delta_high);
-    rows[0] = GAIN0_WIDTH'(value.base);
-    rows[1] = GAIN0_WIDTH'({1'b0, value.delta_low});
+                                    output logic signed [PREADD_WIDTH-1:0] rows[LINT_TERMS]);
+    logic signed [PREADD_WIDTH-1:0] delta;
+    delta   = PREADD_WIDTH'(value.delta_high);
+    rows[0] = PREADD_WIDTH'(value.base);
+    rows[1] = PREADD_WIDTH'({1'b0, value.delta_low});
     for (int row = 0; row < FRACTION_BITS - 1; row++) begin
       rows[row+2] = weight[row] ? (delta <<< row) : '0;
     end
-    rows[FRACTION_BITS+1] = weight[FRACTION_BITS] ? (delta <<< FRACTION_BITS) :
-        (weight[FRACTION_BITS-1] ? (delta <<< (FRACTION_BITS - 1)) : '0);
+    rows[FRACTION_BITS+1] = ({PREADD_WIDTH{weight[FRACTION_BITS]}} & (delta <<< FRACTION_BITS)) |
+        ({PREADD_WIDTH{weight[FRACTION_BITS-1]}} & (delta <<< (FRACTION_BITS - 1)));
   endfunction
 
-  // Interpolation, and the gain of x(n): Lint_0 plus the cross-term gains. The rows of the
-  // gain are only reduced to a sum and a carry word in this stage, and the diagonal values
-  // are completed.
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lint
-    for (genvar component = 0; component < 2; component++) begin : g_component
-      logic [PREADD0_WIDTH-1:0] gain0_terms [GAIN0_TERMS];
-      logic [PREADD0_WIDTH-1:0] gain0_sum;
-      logic [PREADD0_WIDTH-1:0] gain0_carry;
-
-      for (genvar term = 0; term <= MEM_DEPTH; term++) begin : g_gain0_term
-        localparam int unsigned BRANCH = (term == 0) ? 0 : MEM_DEPTH + term - 1;
-
-        always_comb begin
-          logic signed [GAIN0_WIDTH-1:0] rows[LINT_TERMS];
-          lint_rows(component == 0 ? lookup_i_q[lane][BRANCH] : lookup_q_q[lane][BRANCH],
-                    weight_q[read_position(lane, BRANCH)], rows);
-          for (int row = 0; row < LINT_TERMS; row++) begin
-            gain0_terms[term*LINT_TERMS+row] = PREADD0_WIDTH'(rows[row]);
-          end
-        end
-      end
-
-      hmp_dpd_csa #(
-          .WIDTH(PREADD0_WIDTH),
-          .TERMS(GAIN0_TERMS)
-      ) u_gain0_csa (
-          .terms(gain0_terms),
-          .sum  (gain0_sum),
-          .carry(gain0_carry)
-      );
-
-      always_ff @(posedge clk) begin
-        gain0_sum_q[lane][component]   <= gain0_sum;
-        gain0_carry_q[lane][component] <= gain0_carry;
-      end
-
-      for (genvar m = 1; m < MEM_DEPTH; m++) begin : g_diagonal
+  // Interpolation of every lookup, one tree of rows and one adder per component. The value
+  // fits LUT_WIDTH bits, so the tree is one bit wider and its top bit is dropped.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_interp
+    for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_branch
+      for (genvar component = 0; component < 2; component++) begin : g_component
         logic [PREADD_WIDTH-1:0] terms [LINT_TERMS];
         logic [PREADD_WIDTH-1:0] sum;
         logic [PREADD_WIDTH-1:0] carry;
         logic [PREADD_WIDTH-1:0] value;
 
         always_comb begin
-          logic signed [GAIN0_WIDTH-1:0] rows[LINT_TERMS];
-          lint_rows(component == 0 ? lookup_i_q[lane][m] : lookup_q_q[lane][m],
-                    weight_q[read_position(lane, m)], rows);
+          lookup_t looked_up;
+          logic signed [PREADD_WIDTH-1:0] rows[LINT_TERMS];
+          if (component == 0) begin
+            looked_up = lookup(
+              even_read_q[lane][branch].i,
+              odd_read_q[lane][branch].i,
+              weight_read_q[lane][branch][component]
+            );
+          end else begin
+            looked_up = lookup(
+              even_read_q[lane][branch].q,
+              odd_read_q[lane][branch].q,
+              weight_read_q[lane][branch][component]
+            );
+          end
+          lint_rows(looked_up, weight_read_q[lane][branch][component], rows);
           for (int row = 0; row < LINT_TERMS; row++) begin
-            terms[row] = rows[row][PREADD_WIDTH-1:0];
+            terms[row] = rows[row];
           end
         end
 
@@ -516,15 +496,40 @@ module hmp_dpd_act #(
         assign value = sum + carry;
 
         always_ff @(posedge clk) begin
-          diagonal_q[lane][component][m] <= value[LUT_WIDTH-1:0];
+          interpolated_q[lane][branch][component] <= value[LUT_WIDTH-1:0];
         end
 
         logic unused_value_bit;
         assign unused_value_bit = value[PREADD_WIDTH-1];
       end
     end
+  end
 
-    // gain of x(n), its components and their sum, from the carry-save words
+  // The gain of x(n), Lint_0 plus the cross-term gains, and the sum of its two components,
+  // completed in this clock so that the products start in the next one.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_gain0
+    logic [PREADD0_WIDTH-1:0] gain0_sum  [2];
+    logic [PREADD0_WIDTH-1:0] gain0_carry[2];
+
+    for (genvar component = 0; component < 2; component++) begin : g_component
+      logic [PREADD0_WIDTH-1:0] gain0_terms[GAIN0_TERMS];
+
+      for (genvar term = 0; term < GAIN0_TERMS; term++) begin : g_term
+        localparam int unsigned BRANCH = (term == 0) ? 0 : MEM_DEPTH + term - 1;
+
+        assign gain0_terms[term] = PREADD0_WIDTH'(interpolated_q[lane][BRANCH][component]);
+      end
+
+      hmp_dpd_csa #(
+          .WIDTH(PREADD0_WIDTH),
+          .TERMS(GAIN0_TERMS)
+      ) u_gain0_csa (
+          .terms(gain0_terms),
+          .sum  (gain0_sum[component]),
+          .carry(gain0_carry[component])
+      );
+    end
+
     logic [PREADD0_WIDTH-1:0] gain0_i;
     logic [PREADD0_WIDTH-1:0] gain0_q;
     logic [PREADD0_WIDTH-1:0] gain0_total_terms [4];
@@ -532,13 +537,13 @@ module hmp_dpd_act #(
     logic [PREADD0_WIDTH-1:0] gain0_total_carry;
     logic [PREADD0_WIDTH-1:0] gain0_total;
 
-    assign gain0_i = gain0_sum_q[lane][0] + gain0_carry_q[lane][0];
-    assign gain0_q = gain0_sum_q[lane][1] + gain0_carry_q[lane][1];
+    assign gain0_i = gain0_sum[0] + gain0_carry[0];
+    assign gain0_q = gain0_sum[1] + gain0_carry[1];
 
-    assign gain0_total_terms[0] = gain0_sum_q[lane][0];
-    assign gain0_total_terms[1] = gain0_carry_q[lane][0];
-    assign gain0_total_terms[2] = gain0_sum_q[lane][1];
-    assign gain0_total_terms[3] = gain0_carry_q[lane][1];
+    assign gain0_total_terms[0] = gain0_sum[0];
+    assign gain0_total_terms[1] = gain0_carry[0];
+    assign gain0_total_terms[2] = gain0_sum[1];
+    assign gain0_total_terms[3] = gain0_carry[1];
 
     hmp_dpd_csa #(
         .WIDTH(PREADD0_WIDTH),
@@ -553,7 +558,7 @@ module hmp_dpd_act #(
 
     // bypass is x(n) times unity through the same products
     always_ff @(posedge clk) begin
-      if (ctrl_q[STAGE_CARRY_SAVE].enable) begin
+      if (ctrl_q[STAGE_LOOKUP].enable) begin
         gain0_i_q[lane] <= gain0_i[GAIN0_WIDTH-1:0];
         gain0_q_q[lane] <= gain0_q[GAIN0_WIDTH-1:0];
         gain0_total_q[lane] <= gain0_total;
@@ -566,15 +571,17 @@ module hmp_dpd_act #(
 
     logic unused_gain0_bits;
     assign unused_gain0_bits = gain0_i[PREADD0_WIDTH-1] ^ gain0_q[PREADD0_WIDTH-1];
+  end
 
-    // diagonal gains and the sum of their components
-    always_ff @(posedge clk) begin
+  // diagonal gains and the sum of their components, zero in bypass
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       for (int m = 1; m < MEM_DEPTH; m++) begin
-        if (ctrl_q[STAGE_CARRY_SAVE].enable) begin
-          lint_q[lane][m].i <= diagonal_q[lane][0][m];
-          lint_q[lane][m].q <= diagonal_q[lane][1][m];
-          lint_total_q[lane][m] <= PREADD_WIDTH'(diagonal_q[lane][0][m]) +
-              PREADD_WIDTH'(diagonal_q[lane][1][m]);
+        if (ctrl_q[STAGE_LOOKUP].enable) begin
+          lint_q[lane][m].i <= interpolated_q[lane][m][0];
+          lint_q[lane][m].q <= interpolated_q[lane][m][1];
+          lint_total_q[lane][m] <= PREADD_WIDTH'(interpolated_q[lane][m][0]) +
+              PREADD_WIDTH'(interpolated_q[lane][m][1]);
         end else begin
           lint_q[lane][m] <= '0;
           lint_total_q[lane][m] <= '0;
@@ -586,11 +593,11 @@ module hmp_dpd_act #(
   // sample window for the products, with a + b and b - a formed once per sample
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      x_operand[lane].i = x_q[STAGE_LINT-1][lane].i;
-      x_operand[lane].total = X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].i) +
-          X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].q);
-      x_operand[lane].difference = X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].q) -
-          X_SUM_WIDTH'(x_q[STAGE_LINT-1][lane].i);
+      x_operand[lane].i = x_q[STAGE_LOOKUP][lane].i;
+      x_operand[lane].total = X_SUM_WIDTH'(x_q[STAGE_LOOKUP][lane].i) +
+          X_SUM_WIDTH'(x_q[STAGE_LOOKUP][lane].q);
+      x_operand[lane].difference = X_SUM_WIDTH'(x_q[STAGE_LOOKUP][lane].q) -
+          X_SUM_WIDTH'(x_q[STAGE_LOOKUP][lane].i);
     end
   end
 
@@ -606,7 +613,7 @@ module hmp_dpd_act #(
 
   hmp_clock_gate u_x_history_gate (
       .clk(clk),
-      .enable(ctrl_q[STAGE_LINT].valid || !datapath_rst_n),
+      .enable(ctrl_q[STAGE_GAIN].valid || !datapath_rst_n),
       .gated_clk(x_history_clk)
   );
 
@@ -689,14 +696,17 @@ module hmp_dpd_act #(
     assign im_terms[lane][SUM_TERMS-1] = IM_CONSTANT;
   end
 
-  // exact branch sum, rounded and saturated to v, or x in bypass
+  // Branch sum in two clocks. The first reduces the terms to sum and carry words and adds
+  // their low bits, of which only the bits from the rounding position on are kept, with the
+  // carry out of the low part. The second adds the high words and that carry, then rounds
+  // and saturates to v, or x in bypass.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_sum
-    logic [SUM_WIDTH-1:0] re_sum;
-    logic [SUM_WIDTH-1:0] re_carry;
-    logic [SUM_WIDTH-1:0] im_sum;
-    logic [SUM_WIDTH-1:0] im_carry;
-    logic [SUM_WIDTH-1:0] re_total;
-    logic [SUM_WIDTH-1:0] im_total;
+    logic [  SUM_WIDTH-1:0] re_sum;
+    logic [  SUM_WIDTH-1:0] re_carry;
+    logic [  SUM_WIDTH-1:0] im_sum;
+    logic [  SUM_WIDTH-1:0] im_carry;
+    logic [SUM_LOW_WIDTH:0] re_low;
+    logic [SUM_LOW_WIDTH:0] im_low;
 
     hmp_dpd_csa #(
         .WIDTH(SUM_WIDTH),
@@ -716,13 +726,30 @@ module hmp_dpd_act #(
         .carry(im_carry)
     );
 
-    assign re_total = re_sum + re_carry;
-    assign im_total = im_sum + im_carry;
-    assign rounded_re[lane] = re_total[SUM_WIDTH-1:LUT_FRAC];
-    assign rounded_im[lane] = im_total[SUM_WIDTH-1:LUT_FRAC];
+    assign re_low = (SUM_LOW_WIDTH + 1)'(re_sum[SUM_LOW_WIDTH-1:0]) +
+        (SUM_LOW_WIDTH + 1)'(re_carry[SUM_LOW_WIDTH-1:0]);
+    assign im_low = (SUM_LOW_WIDTH + 1)'(im_sum[SUM_LOW_WIDTH-1:0]) +
+        (SUM_LOW_WIDTH + 1)'(im_carry[SUM_LOW_WIDTH-1:0]);
+
+    always_ff @(posedge clk) begin
+      re_sum_q[lane]   <= re_sum[SUM_WIDTH-1:SUM_LOW_WIDTH];
+      re_carry_q[lane] <= re_carry[SUM_WIDTH-1:SUM_LOW_WIDTH];
+      re_low_q[lane]   <= re_low[SUM_LOW_WIDTH:LUT_FRAC];
+      im_sum_q[lane]   <= im_sum[SUM_WIDTH-1:SUM_LOW_WIDTH];
+      im_carry_q[lane] <= im_carry[SUM_WIDTH-1:SUM_LOW_WIDTH];
+      im_low_q[lane]   <= im_low[SUM_LOW_WIDTH:LUT_FRAC];
+    end
 
     logic unused_low_bits;
-    assign unused_low_bits = ^{re_total[LUT_FRAC-1:0], im_total[LUT_FRAC-1:0]};
+    assign unused_low_bits = ^{re_low[LUT_FRAC-1:0], im_low[LUT_FRAC-1:0]};
+
+    logic [SUM_HIGH_WIDTH-1:0] re_total;
+    logic [SUM_HIGH_WIDTH-1:0] im_total;
+
+    assign re_total = re_sum_q[lane] + re_carry_q[lane] + SUM_HIGH_WIDTH'(re_low_q[lane][LOW_KEPT]);
+    assign im_total = im_sum_q[lane] + im_carry_q[lane] + SUM_HIGH_WIDTH'(im_low_q[lane][LOW_KEPT]);
+    assign rounded_re[lane] = {re_total, re_low_q[lane][LOW_KEPT-1:0]};
+    assign rounded_im[lane] = {im_total, im_low_q[lane][LOW_KEPT-1:0]};
   end
 
   always_ff @(posedge clk) begin
@@ -741,7 +768,7 @@ module hmp_dpd_act #(
   // between commits on a gated clock.
   hmp_clock_gate u_gain_gate (
       .clk(clk),
-      .enable((ctrl_q[STAGE_PRODUCT].valid && ctrl_q[STAGE_PRODUCT].mark) || !datapath_rst_n),
+      .enable((ctrl_q[STAGE_PARTIAL].valid && ctrl_q[STAGE_PARTIAL].mark) || !datapath_rst_n),
       .gated_clk(gain_clk)
   );
 
