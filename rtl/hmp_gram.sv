@@ -47,6 +47,11 @@ module hmp_gram
   localparam int unsigned LEAF_SCHEDULE = 1;
   localparam int unsigned LEAF_ARRAY = 2;
   localparam int unsigned LEAVES = 3;
+  localparam int unsigned SELECT_ALIGN = 0;
+  localparam int unsigned SELECT_GRAM = 1;
+  localparam int unsigned SELECT_SOLVE = 2;
+  localparam int unsigned SELECT_LUTGEN = 3;
+  localparam int unsigned SELECTS = 4;
 
   typedef enum logic [2:0] {
     STATE_IDLE,
@@ -135,6 +140,13 @@ module hmp_gram
   );
   owner_e owner;
   owner_e owner_q[MAC_LATENCY];
+  logic [SELECTS-1:0] owner_select;
+  logic [SELECTS-1:0] op_select;
+  logic [MAC_LANES-1:0][SELECTS-1:0] lane_select;
+  logic signed [MAC_LANES-1:0][ARRAY_WIDTH-1:0] gram_a_re;
+  logic signed [MAC_LANES-1:0][ARRAY_WIDTH-1:0] gram_a_im;
+  logic signed [MAC_LANES-1:0][ARRAY_WIDTH-1:0] gram_b_re;
+  logic signed [MAC_LANES-1:0][ARRAY_WIDTH-1:0] gram_b_im;
 
   // gram ram
   logic [SLICES-1:0] ram_enable;
@@ -148,6 +160,7 @@ module hmp_gram
   logic init_q;
   logic [$clog2(VECTOR_WORDS)-1:0] init_index_q;
   logic init_write;
+  logic [GRAM_ADDR_WIDTH-1:0] init_word;
 
   // windows
   window_e window_q;
@@ -155,6 +168,7 @@ module hmp_gram
   logic window_coef;
   logic window_error;
   logic window_write;
+  logic window_read;
   logic [GRAM_ADDR_WIDTH-1:0] window_word;
   logic [1:0] window_slice;
   logic window_coef_q;
@@ -163,6 +177,8 @@ module hmp_gram
   logic [1:0] window_slice_q;
   logic [GRAM_ADDR_WIDTH-1:0] window_word_q;
   logic [31:0] window_rdata;
+  logic window_store_q;
+  logic [31:0] window_wdata_q;
 
   if (CAPTURE_LEN > (1 << INDEX_WIDTH)) begin : g_capture_check
     $error("hmp_gram: CAPTURE_LEN exceeds the capture address range");
@@ -427,71 +443,114 @@ module hmp_gram
     endcase
   end
 
+  // The operands are selected by a registered one-hot copy of the owner in every lane and
+  // one for the operation, so the select is a cycle behind the phase. No client issues in the
+  // first cycle of its phase, which the bound checkers assert. The enable follows the phase
+  // itself, so an issue outside the owner's phase is still dropped.
   always_comb begin
-    array_bus.enable = 1'b0;
-    array_bus.op = MAC_MUL_CONJ;
-    array_bus.clear = '0;
-    array_bus.a_re = '0;
-    array_bus.a_im = '0;
-    array_bus.b_re = '0;
-    array_bus.b_im = '0;
-    array_bus.c_re = '0;
-    array_bus.c_im = '0;
+    owner_select = '0;
+    owner_select[SELECT_ALIGN] = owner == OWNER_ALIGN;
+    owner_select[SELECT_GRAM] = owner == OWNER_GRAM;
+    owner_select[SELECT_SOLVE] = owner == OWNER_SOLVE;
+    owner_select[SELECT_LUTGEN] = owner == OWNER_LUTGEN;
+    if (!array_rst_n) begin
+      owner_select = '0;
+    end
+  end
+
+  for (genvar lane = 0; lane < MAC_LANES; lane++) begin : g_select
+    hmp_keep_reg #(
+        .WIDTH(SELECTS)
+    ) u_select (
+        .clk(clk),
+        .d  (owner_select),
+        .q  (lane_select[lane])
+    );
+  end
+
+  hmp_keep_reg #(
+      .WIDTH(SELECTS)
+  ) u_op_select (
+      .clk(clk),
+      .d  (owner_select),
+      .q  (op_select)
+  );
+
+  always_comb begin
     case (owner)
-      OWNER_ALIGN: begin
-        array_bus.enable = align_mac.enable;
-        array_bus.op = align_mac.op;
-        array_bus.clear = align_mac.clear;
-        array_bus.a_re = widen(align_mac.a_re);
-        array_bus.a_im = widen(align_mac.a_im);
-        array_bus.b_re = widen(align_mac.b_re);
-        array_bus.b_im = widen(align_mac.b_im);
-        array_bus.c_re = widen(align_mac.c_re);
-        array_bus.c_im = widen(align_mac.c_im);
-      end
-      OWNER_SOLVE: begin
-        array_bus.enable = solve_mac.enable;
-        array_bus.op = solve_mac.op;
-        array_bus.clear = solve_mac.clear;
-        array_bus.a_re = widen(solve_mac.a_re);
-        array_bus.a_im = widen(solve_mac.a_im);
-        array_bus.b_re = widen(solve_mac.b_re);
-        array_bus.b_im = widen(solve_mac.b_im);
-        array_bus.c_re = widen(solve_mac.c_re);
-        array_bus.c_im = widen(solve_mac.c_im);
-      end
-      OWNER_LUTGEN: begin
-        array_bus.enable = lutgen_mac.enable;
-        array_bus.op = lutgen_mac.op;
-        array_bus.clear = lutgen_mac.clear;
-        array_bus.a_re = widen(lutgen_mac.a_re);
-        array_bus.a_im = widen(lutgen_mac.a_im);
-        array_bus.b_re = widen(lutgen_mac.b_re);
-        array_bus.b_im = widen(lutgen_mac.b_im);
-        array_bus.c_re = widen(lutgen_mac.c_re);
-        array_bus.c_im = widen(lutgen_mac.c_im);
-      end
-      OWNER_GRAM: begin
-        // Column (or reference) times the conjugate of the row. The reference enters scaled by
-        // 2^REFERENCE_SHIFT, so every Gram and cross-vector word is rounded by the same shift.
-        array_bus.enable = issue;
-        array_bus.clear  = {MAC_LANES{issue_clear}};
-        for (int lane = 0; lane < MAC_LANES; lane++) begin
-          if (lane_reference[lane]) begin
-            array_bus.a_re[lane] = ARRAY_WIDTH'(reference.i) <<< REFERENCE_SHIFT;
-            array_bus.a_im[lane] = ARRAY_WIDTH'(reference.q) <<< REFERENCE_SHIFT;
-          end else begin
-            array_bus.a_re[lane] = basis_re[lane_column[lane]];
-            array_bus.a_im[lane] = basis_im[lane_column[lane]];
-          end
-          array_bus.b_re[lane] = basis_re[lane_row[lane]];
-          array_bus.b_im[lane] = basis_im[lane_row[lane]];
-        end
-      end
-      default: begin
-      end
+      OWNER_ALIGN: array_bus.enable = align_mac.enable;
+      OWNER_GRAM: array_bus.enable = issue;
+      OWNER_SOLVE: array_bus.enable = solve_mac.enable;
+      OWNER_LUTGEN: array_bus.enable = lutgen_mac.enable;
+      default: array_bus.enable = 1'b0;
     endcase
   end
+
+  assign array_bus.op = mac_op_e'(({2{op_select[SELECT_ALIGN]}} & align_mac.op) |
+      ({2{op_select[SELECT_GRAM]}} & MAC_MUL_CONJ) | ({2{op_select[SELECT_SOLVE]}} & solve_mac.op) |
+      ({2{op_select[SELECT_LUTGEN]}} & lutgen_mac.op));
+
+  always_comb begin
+    for (int lane = 0; lane < MAC_LANES; lane++) begin
+      array_bus.clear[lane] = (lane_select[lane][SELECT_ALIGN] && align_mac.clear[lane]) ||
+          (lane_select[lane][SELECT_GRAM] && issue_clear) ||
+          (lane_select[lane][SELECT_SOLVE] && solve_mac.clear[lane]) ||
+          (lane_select[lane][SELECT_LUTGEN] && lutgen_mac.clear[lane]);
+    end
+  end
+
+  // Column (or reference) times the conjugate of the row. The reference enters scaled by
+  // 2^REFERENCE_SHIFT, so every Gram and cross-vector word is rounded by the same shift.
+  always_comb begin
+    for (int lane = 0; lane < MAC_LANES; lane++) begin
+      if (lane_reference[lane]) begin
+        gram_a_re[lane] = ARRAY_WIDTH'(reference.i) <<< REFERENCE_SHIFT;
+        gram_a_im[lane] = ARRAY_WIDTH'(reference.q) <<< REFERENCE_SHIFT;
+      end else begin
+        gram_a_re[lane] = basis_re[lane_column[lane]];
+        gram_a_im[lane] = basis_im[lane_column[lane]];
+      end
+      gram_b_re[lane] = basis_re[lane_row[lane]];
+      gram_b_im[lane] = basis_im[lane_row[lane]];
+    end
+  end
+
+  assign array_bus.a_re = pick(
+      lane_select, align_mac.a_re, gram_a_re, solve_mac.a_re, lutgen_mac.a_re
+  );
+  assign array_bus.a_im = pick(
+      lane_select, align_mac.a_im, gram_a_im, solve_mac.a_im, lutgen_mac.a_im
+  );
+  assign array_bus.b_re = pick(
+      lane_select, align_mac.b_re, gram_b_re, solve_mac.b_re, lutgen_mac.b_re
+  );
+  assign array_bus.b_im = pick(
+      lane_select, align_mac.b_im, gram_b_im, solve_mac.b_im, lutgen_mac.b_im
+  );
+  assign array_bus.c_re = pick(lane_select, align_mac.c_re, '0, solve_mac.c_re, lutgen_mac.c_re);
+  assign array_bus.c_im = pick(lane_select, align_mac.c_im, '0, solve_mac.c_im, lutgen_mac.c_im);
+
+  // one operand of every lane, as an and-or of the clients under the lane's select
+  function automatic logic [MAC_LANES-1:0][ARRAY_WIDTH-1:0] pick(
+      logic [MAC_LANES-1:0][SELECTS-1:0] select, logic [MAC_LANES-1:0][MAC_WIDTH-1:0] from_align,
+      logic [MAC_LANES-1:0][ARRAY_WIDTH-1:0] from_gram,
+      logic [MAC_LANES-1:0][MAC_WIDTH-1:0] from_solve,
+      logic [MAC_LANES-1:0][MAC_WIDTH-1:0] from_lutgen);
+    logic [MAC_LANES-1:0][ARRAY_WIDTH-1:0] align_wide;
+    logic [MAC_LANES-1:0][ARRAY_WIDTH-1:0] solve_wide;
+    logic [MAC_LANES-1:0][ARRAY_WIDTH-1:0] lutgen_wide;
+    logic [MAC_LANES-1:0][ARRAY_WIDTH-1:0] picked;
+    align_wide  = widen(from_align);
+    solve_wide  = widen(from_solve);
+    lutgen_wide = widen(from_lutgen);
+    for (int lane = 0; lane < MAC_LANES; lane++) begin
+      picked[lane] = ({ARRAY_WIDTH{select[lane][SELECT_ALIGN]}} & align_wide[lane]) |
+          ({ARRAY_WIDTH{select[lane][SELECT_GRAM]}} & from_gram[lane]) |
+          ({ARRAY_WIDTH{select[lane][SELECT_SOLVE]}} & solve_wide[lane]) |
+          ({ARRAY_WIDTH{select[lane][SELECT_LUTGEN]}} & lutgen_wide[lane]);
+    end
+    return picked;
+  endfunction
 
   // client operands are sign-extended into the array
   function automatic logic [MAC_LANES-1:0][ARRAY_WIDTH-1:0] widen(
@@ -547,6 +606,7 @@ module hmp_gram
 
   // coefficient vectors, identity c_cur and c_new, zero c_ls
   assign init_write = init_q && (cfg.phase == PHASE_IDLE) && !window_take && (window_q == WINDOW_IDLE);
+  assign init_word = GRAM_ADDR_WIDTH'(GRAM_VEC_BASE) + GRAM_ADDR_WIDTH'(init_index_q);
 
   always_ff @(posedge clk) begin
     if (!control_rst_n) begin
@@ -577,9 +637,11 @@ module hmp_gram
     window_coef = 1'b0;
     window_error = 1'b0;
     window_write = 1'b0;
+    window_read = 1'b0;
     window_word = '0;
     window_slice = '0;
     if (gram_win.req) begin
+      window_read = !gram_win.write;
       window_slice = gram_win.addr[GRAM_ADDR_WIDTH+:2];
       window_word = gram_win.addr[GRAM_ADDR_WIDTH-1:0];
       window_error = gram_win.write || (window_slice == 2'd3) ||
@@ -587,6 +649,7 @@ module hmp_gram
     end else if (coef_win.req) begin
       window_coef = 1'b1;
       window_write = coef_win.write;
+      window_read = !coef_win.write;
       window_slice = {1'b0, coef_win.addr[0]};
       window_word = GRAM_ADDR_WIDTH'(GRAM_VEC_BASE) + GRAM_ADDR_WIDTH'({vector, index});
       window_error = (vector == 2'd3) || (32'(index) >= COEFS) ||
@@ -604,7 +667,9 @@ module hmp_gram
       window_coef_q <= 1'b0;
       window_error_q <= 1'b0;
       window_force_q <= 1'b0;
+      window_store_q <= 1'b0;
     end else begin
+      window_store_q <= window_take && window_write && !window_error;
       case (window_q)
         WINDOW_IDLE: begin
           if (window_take) begin
@@ -622,6 +687,13 @@ module hmp_gram
         default: window_q <= WINDOW_IDLE;
       endcase
     end
+  end
+
+  // An accepted write is made in the cycle after the take from registered address, slice and
+  // data, when the window already holds the ram, so the ram inputs of that write do not wait
+  // for the decode of the request.
+  always_ff @(posedge clk) begin
+    window_wdata_q <= coef_win.wdata;
   end
 
   // a vector word read before its reset write returns the reset value
@@ -677,21 +749,19 @@ module hmp_gram
         ram_wdata  = lutgen_ram.wdata;
       end
       PHASE_IDLE: begin
-        if (window_take && !window_error) begin
-          ram_write = window_write;
-          ram_addr  = window_word;
-          ram_wdata = {SLICES{coef_win.wdata}};
-          if (window_write) begin
-            ram_enable[window_slice] = 1'b1;
-          end else begin
-            ram_enable = '1;
-          end
+        // A window read enables the ram whether it is refused or not, because a read has no
+        // side effect and its data is not shown when refused.
+        if (window_store_q) begin
+          ram_enable[window_slice_q] = 1'b1;
+          ram_write = 1'b1;
+        end else if (window_take && window_read) begin
+          ram_enable = '1;
         end else if (init_write) begin
           ram_enable = '1;
           ram_write  = 1'b1;
-          ram_addr   = GRAM_ADDR_WIDTH'(GRAM_VEC_BASE) + GRAM_ADDR_WIDTH'(init_index_q);
-          ram_wdata  = vector_reset(ram_addr);
         end
+        ram_addr  = window_store_q ? window_word_q : window_take ? window_word : init_word;
+        ram_wdata = window_store_q ? {SLICES{window_wdata_q}} : vector_reset(init_word);
       end
       default: begin
       end

@@ -32,6 +32,12 @@ module hmp_gram_chk
     input logic window_access,
     input logic [GRAM_ADDR_WIDTH-1:0] ram_addr,
 
+    // array operand select, registered from the owner
+    input logic array_enable,
+    input logic [3:0] owner_select,
+    input logic [3:0] op_select,
+    input logic [MAC_LANES-1:0][3:0] lane_select,
+
     // windows
     input logic gram_req,
     input logic gram_ack,
@@ -183,6 +189,18 @@ module hmp_gram_chk
   coef_ack_requested :
   assert property (@(posedge clk) disable iff (!rst_n) coef_ack |-> coef_req);
 
+  // An issue finds the operand select at the owner of its own cycle, which holds while no
+  // client issues in the first cycle of its phase. The select is and-ored, so it is one-hot.
+  select_of_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) array_enable |-> op_select == owner_select);
+  select_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(op_select));
+
+  for (genvar lane = 0; lane < MAC_LANES; lane++) begin : g_lane
+    lane_select_copy_equal :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_select[lane] == op_select);
+  end
+
   // every kept copy equals the register it was split from
   for (genvar pair = 0; pair < MAC_LANES / 2; pair++) begin : g_pair
     operand_re_copy_equal :
@@ -223,8 +241,12 @@ bind hmp_gram hmp_gram_chk #(
     .ref_enable(ref_ram.enable),
     .accumulation_write((state_q == STATE_ZERO) || write_enable),
     .init_write(init_write),
-    .window_access(window_take && !window_error),
+    .window_access(window_store_q || (window_take && window_read && (cfg.phase == PHASE_IDLE))),
     .ram_addr(ram_addr),
+    .array_enable(array_bus.enable),
+    .owner_select(owner_select),
+    .op_select(op_select),
+    .lane_select(lane_select),
     .gram_req(gram_win.req),
     .gram_ack(gram_win.ack),
     .coef_req(coef_win.req),
