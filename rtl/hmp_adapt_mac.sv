@@ -12,16 +12,33 @@ module hmp_adapt_mac
 
   // Every product a b is registered as two partial products, b times the signed upper half of a
   // and b times the unsigned lower half, because a whole product between two registers misses
-  // the clock after placement. The sum stage adds the halves.
+  // the clock after placement. The sum stage adds the halves. The halves of a are recoded into
+  // radix-4 Booth digits before the operand registers, so the product stage starts from the
+  // digit selects and holds only the rows and their sum.
   localparam int unsigned LOW_WIDTH = ARRAY_WIDTH / 2;
   localparam int unsigned HIGH_WIDTH = ARRAY_WIDTH - LOW_WIDTH;
+  localparam int unsigned HIGH_DIGITS = (HIGH_WIDTH + 1) / 2;
+  localparam int unsigned LOW_DIGITS = (LOW_WIDTH + 2) / 2;
+  localparam int unsigned ROW_WIDTH = ARRAY_WIDTH + 1;
   localparam int unsigned LOW_PRODUCT_WIDTH = ARRAY_WIDTH + LOW_WIDTH;
   localparam int unsigned HIGH_PRODUCT_WIDTH = ARRAY_WIDTH + HIGH_WIDTH;
   localparam int unsigned SUM_WIDTH = 2 * ARRAY_WIDTH + 1;
 
   typedef logic signed [ARRAY_WIDTH-1:0] operand_t;
-  typedef logic signed [HIGH_WIDTH-1:0] high_t;
-  typedef logic signed [LOW_WIDTH:0] low_t;
+  typedef logic signed [ROW_WIDTH-1:0] row_t;
+
+  // one Booth digit, -2 to 2
+  typedef struct packed {
+    logic negative;
+    logic two;
+    logic one;
+  } digit_t;
+
+  typedef struct packed {
+    digit_t [HIGH_DIGITS-1:0] high;
+    digit_t [LOW_DIGITS-1:0]  low;
+  } recoded_t;
+
   typedef logic signed [HIGH_PRODUCT_WIDTH-1:0] high_product_t;
   typedef logic signed [LOW_PRODUCT_WIDTH-1:0] low_product_t;
   typedef logic signed [SUM_WIDTH-1:0] sum_t;
@@ -75,22 +92,16 @@ module hmp_adapt_mac
   );
 
   for (genvar lane = 0; lane < MAC_LANES; lane++) begin : g_lane
-    operand_t operand_a_re_q;
-    operand_t operand_a_im_q;
+    recoded_t a_re_recoded;
+    recoded_t a_im_recoded;
+    recoded_t a_re_digits_q;
+    recoded_t a_im_digits_q;
+    recoded_t a_re_digits_copy;
+    recoded_t a_im_digits_copy;
     operand_t operand_b_re_q;
     operand_t operand_b_im_q;
     operand_t operand_x_re_q;
     operand_t operand_x_im_q;
-    operand_t operand_a_re_copy;
-    operand_t operand_a_im_copy;
-    high_t a_re_high;
-    high_t a_im_high;
-    high_t a_re_copy_high;
-    high_t a_im_copy_high;
-    low_t a_re_low;
-    low_t a_im_low;
-    low_t a_re_copy_low;
-    low_t a_im_copy_low;
     logic operand_negate_im_q;
     logic operand_negate_re_q;
     high_product_t high_product[4];
@@ -109,10 +120,13 @@ module hmp_adapt_mac
     acc_t acc_re_q;
     acc_t acc_im_q;
 
+    assign a_re_recoded = recode(mac.a_re[lane]);
+    assign a_im_recoded = recode(mac.a_im[lane]);
+
     // operands, x is the second operand of the imaginary products (c for a correlation)
     always_ff @(posedge clk) begin
-      operand_a_re_q <= mac.a_re[lane];
-      operand_a_im_q <= mac.a_im[lane];
+      a_re_digits_q  <= a_re_recoded;
+      a_im_digits_q  <= a_im_recoded;
       operand_b_re_q <= mac.b_re[lane];
       operand_b_im_q <= mac.b_im[lane];
       if (mac.op == MAC_CORR) begin
@@ -124,14 +138,14 @@ module hmp_adapt_mac
       end
     end
 
-    // The products with x read their own copy of a, because one register that drives the four
-    // partial products of a misses the clock after placement.
+    // The products with x read their own copy of the digits of a, because one register that
+    // drives the four partial products of a misses the clock after placement.
     hmp_keep_reg #(
-        .WIDTH(2 * ARRAY_WIDTH)
+        .WIDTH(2 * $bits(recoded_t))
     ) u_a_copy (
         .clk(clk),
-        .d  ({mac.a_im[lane], mac.a_re[lane]}),
-        .q  ({operand_a_im_copy, operand_a_re_copy})
+        .d  ({a_im_recoded, a_re_recoded}),
+        .q  ({a_im_digits_copy, a_re_digits_copy})
     );
 
     // Every lane takes its own copy of the negate flags, because one flag register spread over
@@ -144,25 +158,15 @@ module hmp_adapt_mac
         .q  ({operand_negate_im_q, operand_negate_re_q})
     );
 
-    // halves of a, each shared by two products
-    assign a_re_high = operand_a_re_q[ARRAY_WIDTH-1:LOW_WIDTH];
-    assign a_im_high = operand_a_im_q[ARRAY_WIDTH-1:LOW_WIDTH];
-    assign a_re_low = {1'b0, operand_a_re_q[LOW_WIDTH-1:0]};
-    assign a_im_low = {1'b0, operand_a_im_q[LOW_WIDTH-1:0]};
-    assign a_re_copy_high = operand_a_re_copy[ARRAY_WIDTH-1:LOW_WIDTH];
-    assign a_im_copy_high = operand_a_im_copy[ARRAY_WIDTH-1:LOW_WIDTH];
-    assign a_re_copy_low = {1'b0, operand_a_re_copy[LOW_WIDTH-1:0]};
-    assign a_im_copy_low = {1'b0, operand_a_im_copy[LOW_WIDTH-1:0]};
-
     // partial products of a_re b_re, a_im b_im, a_re x_re and a_im x_im
-    assign high_product[0] = HIGH_PRODUCT_WIDTH'(operand_b_re_q * a_re_high);
-    assign high_product[1] = HIGH_PRODUCT_WIDTH'(operand_b_im_q * a_im_high);
-    assign high_product[2] = HIGH_PRODUCT_WIDTH'(operand_x_re_q * a_re_copy_high);
-    assign high_product[3] = HIGH_PRODUCT_WIDTH'(operand_x_im_q * a_im_copy_high);
-    assign low_product[0] = LOW_PRODUCT_WIDTH'(operand_b_re_q * a_re_low);
-    assign low_product[1] = LOW_PRODUCT_WIDTH'(operand_b_im_q * a_im_low);
-    assign low_product[2] = LOW_PRODUCT_WIDTH'(operand_x_re_q * a_re_copy_low);
-    assign low_product[3] = LOW_PRODUCT_WIDTH'(operand_x_im_q * a_im_copy_low);
+    assign high_product[0] = partial(operand_b_re_q, upper_digits(a_re_digits_q.high));
+    assign high_product[1] = partial(operand_b_im_q, upper_digits(a_im_digits_q.high));
+    assign high_product[2] = partial(operand_x_re_q, upper_digits(a_re_digits_copy.high));
+    assign high_product[3] = partial(operand_x_im_q, upper_digits(a_im_digits_copy.high));
+    assign low_product[0]  = LOW_PRODUCT_WIDTH'(partial(operand_b_re_q, a_re_digits_q.low));
+    assign low_product[1]  = LOW_PRODUCT_WIDTH'(partial(operand_b_im_q, a_im_digits_q.low));
+    assign low_product[2]  = LOW_PRODUCT_WIDTH'(partial(operand_x_re_q, a_re_digits_copy.low));
+    assign low_product[3]  = LOW_PRODUCT_WIDTH'(partial(operand_x_im_q, a_im_digits_copy.low));
 
     // The product subtracted in a component is registered inverted, and the sum stage adds the
     // carries that complete its negation.
@@ -222,6 +226,52 @@ module hmp_adapt_mac
   end
 
   assign mac.acc_valid = acc_valid_q;
+
+  // Booth digits of the signed upper half of a and of the unsigned lower half, each from its
+  // bits 2k + 1, 2k and 2k - 1, with a zero below the half
+  function automatic recoded_t recode(operand_t value);
+    recoded_t recoded;
+    logic [2*HIGH_DIGITS:0] high_bits;
+    logic [2*LOW_DIGITS:0] low_bits;
+    high_bits = {value[ARRAY_WIDTH-1:LOW_WIDTH], 1'b0};
+    low_bits  = {(2 * LOW_DIGITS + 1 - LOW_WIDTH - 1)'(0), value[LOW_WIDTH-1:0], 1'b0};
+    for (int k = 0; k < HIGH_DIGITS; k++) begin
+      recoded.high[k] = digit(high_bits[2*k+:3]);
+    end
+    for (int k = 0; k < LOW_DIGITS; k++) begin
+      recoded.low[k] = digit(low_bits[2*k+:3]);
+    end
+    return recoded;
+  endfunction
+
+  function automatic digit_t digit(logic [2:0] triple);
+    digit_t value;
+    value.negative = triple[2];
+    value.one = triple[1] ^ triple[0];
+    value.two = (triple == 3'b100) || (triple == 3'b011);
+    return value;
+  endfunction
+
+  // the upper digits with zero digits above them, so one sum serves both halves
+  function automatic digit_t [LOW_DIGITS-1:0] upper_digits(digit_t [HIGH_DIGITS-1:0] digits);
+    return {{(LOW_DIGITS - HIGH_DIGITS) {digit_t'(0)}}, digits};
+  endfunction
+
+  // A digit row is the operand, twice the operand or zero, inverted when the digit is
+  // negative, and the carry that completes its negation enters at the row's weight.
+  function automatic high_product_t partial(operand_t multiplicand,
+                                            digit_t [LOW_DIGITS-1:0] digits);
+    high_product_t sum;
+    row_t row;
+    sum = '0;
+    for (int k = 0; k < LOW_DIGITS; k++) begin
+      row = digits[k].one ? row_t'(multiplicand) : digits[k].two ? row_t'(multiplicand) <<< 1 : '0;
+      row = digits[k].negative ? ~row : row;
+      sum = sum + (HIGH_PRODUCT_WIDTH'(row) <<< (2 * k)) +
+          (HIGH_PRODUCT_WIDTH'(digits[k].negative) << (2 * k));
+    end
+    return sum;
+  endfunction
 
   // One multi-operand sum of the first product and the second, inverted or not. An inverted
   // product is completed to its negation by one carry into each of its partial products.

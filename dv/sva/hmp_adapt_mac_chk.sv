@@ -1,14 +1,18 @@
 module hmp_adapt_mac_chk
   import hmp_pkg::*;
-(
+#(
+    // Booth digits of the upper and lower halves of an operand, three bits each
+    localparam int unsigned DIGIT_BITS = 3 * ((ARRAY_WIDTH - ARRAY_WIDTH / 2 + 1) / 2 +
+        (ARRAY_WIDTH / 2 + 2) / 2)
+) (
     input logic clk,
     input logic rst_n,
     input logic enable,
     input logic acc_valid,
     input logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] acc_re,
     input logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] acc_im,
-    input logic [MAC_LANES-1:0][2*ARRAY_WIDTH-1:0] operand_a,
-    input logic [MAC_LANES-1:0][2*ARRAY_WIDTH-1:0] operand_a_copy
+    input logic [MAC_LANES-1:0][2*DIGIT_BITS-1:0] operand_a,
+    input logic [MAC_LANES-1:0][2*DIGIT_BITS-1:0] operand_a_copy
 );
 
   logic [MAC_LATENCY-1:0] issued_q;
@@ -45,7 +49,7 @@ module hmp_adapt_mac_chk
       acc_im
   ));
 
-  // every kept copy of an a operand equals its original
+  // every kept copy of the digits of an a operand equals its original
   for (genvar lane = 0; lane < MAC_LANES; lane++) begin : g_lane
     operand_a_copy_equal :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) operand_a_copy[lane] == operand_a[lane]);
@@ -61,15 +65,15 @@ bind hmp_adapt_mac hmp_adapt_mac_chk u_adapt_mac_chk (
     .acc_re(mac.acc_re),
     .acc_im(mac.acc_im),
     .operand_a({
-      {g_lane[3].operand_a_im_q, g_lane[3].operand_a_re_q},
-      {g_lane[2].operand_a_im_q, g_lane[2].operand_a_re_q},
-      {g_lane[1].operand_a_im_q, g_lane[1].operand_a_re_q},
-      {g_lane[0].operand_a_im_q, g_lane[0].operand_a_re_q}
+      {g_lane[3].a_im_digits_q, g_lane[3].a_re_digits_q},
+      {g_lane[2].a_im_digits_q, g_lane[2].a_re_digits_q},
+      {g_lane[1].a_im_digits_q, g_lane[1].a_re_digits_q},
+      {g_lane[0].a_im_digits_q, g_lane[0].a_re_digits_q}
     }),
     .operand_a_copy({
-      {g_lane[3].operand_a_im_copy, g_lane[3].operand_a_re_copy},
-      {g_lane[2].operand_a_im_copy, g_lane[2].operand_a_re_copy},
-      {g_lane[1].operand_a_im_copy, g_lane[1].operand_a_re_copy},
-      {g_lane[0].operand_a_im_copy, g_lane[0].operand_a_re_copy}
+      {g_lane[3].a_im_digits_copy, g_lane[3].a_re_digits_copy},
+      {g_lane[2].a_im_digits_copy, g_lane[2].a_re_digits_copy},
+      {g_lane[1].a_im_digits_copy, g_lane[1].a_re_digits_copy},
+      {g_lane[0].a_im_digits_copy, g_lane[0].a_re_digits_copy}
     })
 );
