@@ -780,8 +780,9 @@ accumulators, in four stages (MAC_LATENCY):
 ==========  =====================================================================
 stage       contents
 ==========  =====================================================================
-operand     20-bit operands, with the ``MAC_CORR`` selection in front of them,
-            and the lane's negate flags
+operand     the radix-4 Booth digits of the halves of ``a``, 20-bit ``b`` and
+            ``x`` with the ``MAC_CORR`` selection in front of them, and the
+            lane's negate flags
 product     two partial products of each real product, 30 bits each
 sum         one 41-bit sum per component of its four partial products and the
             negation carries
@@ -791,11 +792,16 @@ accumulate  52-bit accumulators, with the clear, and its bias, selected after
 
 A product ``a b`` is registered as ``b a_h`` and ``b a_l``, where ``a_h`` is
 the signed upper ten bits of ``a`` and ``a_l`` its unsigned lower ten bits,
-and the sum stage adds ``2^10 b a_h + b a_l``. The products with ``b`` and the products
-with ``x`` read their own registered copy of ``a`` (``hmp_keep_reg``), so each
-copy drives two partial products. No stage holds a 20 by 20 product, because a
-product of that size between two registers does not fit the clock after
-placement. The product that a component subtracts (``MAC_MUL`` and
+and the sum stage adds ``2^10 b a_h + b a_l``. The halves are recoded into
+Booth digits (five for ``a_h``, six for ``a_l``) in front of the operand
+registers, and a partial product sums its digit rows of ``b`` or ``x``, each
+row the operand, twice the operand or zero, inverted with a carry for a
+negative digit. The product stage thus starts from the digit selects, and
+the recoding takes its time in the operand stage. The products with ``b`` and
+the products with ``x`` read their own registered copy of the digits
+(``hmp_keep_reg``), so each copy drives two partial products. No stage holds
+a 20 by 20 product, because a product of that size between two registers does
+not fit the clock after placement. The product that a component subtracts (``MAC_MUL`` and
 ``MAC_MUL_CONJ``) is registered with its partial products inverted, and the
 two carries that complete the negation enter the sum, so the sum stage holds
 one multi-operand adder. Every lane takes its own registered copy of the
@@ -807,9 +813,18 @@ placement. A Gram or cross-vector sum of 4,096 rows of 20-bit basis components
 stays below 2^51 in magnitude, so it never wraps. The accumulators hold
 between issues on a clock gated by the issue, so they need no enable
 multiplexer. The operands come from the unit whose phase runs
-(``cfg.phase``), and the owner code travels with the issue, so ``acc_valid``
-reaches only the client that issued even when the phase changes while results
-are in flight. The accumulators are shared by all clients.
+(``cfg.phase``). Each lane selects them by its own one-hot copy of the owner
+(``hmp_keep_reg``), and the operation by one more, registered from the phase,
+because a select decoded from the sequencer's phase register and spread over
+every lane missed the clock after placement. The select is therefore a cycle
+behind the phase, and no client may issue in the first cycle of its phase.
+None does: alignment, solve and LUT build issue two or more cycles after their
+start, and the unit's own issues follow its capture reads. The checkers assert
+that every issue finds the previous cycle in the issuer's phase. The enable
+is selected by the phase itself, so an issue outside the owner's phase is
+dropped. The owner code travels with the issue, so ``acc_valid`` reaches only
+the client that issued even when the phase changes while results are in
+flight. The accumulators are shared by all clients.
 
 The client ports (``hmp_mac_if`` at its default widths) keep 18-bit operands
 and 48-bit accumulators, and only the bus inside ``hmp_gram`` is built at the
@@ -955,7 +970,10 @@ unit writes their reset values, one word a clock for 96 clocks, with
 ``vec_init`` high. Window accesses take the RAM first, a read of a vector word
 not yet written returns its reset value, and a coefficient write gets an error
 in that time. The windows are served only in IDLE, a read in three clocks and
-a write in two.
+a write in two. A read enables the RAM in its first clock whether it is
+refused or not, because a refused read shows no data. An accepted write is
+made in the second clock from the registered word, slice and data, so no RAM
+input waits for the decision to refuse an access.
 
 An abort clears the sample stream and its flag pipeline in the clock it is
 seen and answers in the next clock, so no capture read, array issue or Gram
