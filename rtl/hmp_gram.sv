@@ -426,10 +426,17 @@ module hmp_gram
   assign cfg.vec_init = init_q;
 
   // The accumulators start at half an LSB of the word, so bits e and up are the word rounded
-  // half up.
+  // half up. Only the five exponents that occur are decoded.
   function automatic logic [ACC_WIDTH-1:0] word_bits(logic signed [ARRAY_ACC_WIDTH-1:0] accumulator,
                                                      logic [EXPONENT_WIDTH-1:0] exponent);
-    return ACC_WIDTH'(accumulator >>> exponent);
+    logic signed [ARRAY_ACC_WIDTH-1:0] shifted;
+    logic [ACC_WIDTH-1:0] word;
+    word = '0;
+    for (int shift = 0; shift <= GRAM_ROUND_SHIFT; shift++) begin
+      shifted = accumulator >>> shift;
+      word = word | ({ACC_WIDTH{exponent == EXPONENT_WIDTH'(shift)}} & ACC_WIDTH'(shifted));
+    end
+    return word;
   endfunction
 
   // accumulators are written out over four cycles after the last row of a pass
