@@ -774,7 +774,7 @@ Accumulation and the arithmetic array
 ``hmp_gram`` holds the one arithmetic array of the adaptation path
 (``hmp_adapt_mac``), the Gram RAM and the Gram accumulation. The array has four
 complex lanes. Each lane forms the four real products of a complex product of
-20-bit operands and accumulates the real and imaginary sums in two 52-bit
+20-bit operands and accumulates the real and imaginary sums in two 48-bit
 accumulators, in four stages (MAC_LATENCY):
 
 ==========  =====================================================================
@@ -783,10 +783,10 @@ stage       contents
 operand     20-bit operands, with the ``MAC_CORR`` selection in front of them,
             and the lane's negate flags
 product     two partial products of each real product, 30 bits each
-sum         one 41-bit sum per component of its four partial products and the
-            negation carries
-accumulate  52-bit accumulators, with the clear, and its bias, selected after
-            the adders
+sum         one 41-bit sum per component of its four partial products, the
+            negation carries and the rounding constant
+accumulate  48-bit accumulators, each adding its sum shifted right by the
+            lane's term shift, with the clear selected after the adders
 ==========  =====================================================================
 
 A product ``a b`` is registered as ``b a_h`` and ``b a_l``, where ``a_h`` is
@@ -801,42 +801,53 @@ two carries that complete the negation enter the sum, so the sum stage holds
 one multi-operand adder. Every lane takes its own registered copy of the
 negate flags (``hmp_keep_reg``), because one flag register that drove the
 sums of all four lanes missed the clock by 3.00 ns after placement. A clear
-loads the sum, or the sum and the bias, in place of the accumulator adders'
-result, because a select in front of the adders missed the clock after
-placement. A Gram or cross-vector sum of 4,096 rows of 20-bit basis components
-stays below 2^51 in magnitude, so it never wraps. The accumulators hold
-between issues on a clock gated by the issue, so they need no enable
-multiplexer. The operands come from the unit whose phase runs
+loads the shifted sum in place of the accumulator adders' result, because a
+select in front of the adders missed the clock after placement. The
+accumulators hold between issues on a clock gated by the issue, so they need
+no enable multiplexer. The operands come from the unit whose phase runs
 (``cfg.phase``), and the owner code travels with the issue, so ``acc_valid``
 reaches only the client that issued even when the phase changes while results
 are in flight. The accumulators are shared by all clients.
 
-The client ports (``hmp_mac_if`` at its default widths) keep 18-bit operands
-and 48-bit accumulators, and only the bus inside ``hmp_gram`` is built at the
-array widths. A client operand is sign-extended into the array, and a client
-reads the low 48 bits of each accumulator. These bits are exactly the 48-bit
-sums that a 48-bit accumulator would hold, because every operation of the
-array (``MAC_MUL``, ``MAC_MUL_CONJ`` and ``MAC_CORR``) only clears and adds,
-and none shifts or saturates an accumulator.
+The client ports (``hmp_mac_if`` at its default widths) keep 18-bit operands,
+and only the bus inside ``hmp_gram`` is built at the 20-bit array operands. A
+client operand is sign-extended into the array.
 
 =============  ========  ============  ============================================
 bus            operands  accumulators  users
 =============  ========  ============  ============================================
 client ports   18 bits   48 bits       ``hmp_align``, ``hmp_solve``, ``hmp_lutgen``
-array bus      20 bits   52 bits       ``hmp_adapt_mac`` and the Gram lanes
+array bus      20 bits   48 bits       ``hmp_adapt_mac`` and the Gram lanes
 =============  ========  ============  ============================================
 
-A Gram word is stored as ``round(sum, 4)`` and a cross-vector word as
-``round(sum, 2)``, with no adder between the accumulators and the RAM. A
-clear issued by the Gram unit starts the accumulators at 2^3 instead of zero
-(``clear_bias`` of ``hmp_adapt_mac``), and the reference enters the array
-multiplied by 4, which fits its 20-bit operand. The sum of a cross-vector lane
-is then four times the cross-vector sum, every accumulator holds its sum plus
-2^3, and bits 51 to 4 of it are the rounded 48-bit word. The sums are not
-rounded term by term to fit 48-bit accumulators, because at low capture
-levels, where the prescale of the high orders is clamped and their diagonal
-words hold a few LSB, rounded terms make the loaded matrix indefinite and the
-solve rejects with PIVOT.
+Every issue gives each lane a word exponent *e* and a term shift *s*
+(``word_exponent`` and ``term_shift`` of ``hmp_adapt_mac``). The lane's sum
+is rounded half up by *s* bits to give its term, and the accumulator holds the
+sum of the terms plus ``2^(e - 1)``, half an LSB of the word, so bits *e* and
+up of it are the word rounded half up by *e*. The sum stage adds the rounding
+constant ``2^(s - 1)``, and on a clear also the bias placed above the shift as
+``2^(e - 1 + s)``, into its multi-operand sum. The accumulate stage shifts the
+sum right by one of five shifts, selected one-hot from a register of the sum
+stage, before its adders. Neither rounding needs an adder of its own, and the
+write-out takes bits *e* and up of the accumulator, sign-extended, with no
+adder between the accumulators and the RAM. The clients issue with both at
+zero and see the plain 48-bit sums of their products.
+
+A Gram lane has ``e = min(4, h_kp + h_kq)`` and ``s = 4 - e``, and a
+cross-vector lane ``e = 2`` and ``s = 0`` with the reference entering the
+array unscaled, as the interface specification gives the words. The exponent
+and shift therefore never add up to more than 4, so the rounding constant fits
+five bits. The prescale block registers the headroom ``h_k`` of every power
+beside ``E_k`` and ``t_k``, from the same ``19 + c_k - B_k``. The scheduler
+keeps the powers of each lane's row and column slots with the lane pattern of
+the pass, because the slot sources of the next pass are loaded one clock
+ahead of the lanes and can change in the clock before the last row of a pass
+issues. ``hmp_gram`` keeps the exponents of the lanes once more at the last
+row of a pass for its write-out, because the lanes can take the next pass
+before its words are written. The components of the scaled basis are bounded
+by their headroom, so every running sum stays inside the signed 48-bit range,
+and the array checker asserts that no accumulator add overflows and that
+every issue's exponent lies in 0 to 4.
 
 The accumulation streams the aligned range one sample a clock through
 ``hmp_gram_basis``:
@@ -888,7 +899,7 @@ slot sources of a pass are loaded at stage 19, one clock ahead of the lanes,
 so that the power of the pass's first sample already enters with them. The
 lanes then take ``conj`` of a row slot times a column slot or the reference,
 with ``MAC_MUL_CONJ``. The worst path of ``make unit-timing UNIT=u_gram``
-(slow corner, before placement) has 3.78 ns of slack.
+(slow corner, before placement) has 3.72 ns of slack, into the accumulators.
 
 A pass computes exactly four entries over the valid rows and writes them to
 the Gram RAM once. Two kinds of pass cover the triangle:
@@ -921,9 +932,10 @@ like the prescales and the peak, can be read at any time.
 Before the passes, one pass streams the range through the magnitude alone to
 find ``R``. For ten clocks ``R`` is then forced into the normalization and
 ``R + 1`` into the slot samples, so the slot products give
-``(R + 1) rho_k(R)`` and with them ``E_k`` and ``t_k``. For a peak above
-zero ``rho_k`` is at least ``2^(19 - k)``, so a slot product is zero or lies
-between 2^16 and 2^35, and its leading one is searched in bits 16 to 34 only.
+``(R + 1) rho_k(R)`` and with them ``E_k``, ``t_k`` and ``h_k``. For a peak
+above zero ``rho_k`` is at least ``2^(19 - k)``, so a slot product is zero or
+lies between 2^16 and 2^35, and its leading one is searched in bits 16 to 34
+only.
 A shift ``t_k`` above 36 is held at 36, the width of a slot product, which
 rounds every product to zero as the larger shift would. With no valid row the
 accumulation writes zero to words 0 to 559 instead.

@@ -119,18 +119,22 @@ accumulation        reset values of the vectors with an access right after
                     reset, the coefficient window, the arithmetic array on
                     random operands, uniform, full-scale, small and Gaussian
                     captures with odd and even range ends, one row, no rows
-                    and a silent capture, three captures whose exact sums
-                    come within 1 % of the largest that the 20-bit basis
-                    allows (the rows times 2^38) and whose Gram words do so
-                    in both signs of I and Q (a peak of 32,766 held on the I
-                    axis, turned by a quarter and negated each sample, with
-                    small offsets so that every word is rounded), every Gram
-                    and cross-vector word and the prescales bit-exact against
-                    the specified arithmetic (the 20-bit scaled basis, each
-                    word summed exactly over the rows and rounded once, an
-                    exact sum of 2^51 or more or a word outside 48 bits
-                    reported as a model failure, and that report checked at
-                    both limits),
+                    and a silent capture, captures whose Gram sums come
+                    within 1 % of the largest that the specification allows,
+                    in both signs of I and Q (held on the I axis, turned by a
+                    quarter and negated each sample, with small offsets so
+                    that every product and word is rounded): at a peak of
+                    32,766 the products rounded by 4 (the rows times 2^34),
+                    at a peak of 2,047 the exact sums of exponent 4 (the
+                    rows times 2^33), two low-level captures (peaks of 3,000
+                    and 2,200) whose words take every exponent from 0 to 4
+                    between them, every Gram and cross-vector word and the
+                    prescales bit-exact against the specified arithmetic
+                    (the 20-bit scaled basis, each product rounded by the
+                    term shift of its word and each sum rounded once more by
+                    its exponent, a running sum or word outside the signed
+                    48-bit range reported as a model failure, and that
+                    report checked at its limits),
                     the cycle count within 5 % of the MAC minimum, aborts
                     while idle and in a pass, random initial state, one cycle
                     of reset as the first reset from random initial state,
