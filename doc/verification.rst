@@ -1170,7 +1170,7 @@ A test that fails stays in the suite and is listed in
 coefficient error for LAMBDA up to 16. At LAMBDA 31 on the smallest build
 the specified 20-bit scaled basis of that capture, solved in double
 precision, already lies -38.2 dB from the regularized ``lstsq`` solution,
-and the design gives -38.05 dB.
+and the design gives -37.41 dB.
 
 The solve testbench checks LAMBDA 0 to 16 against the double-precision
 solution of the words it is given. Against the unscaled basis of the capture,
