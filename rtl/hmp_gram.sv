@@ -143,6 +143,7 @@ module hmp_gram
   logic [SELECTS-1:0] owner_select;
   logic [SELECTS-1:0] op_select;
   logic [MAC_LANES-1:0][SELECTS-1:0] lane_select;
+  logic [MAC_LANES-1:0][SELECTS-1:0] correlation_select;
   logic signed [MAC_LANES-1:0][ARRAY_WIDTH-1:0] gram_a_re;
   logic signed [MAC_LANES-1:0][ARRAY_WIDTH-1:0] gram_a_im;
   logic signed [MAC_LANES-1:0][ARRAY_WIDTH-1:0] gram_b_re;
@@ -527,8 +528,27 @@ module hmp_gram
   assign array_bus.b_im = pick(
       lane_select, align_mac.b_im, gram_b_im, solve_mac.b_im, lutgen_mac.b_im
   );
-  assign array_bus.c_re = pick(lane_select, align_mac.c_re, '0, solve_mac.c_re, lutgen_mac.c_re);
-  assign array_bus.c_im = pick(lane_select, align_mac.c_im, '0, solve_mac.c_im, lutgen_mac.c_im);
+
+  // The c operands of a client enter only with its own correlation, the one operation that
+  // reads them, so a client that never correlates leaves the array's c operands at zero.
+  always_comb begin
+    for (int lane = 0; lane < MAC_LANES; lane++) begin
+      correlation_select[lane] = '0;
+      correlation_select[lane][SELECT_ALIGN] = lane_select[lane][SELECT_ALIGN] &&
+          (align_mac.op == MAC_CORR);
+      correlation_select[lane][SELECT_SOLVE] = lane_select[lane][SELECT_SOLVE] &&
+          (solve_mac.op == MAC_CORR);
+      correlation_select[lane][SELECT_LUTGEN] = lane_select[lane][SELECT_LUTGEN] &&
+          (lutgen_mac.op == MAC_CORR);
+    end
+  end
+
+  assign array_bus.c_re = pick(
+      correlation_select, align_mac.c_re, '0, solve_mac.c_re, lutgen_mac.c_re
+  );
+  assign array_bus.c_im = pick(
+      correlation_select, align_mac.c_im, '0, solve_mac.c_im, lutgen_mac.c_im
+  );
 
   // one operand of every lane, as an and-or of the clients under the lane's select
   function automatic logic [MAC_LANES-1:0][ARRAY_WIDTH-1:0] pick(

@@ -42,6 +42,14 @@ gate-nomatch u_gram.array_bus.op
 [collect hmp_lutgen_gram_eqy]
 group /(.*)/ \1
 
+# The partial products of the array are sums of Booth digit rows, which the SAT strategy does not
+# close in reasonable time although gold and gate hold the same logic there, so a partition that
+# it has not proved in 30 seconds goes to ABC's PDR, which merges the identical structure first.
 [strategy sat]
 use sat
 depth 5
+timeout 30
+
+[strategy pdr]
+use sby
+engine abc pdr
