@@ -822,7 +822,8 @@ None does: alignment, solve and LUT build issue two or more cycles after their
 start, and the unit's own issues follow its capture reads. The checkers assert
 that every issue finds the previous cycle in the issuer's phase. The enable
 is selected by the phase itself, so an issue outside the owner's phase is
-dropped. The owner code travels with the issue, so ``acc_valid`` reaches only
+dropped. A client's ``c`` operand enters only with its own ``MAC_CORR``, the one
+operation that reads it. The owner code travels with the issue, so ``acc_valid`` reaches only
 the client that issued even when the phase changes while results are in
 flight. The accumulators are shared by all clients.
 

@@ -26,7 +26,10 @@ exits nonzero on any failed check or assertion.
 
 The checkers are bound modules in ``dv/sva`` with concurrent assertions on
 the handshakes, the rate buffer, the commit marker, one bank per clock, the
-generator allocation and the pulse-table writes. They are compiled into every
+generator allocation and the pulse-table writes. The ownership checker of the
+arithmetic array asserts that every issue comes from the unit whose phase runs
+and whose phase also held in the cycle before, because the Gram unit selects
+the array's operands a cycle behind the phase. The checkers are compiled into every
 simulation. The top-level checker asserts that every unit's reset input is
 ``rst_n`` two cycles late and that every reset leaf of every unit is ``rst_n``
 three cycles late.
