@@ -219,9 +219,21 @@ module hmp_adapt_mac
       sum_im_q <= total_im;
     end
 
+    // The imaginary term reads its own copy of the shift select, because one select register
+    // spread over both accumulators misses the clock after placement.
+    logic [SHIFTS-1:0] sum_shift_copy;
+
+    hmp_keep_reg #(
+        .WIDTH(SHIFTS)
+    ) u_shift_copy (
+        .clk(clk),
+        .d  (SHIFTS'(1) << product_shift_q[lane]),
+        .q  (sum_shift_copy)
+    );
+
     // rounded terms
     assign term_re = shift_term(sum_re_q, sum_shift_q[lane]);
-    assign term_im = shift_term(sum_im_q, sum_shift_q[lane]);
+    assign term_im = shift_term(sum_im_q, sum_shift_copy);
 
     // A clear loads the term, whose sum already holds the bias. The clear selects after the
     // adders, because a select in front of the accumulator adders misses the clock after

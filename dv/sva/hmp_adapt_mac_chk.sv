@@ -18,7 +18,9 @@ module hmp_adapt_mac_chk
     input logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] acc_re,
     input logic [MAC_LANES-1:0][ARRAY_ACC_WIDTH-1:0] acc_im,
     input logic [MAC_LANES-1:0][2*DIGIT_BITS-1:0] operand_a,
-    input logic [MAC_LANES-1:0][2*DIGIT_BITS-1:0] operand_a_copy
+    input logic [MAC_LANES-1:0][2*DIGIT_BITS-1:0] operand_a_copy,
+    input logic [MAC_LANES-1:0][GRAM_ROUND_SHIFT:0] shift_select,
+    input logic [MAC_LANES-1:0][GRAM_ROUND_SHIFT:0] shift_copy
 );
 
   logic [MAC_LATENCY-1:0] issued_q;
@@ -92,6 +94,8 @@ module hmp_adapt_mac_chk
   for (genvar lane = 0; lane < MAC_LANES; lane++) begin : g_lane
     operand_a_copy_equal :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) operand_a_copy[lane] == operand_a[lane]);
+    shift_copy_equal :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) shift_copy[lane] == shift_select[lane]);
   end
 
 endmodule
@@ -120,5 +124,12 @@ bind hmp_adapt_mac hmp_adapt_mac_chk u_adapt_mac_chk (
       {g_lane[2].a_im_digits_copy, g_lane[2].a_re_digits_copy},
       {g_lane[1].a_im_digits_copy, g_lane[1].a_re_digits_copy},
       {g_lane[0].a_im_digits_copy, g_lane[0].a_re_digits_copy}
+    }),
+    .shift_select({sum_shift_q[3], sum_shift_q[2], sum_shift_q[1], sum_shift_q[0]}),
+    .shift_copy({
+      g_lane[3].sum_shift_copy,
+      g_lane[2].sum_shift_copy,
+      g_lane[1].sum_shift_copy,
+      g_lane[0].sum_shift_copy
     })
 );
