@@ -39,6 +39,11 @@ module hmp_gram_basis
   localparam int unsigned RHO_PRODUCT_WIDTH = 2 * RHO_WIDTH;
   localparam int unsigned RHO_FRAC = RHO_WIDTH;
   localparam int unsigned ROUND_WIDTH = PRODUCT_WIDTH + 1;
+  localparam int unsigned DIGITS = RHO_WIDTH / 2 + 1;
+  localparam int unsigned ROW_WIDTH = OPERAND_WIDTH + 1;
+  localparam int unsigned TERMS = DIGITS + 1;
+  localparam int unsigned LOW_WIDTH = 20;
+  localparam int unsigned HIGH_WIDTH = ROUND_WIDTH - LOW_WIDTH;
   localparam int unsigned CHAIN_POWERS = POWERS - 1;
   localparam logic [RHO_WIDTH-1:0] RHO_UNITY = RHO_WIDTH'(1) << (RHO_WIDTH - 1);
   localparam logic signed [BASIS_WIDTH-1:0] BASIS_MAX = BASIS_WIDTH'((1 << (BASIS_WIDTH - 1)) - 1);
@@ -47,8 +52,25 @@ module hmp_gram_basis
   typedef logic [RHO_WIDTH:0] rho_high_t;
   typedef logic signed [BASIS_WIDTH-1:0] basis_t;
   typedef logic signed [OPERAND_WIDTH-1:0] operand_t;
-  typedef logic signed [RHO_WIDTH:0] rho_operand_t;
-  typedef logic signed [PRODUCT_WIDTH-1:0] product_t;
+  typedef logic signed [ROW_WIDTH-1:0] row_t;
+  typedef logic signed [ROUND_WIDTH-1:0] sum_t;
+  typedef logic [ROUND_WIDTH-1:0] term_t;
+  typedef logic [HIGH_WIDTH-1:0] high_t;
+  typedef logic [LOW_WIDTH:0] low_t;
+
+  // one Booth digit, -2 to 2
+  typedef struct packed {
+    logic negative;
+    logic two;
+    logic one;
+  } digit_t;
+
+  localparam term_t SIGN_CONSTANT = sign_constant();
+  localparam term_t ROUND_LOW = (term_t'(1) << ROW_WIDTH) - term_t'(1);
+
+  if (2 * (DIGITS - 1) != ROW_WIDTH) begin : g_layout_check
+    $error("hmp_gram_basis: the last Booth row must start where the first row ends");
+  end
 
   iq_t early_q;
   iq_t early_high_q;
@@ -81,8 +103,13 @@ module hmp_gram_basis
   rho_t rho_next[SLOTS];
   rho_t rho_delay_q[SLOTS][MEM_DEPTH+1];
   rho_t rho_copy_q[SLOTS];
-  product_t product_re_q[SLOTS];
-  product_t product_im_q[SLOTS];
+  logic operand_inject_q;
+  low_t low_re_q[SLOTS];
+  low_t low_im_q[SLOTS];
+  high_t high_sum_re_q[SLOTS];
+  high_t high_sum_im_q[SLOTS];
+  high_t high_carry_re_q[SLOTS];
+  high_t high_carry_im_q[SLOTS];
   logic [SHIFT_WIDTH-1:0] product_shift_q[SLOTS];
   basis_t basis_re_q[SLOTS];
   basis_t basis_im_q[SLOTS];
@@ -216,17 +243,31 @@ module hmp_gram_basis
     );
   end
 
+  // The prescale cycles read the real sum of a slot as the plain product, so the products of
+  // injected operands take no rounding constant.
+  always_ff @(posedge clk) begin
+    operand_inject_q <= inject;
+  end
+
   // slot operands, products, then the rounding
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     rho_t rho_select;
     operand_t operand_re;
     operand_t operand_im;
-    rho_operand_t rho_re_operand;
-    rho_operand_t rho_im_operand;
-    logic signed [ROUND_WIDTH-1:0] shifted_re;
-    logic signed [ROUND_WIDTH-1:0] shifted_im;
-    logic signed [ROUND_WIDTH-1:0] rounded_re;
-    logic signed [ROUND_WIDTH-1:0] rounded_im;
+    logic [SHIFT_WIDTH-1:0] shift;
+    term_t round;
+    term_t terms_re[TERMS];
+    term_t terms_im[TERMS];
+    term_t sum_re;
+    term_t sum_im;
+    term_t carry_re;
+    term_t carry_im;
+    low_t low_re;
+    low_t low_im;
+    high_t high_re;
+    high_t high_im;
+    sum_t total_re;
+    sum_t total_im;
 
     always_comb begin
       rho_select = RHO_UNITY;
@@ -255,7 +296,7 @@ module hmp_gram_basis
     end
 
     // The imaginary product reads a kept copy of the power, so the power register of the
-    // slot drives only the real multiplier.
+    // slot drives only the real product.
     hmp_keep_reg #(
         .WIDTH(RHO_WIDTH)
     ) u_rho_copy (
@@ -273,37 +314,141 @@ module hmp_gram_basis
       assign operand_im = operand_im_copy_q[slot/2];
     end
 
-    assign rho_re_operand = {1'b0, rho_delay_q[slot][0]};
-    assign rho_im_operand = {1'b0, rho_copy_q[slot]};
-
-    always_ff @(posedge clk) begin
-      product_re_q[slot] <= operand_re * rho_re_operand;
-      product_im_q[slot] <= operand_im * rho_im_operand;
-      product_shift_q[slot] <= power_shift[slot_power[slot]];
+    // Booth rows of each product with its rounding constant, compressed to a sum and a carry
+    assign shift = power_shift[slot_power[slot]];
+    assign round = round_constant(shift);
+    always_comb begin
+      product_terms(operand_re, rho_delay_q[slot][0], operand_inject_q ? '0 : round, terms_re);
+      product_terms(operand_im, rho_copy_q[slot], round, terms_im);
     end
 
-    // round half up by t: shift the doubled product by t, add one, halve
-    assign shifted_re = $signed({product_re_q[slot], 1'b0}) >>> product_shift_q[slot];
-    assign shifted_im = $signed({product_im_q[slot], 1'b0}) >>> product_shift_q[slot];
-    assign rounded_re = (shifted_re + ROUND_WIDTH'(1)) >>> 1;
-    assign rounded_im = (shifted_im + ROUND_WIDTH'(1)) >>> 1;
+    hmp_dpd_csa #(
+        .WIDTH(ROUND_WIDTH),
+        .TERMS(TERMS)
+    ) u_csa_re (
+        .terms(terms_re),
+        .sum  (sum_re),
+        .carry(carry_re)
+    );
+
+    hmp_dpd_csa #(
+        .WIDTH(ROUND_WIDTH),
+        .TERMS(TERMS)
+    ) u_csa_im (
+        .terms(terms_im),
+        .sum  (sum_im),
+        .carry(carry_im)
+    );
+
+    // The product stage adds the lower bits of the sum and the carry, and the next stage the
+    // upper bits, so neither stage holds a whole product and its final adder.
+    assign low_re = low_t'(sum_re[LOW_WIDTH-1:0]) + low_t'(carry_re[LOW_WIDTH-1:0]);
+    assign low_im = low_t'(sum_im[LOW_WIDTH-1:0]) + low_t'(carry_im[LOW_WIDTH-1:0]);
 
     always_ff @(posedge clk) begin
-      basis_re_q[slot] <= basis_saturate(rounded_re);
-      basis_im_q[slot] <= basis_saturate(rounded_im);
+      low_re_q[slot] <= low_re;
+      low_im_q[slot] <= low_im;
+      high_sum_re_q[slot] <= sum_re[ROUND_WIDTH-1:LOW_WIDTH];
+      high_sum_im_q[slot] <= sum_im[ROUND_WIDTH-1:LOW_WIDTH];
+      high_carry_re_q[slot] <= carry_re[ROUND_WIDTH-1:LOW_WIDTH];
+      high_carry_im_q[slot] <= carry_im[ROUND_WIDTH-1:LOW_WIDTH];
+      product_shift_q[slot] <= shift;
     end
 
-    assign slot_product[slot] = product_re_q[slot];
+    // rounded by the shift t, whose half LSB is already in the sum
+    assign high_re = high_sum_re_q[slot] + high_carry_re_q[slot] +
+        high_t'(low_re_q[slot][LOW_WIDTH]);
+    assign high_im = high_sum_im_q[slot] + high_carry_im_q[slot] +
+        high_t'(low_im_q[slot][LOW_WIDTH]);
+    assign total_re = {high_re, low_re_q[slot][LOW_WIDTH-1:0]};
+    assign total_im = {high_im, low_im_q[slot][LOW_WIDTH-1:0]};
+
+    always_ff @(posedge clk) begin
+      basis_re_q[slot] <= basis_saturate(total_re >>> product_shift_q[slot]);
+      basis_im_q[slot] <= basis_saturate(total_im >>> product_shift_q[slot]);
+    end
+
+    assign slot_product[slot] = total_re[PRODUCT_WIDTH-1:0];
     assign basis_re[slot] = basis_re_q[slot];
     assign basis_im[slot] = basis_im_q[slot];
   end
+
+  // Rows of the operand times the radix-4 Booth digits of the power, which is unsigned, so
+  // its top digit is never negative. A row's sign bit is inverted and one constant term
+  // completes every sign extension, so no sign bit spreads over the columns above its row.
+  // The carry that completes a negative row sits in a free bit of the next row, and the
+  // last one in the constant term. The rounding constant fills the free bits below the last
+  // row and above the first, and these two rows enter the tree last, because the rounding
+  // constant is decoded from the slot's power in the same clock.
+  function automatic void product_terms(operand_t multiplicand, rho_t multiplier, term_t round,
+                                        output term_t terms[TERMS]);
+    logic [2*DIGITS:0] bits;
+    digit_t digit;
+    row_t row;
+    logic [DIGITS-2:0] negative;
+    term_t rows[DIGITS];
+    term_t constant;
+    bits = {(2 * DIGITS - RHO_WIDTH)'(0), multiplier, 1'b0};
+    for (int k = 0; k < DIGITS; k++) begin
+      digit = booth_digit(bits[2*k+:3]);
+      row = digit.one ? row_t'(multiplicand) : digit.two ? row_t'(multiplicand) <<< 1 : '0;
+      row = digit.negative ? ~row : row;
+      row[ROW_WIDTH-1] = ~row[ROW_WIDTH-1];
+      rows[k] = term_t'($unsigned(row)) << (2 * k);
+      if (k < DIGITS - 1) begin
+        negative[k] = digit.negative;
+      end
+    end
+
+    for (int k = 0; k < DIGITS - 2; k++) begin
+      rows[k+1][2*k] = negative[k];
+    end
+    constant = SIGN_CONSTANT;
+    constant[2*(DIGITS-2)] = negative[DIGITS-2];
+    rows[DIGITS-1] = rows[DIGITS-1] | (round & ROUND_LOW);
+    rows[0] = rows[0] | (round & ~ROUND_LOW);
+
+    for (int k = 1; k < DIGITS - 1; k++) begin
+      terms[k-1] = rows[k];
+    end
+    terms[DIGITS-2] = constant;
+    terms[DIGITS-1] = rows[DIGITS-1];
+    terms[DIGITS]   = rows[0];
+  endfunction
+
+  function automatic digit_t booth_digit(logic [2:0] triple);
+    digit_t value;
+    value.negative = triple[2];
+    value.one = triple[1] ^ triple[0];
+    value.two = (triple == 3'b100) || (triple == 3'b011);
+    return value;
+  endfunction
+
+  // minus 2^(ROW_WIDTH - 1) at the weight of every row
+  function automatic term_t sign_constant();
+    term_t value;
+    value = '0;
+    for (int k = 0; k < DIGITS; k++) begin
+      value = value - (term_t'(1) << (ROW_WIDTH - 1 + 2 * k));
+    end
+    return value;
+  endfunction
+
+  // Half an LSB of the shifted sum, 2^(t - 1), and none for t = 0. The prescale holds t at 36
+  // or below, so the constant fits the sum.
+  function automatic term_t round_constant(logic [SHIFT_WIDTH-1:0] shift);
+    if (shift == '0) begin
+      return '0;
+    end
+    return term_t'(1) << (shift - 1'b1);
+  endfunction
 
   // the rounded power stays below 2^19 because both factors are below 2^19
   function automatic rho_t rho_round(rho_high_t value);
     return RHO_WIDTH'((value + rho_high_t'(1)) >> 1);
   endfunction
 
-  function automatic basis_t basis_saturate(logic signed [ROUND_WIDTH-1:0] value);
+  function automatic basis_t basis_saturate(sum_t value);
     if (value > ROUND_WIDTH'(BASIS_MAX)) begin
       return BASIS_MAX;
     end

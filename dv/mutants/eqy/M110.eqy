@@ -1,5 +1,5 @@
 [gold]
-read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_keep_reg.sv @GOLD@/rtl/hmp_reset_leaves.sv @GOLD@/rtl/hmp_phase_if.sv @GOLD@/rtl/hmp_adapt_cfg_if.sv @GOLD@/rtl/hmp_ram_port_if.sv @GOLD@/rtl/hmp_mac_if.sv @GOLD@/rtl/hmp_lut_if.sv @GOLD@/rtl/hmp_win_if.sv @GOLD@/rtl/hmp_ram_1p.sv @GOLD@/rtl/hmp_clock_gate.sv @GOLD@/rtl/hmp_magnitude.sv @GOLD@/rtl/hmp_adapt_mac.sv @GOLD@/rtl/hmp_gram_basis.sv @GOLD@/rtl/hmp_gram_sched.sv @GOLD@/rtl/hmp_gram.sv @GOLD@/rtl/hmp_lutgen.sv @GOLD@/dv/mutants/eqy/hmp_lutgen_gram_eqy.sv --top hmp_lutgen_gram_eqy --allow-toplevel-iface-ports --blackboxed-module hmp_ram_1p --blackboxed-module hmp_clock_gate
+read_slang @GOLD@/rtl/hmp_pkg.sv @GOLD@/rtl/hmp_keep_reg.sv @GOLD@/rtl/hmp_dpd_csa.sv @GOLD@/rtl/hmp_reset_leaves.sv @GOLD@/rtl/hmp_phase_if.sv @GOLD@/rtl/hmp_adapt_cfg_if.sv @GOLD@/rtl/hmp_ram_port_if.sv @GOLD@/rtl/hmp_mac_if.sv @GOLD@/rtl/hmp_lut_if.sv @GOLD@/rtl/hmp_win_if.sv @GOLD@/rtl/hmp_ram_1p.sv @GOLD@/rtl/hmp_clock_gate.sv @GOLD@/rtl/hmp_magnitude.sv @GOLD@/rtl/hmp_adapt_mac.sv @GOLD@/rtl/hmp_gram_basis.sv @GOLD@/rtl/hmp_gram_sched.sv @GOLD@/rtl/hmp_gram.sv @GOLD@/rtl/hmp_lutgen.sv @GOLD@/dv/mutants/eqy/hmp_lutgen_gram_eqy.sv --top hmp_lutgen_gram_eqy --allow-toplevel-iface-ports --blackboxed-module hmp_ram_1p --blackboxed-module hmp_clock_gate
 prep -top hmp_lutgen_gram_eqy
 flatten
 memory_map
@@ -7,7 +7,7 @@ opt -full
 setundef -zero -init
 
 [gate]
-read_slang @GATE@/rtl/hmp_pkg.sv @GATE@/rtl/hmp_keep_reg.sv @GATE@/rtl/hmp_reset_leaves.sv @GATE@/rtl/hmp_phase_if.sv @GATE@/rtl/hmp_adapt_cfg_if.sv @GATE@/rtl/hmp_ram_port_if.sv @GATE@/rtl/hmp_mac_if.sv @GATE@/rtl/hmp_lut_if.sv @GATE@/rtl/hmp_win_if.sv @GATE@/rtl/hmp_ram_1p.sv @GATE@/rtl/hmp_clock_gate.sv @GATE@/rtl/hmp_magnitude.sv @GATE@/rtl/hmp_adapt_mac.sv @GATE@/rtl/hmp_gram_basis.sv @GATE@/rtl/hmp_gram_sched.sv @GATE@/rtl/hmp_gram.sv @GATE@/rtl/hmp_lutgen.sv @GATE@/dv/mutants/eqy/hmp_lutgen_gram_eqy.sv --top hmp_lutgen_gram_eqy --allow-toplevel-iface-ports --blackboxed-module hmp_ram_1p --blackboxed-module hmp_clock_gate
+read_slang @GATE@/rtl/hmp_pkg.sv @GATE@/rtl/hmp_keep_reg.sv @GATE@/rtl/hmp_dpd_csa.sv @GATE@/rtl/hmp_reset_leaves.sv @GATE@/rtl/hmp_phase_if.sv @GATE@/rtl/hmp_adapt_cfg_if.sv @GATE@/rtl/hmp_ram_port_if.sv @GATE@/rtl/hmp_mac_if.sv @GATE@/rtl/hmp_lut_if.sv @GATE@/rtl/hmp_win_if.sv @GATE@/rtl/hmp_ram_1p.sv @GATE@/rtl/hmp_clock_gate.sv @GATE@/rtl/hmp_magnitude.sv @GATE@/rtl/hmp_adapt_mac.sv @GATE@/rtl/hmp_gram_basis.sv @GATE@/rtl/hmp_gram_sched.sv @GATE@/rtl/hmp_gram.sv @GATE@/rtl/hmp_lutgen.sv @GATE@/dv/mutants/eqy/hmp_lutgen_gram_eqy.sv --top hmp_lutgen_gram_eqy --allow-toplevel-iface-ports --blackboxed-module hmp_ram_1p --blackboxed-module hmp_clock_gate
 prep -top hmp_lutgen_gram_eqy
 flatten
 memory_map
