@@ -904,8 +904,10 @@ powers               15-20   ``rho_2``, ``rho_3``, ``rho_4``, a product and its
 late read            15      the same word again, for ``y'``, one clock in a delay
 windows              20      ``y'`` of M samples, the powers of the row sample
 slot operands        21      window sample of each pair, power of each slot
-slot products        22      ``y' rho_k`` and the shift ``t_k`` of each slot
-basis                23      rounding by ``t_k`` and saturation
+slot products        22      Booth rows of ``y' rho_k`` with ``2^(t_k - 1)`` in
+                             carry-save form, their lower 20 bits added, and
+                             the shift ``t_k`` of each slot
+basis                23      upper bits added, shift by ``t_k``, saturation
 reference read       20      ``v`` for the cross-vector lanes
 issue                23      array operands, result visible at 27
 ===================  ======  ====================================================
@@ -925,22 +927,38 @@ each pair selects one window sample. The even slot of a pair multiplies the
 registered sample and the odd slot a kept copy of it (``hmp_keep_reg``), loaded
 from the same next value on the same edge. The sample registers are 17 bits
 wide, which holds ``y'`` and the ``R + 1`` of the prescale cycles, so a slot
-product is 17 by 20 bits (the power with a zero sign bit) and the 20-bit
+product is 17 by 19 bits (``y'`` by the unsigned power) and the 20-bit
 width of the basis appears only after the rounding. A slot delays only its own
 power. The power of the row sample enters the slot's delay line at the depth
 of its sample, and the end of the line is the registered operand of the real
 product. The imaginary product reads a kept copy of that register. Every
-operand register thus drives one 17 by 20 multiplier and can be placed beside
-it, because a power register that drove both products of its slot missed the
-clock by 1.07 ns after placement at the max build sizes (``make timing``). The
-Gram checker asserts that every copy equals its original. No
-multiplexer sits between a register and a slot product, because a window
-multiplexer and an 18 by 18 product did not fit one clock after placement. The
-slot sources of a pass are loaded at stage 19, one clock ahead of the lanes,
-so that the power of the pass's first sample already enters with them. The
-lanes then take ``conj`` of a row slot times a column slot or the reference,
-with ``MAC_MUL_CONJ``. The worst path of ``make unit-timing UNIT=u_gram``
-(slow corner, before placement) has 3.72 ns of slack, into the accumulators.
+operand register thus drives one product and can be placed beside it, because
+a power register that drove both products of its slot missed the clock by
+1.07 ns after placement at the max build sizes (``make timing``). The Gram
+checker asserts that every copy equals its original. No multiplexer sits
+between a register and a slot product, because a window multiplexer and an
+18 by 18 product did not fit one clock after placement.
+
+No stage holds a whole slot product with its final adder, because a 17 by 20
+product between two registers missed the clock by 1.870 ns after placement
+(``make timing``). The product stage recodes the power into ten radix-4 Booth
+digits, and ``hmp_dpd_csa`` compresses the ten rows of the sample (the sample,
+twice the sample or zero, inverted for a negative digit) to a 37-bit sum and
+carry. Every row has its sign bit inverted and one constant term completes all
+the sign extensions, so no sign bit spreads over the columns above its row.
+The rounding constant ``2^(t_k - 1)``, none for ``t_k = 0``, fills free bits
+of the first and the last row, and these two rows enter the tree last, because
+the constant is decoded from the slot's power in the same clock. The product
+stage adds the lower 20 bits of the sum and the carry and registers the carry
+out with the upper bits of both. The basis stage adds the upper bits, shifts
+the sum right by ``t_k`` and saturates, with no increment after the shift.
+
+The slot sources of a pass are loaded at stage 19, one clock ahead of the
+lanes, so that the power of the pass's first sample already enters with them.
+The lanes then take ``conj`` of a row slot times a column slot or the
+reference, with ``MAC_MUL_CONJ``. The worst path of ``make unit-timing
+UNIT=u_gram`` (slow corner, before placement) has 3.83 ns of slack, into the
+accumulators.
 
 A pass computes exactly four entries over the valid rows and writes them to
 the Gram RAM once. Two kinds of pass cover the triangle:
@@ -972,13 +990,15 @@ like the prescales and the peak, can be read at any time.
 
 Before the passes, one pass streams the range through the magnitude alone to
 find ``R``. For ten clocks ``R`` is then forced into the normalization and
-``R + 1`` into the slot samples, so the slot products give
-``(R + 1) rho_k(R)`` and with them ``E_k``, ``t_k`` and ``h_k``. For a peak
+``R + 1`` into the slot samples. The real products of these samples take no
+rounding constant, so the sums of the slots give ``(R + 1) rho_k(R)`` and
+with them ``E_k``, ``t_k`` and ``h_k``. For a peak
 above zero ``rho_k`` is at least ``2^(19 - k)``, so a slot product is zero or
 lies between 2^16 and 2^35, and its leading one is searched in bits 16 to 34
 only.
 A shift ``t_k`` above 36 is held at 36, the width of a slot product, which
-rounds every product to zero as the larger shift would. With no valid row the
+rounds every product to zero as the larger shift would and keeps the rounding
+constant inside the sum. With no valid row the
 accumulation writes zero to words 0 to 559 instead.
 
 =============================  =========  ===============
@@ -997,7 +1017,8 @@ multipliers            count        size
 =====================  ===========  ==================================
 array                  32           20 by 10, two for each of 16
                                     products
-slot products          8            17 by 20 (``y'`` by ``rho``)
+slot products          8            17 by 19 (``y'`` by ``rho``), ten
+                                    Booth rows each
 power chain            3            19 by 19
 magnitude              2            16 by 16 squares
 total                  45
