@@ -206,17 +206,27 @@ module hmp_cfr_gen
     end
   end
 
-  // the selected taps are registered, so the products start from a register
+  // The selected taps and the sum of their components are registered, so every product
+  // starts from registers and the tap pre-adder takes no time of the product clock.
+  logic signed [TAP_SUM_WIDTH-1:0] tap_sum_q[LANES];
+
   always_ff @(posedge clk) begin
     hold  <= word_high;
     tap_q <= tap;
+    for (int lane = 0; lane < LANES; lane++) begin
+      tap_sum_q[lane] <= TAP_SUM_WIDTH'(tap[lane].i) + TAP_SUM_WIDTH'(tap[lane].q);
+    end
   end
 
   // Amplitude of the pulse, taken two clocks after the start, once the last product of the
   // previous pulse has been formed. It holds for the whole pulse, so it runs on a gated clock.
-  logic signed [PULSE_AMPLITUDE_WIDTH-1:0] gain_i;
-  logic signed [GAIN_SUM_WIDTH-1:0] gain_sum;
-  logic signed [GAIN_SUM_WIDTH-1:0] gain_difference;
+  // Every lane keeps its own copy of the gains beside its products, because one register
+  // driving the products of both lanes through its Booth recoding missed timing after placement.
+  localparam int unsigned GAINS_WIDTH = PULSE_AMPLITUDE_WIDTH + 2 * GAIN_SUM_WIDTH;
+
+  logic signed [PULSE_AMPLITUDE_WIDTH-1:0] gain_i[LANES];
+  logic signed [GAIN_SUM_WIDTH-1:0] gain_sum[LANES];
+  logic signed [GAIN_SUM_WIDTH-1:0] gain_difference[LANES];
   logic gain_clk;
 
   hmp_clock_gate u_gain_gate (
@@ -225,29 +235,35 @@ module hmp_cfr_gen
       .gated_clk(gain_clk)
   );
 
-  always_ff @(posedge gain_clk) begin
-    gain_i <= amplitude_i;
-    gain_sum <= amplitude_sum;
-    gain_difference <= amplitude_difference;
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_gain
+    logic [GAINS_WIDTH-1:0] gains;
+
+    hmp_keep_reg #(
+        .WIDTH(GAINS_WIDTH)
+    ) u_gain (
+        .clk(gain_clk),
+        .d  ({amplitude_i, amplitude_sum, amplitude_difference}),
+        .q  (gains)
+    );
+
+    assign {gain_i[lane], gain_sum[lane], gain_difference[lane]} = gains;
   end
 
-  // Three products per lane from one tap pre-adder, with c = a + jb and h = x + jy:
+  // Three products per lane from the registered tap sum, with c = a + jb and h = x + jy:
   // common a (x + y), y (a + b) and x (b - a), so that y (a + b) - common = b y - a x and
   // -(common + x (b - a)) = -(a y + b x). Each product and term fits PRODUCT_WIDTH. The products are
-  // registered before the terms are formed, because the pre-add, product and subtract do not fit one
+  // registered before the terms are formed, because a product and its subtract do not fit one
   // clock after placement. A product is at most 511 by 2048 or 1024 by 1022, within 2^20, so it is
   // registered one bit narrower than a term.
-  logic signed [TAP_SUM_WIDTH-1:0] tap_sum[LANES];
   logic signed [PRODUCT_WIDTH-1:0] product_common[LANES];
   logic signed [PRODUCT_WIDTH-1:0] product_i[LANES];
   logic signed [PRODUCT_WIDTH-1:0] product_q[LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      tap_sum[lane] = TAP_SUM_WIDTH'(tap_q[lane].i) + TAP_SUM_WIDTH'(tap_q[lane].q);
-      product_common[lane] = PRODUCT_WIDTH'(gain_i * tap_sum[lane]);
-      product_i[lane] = PRODUCT_WIDTH'(tap_q[lane].q * gain_sum);
-      product_q[lane] = PRODUCT_WIDTH'(tap_q[lane].i * gain_difference);
+      product_common[lane] = PRODUCT_WIDTH'(gain_i[lane] * tap_sum_q[lane]);
+      product_i[lane] = PRODUCT_WIDTH'(tap_q[lane].q * gain_sum[lane]);
+      product_q[lane] = PRODUCT_WIDTH'(tap_q[lane].i * gain_difference[lane]);
     end
   end
 

@@ -139,8 +139,9 @@ module hmp_dpd_act #(
   logic win_ack_q;
   logic win_err_q;
   logic build_write;
-  logic [INDEX_WIDTH-1:0] shadow_index;
-  logic [ENTRY_WIDTH-1:0] shadow_data;
+  logic [BRANCHES-1:0] shadow_write_q;
+  logic [INDEX_WIDTH-1:0] shadow_index_q;
+  logic [ENTRY_WIDTH-1:0] shadow_data_q;
 
   // swap and status
   logic swap_do_q;
@@ -224,8 +225,7 @@ module hmp_dpd_act #(
   assign win_entry = lut_win.addr[WIN_ENTRY_WIDTH-1:0];
   assign win_in_range = (32'(win_branch) < BRANCHES) && (32'(win_entry) < LUT_ENTRIES);
 
-  // A write that meets the copy cycle waits one cycle. Its shadow latch would open at the
-  // edge where the copy latches close, a hold race on the copy path.
+  // a request that meets the copy cycle is taken in the next cycle
   assign win_take = control_rst_n && lut_win.req && !win_ack_q && !swap_do_q;
   assign lut_write = win_take && lut_win.write && win_in_range;
 
@@ -263,9 +263,33 @@ module hmp_dpd_act #(
 
   // shadow writes of the build port, which never meet a window write
   assign build_write = control_rst_n && lut_build.write;
-  assign shadow_index = build_write ? lut_build.entry[INDEX_WIDTH-1:0] : win_entry[INDEX_WIDTH-1:0];
-  assign shadow_data = build_write ? lut_build.wdata :
-      {lut_win.wdata[WIN_Q_OFFSET+:LUT_WIDTH], lut_win.wdata[LUT_WIDTH-1:0]};
+
+  // A shadow write is registered here, a cycle ahead of the arrays, so that only a wire
+  // reaches the write data copies of every array. The enables keep their reset and are gated
+  // with the control leaf, so no gate opens in or just after reset. The data and index need
+  // neither. The copy cycle never follows a cycle with a write, because the swap waits for a
+  // cycle without a window request or build write, so no shadow latch opens at the edge where
+  // the copy latches close.
+  always_ff @(posedge clk) begin
+    if (!control_rst_n) begin
+      shadow_write_q <= '0;
+    end else begin
+      for (int branch = 0; branch < BRANCHES; branch++) begin
+        shadow_write_q[branch] <= (lut_write && (win_branch == WIN_BRANCH_WIDTH'(branch))) ||
+            (build_write && (32'(lut_build.branch) == branch));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lut_build.write) begin
+      shadow_index_q <= lut_build.entry[INDEX_WIDTH-1:0];
+      shadow_data_q  <= lut_build.wdata;
+    end else begin
+      shadow_index_q <= win_entry[INDEX_WIDTH-1:0];
+      shadow_data_q  <= {lut_win.wdata[WIN_Q_OFFSET+:LUT_WIDTH], lut_win.wdata[LUT_WIDTH-1:0]};
+    end
+  end
 
   // bits [15:14] and [31:30] of a window word are ignored
   logic unused_build_entry;
@@ -378,10 +402,9 @@ module hmp_dpd_act #(
         .clk(clk),
         .rst_n(control_rst_n),
         .latch_rst_n(leaf_rst_n[FIRST_LUT_LEAF+branch*LUT_LEAVES+:LUT_LEAVES]),
-        .write_enable((lut_write && (win_branch == WIN_BRANCH_WIDTH'(branch))) ||
-                      (build_write && (32'(lut_build.branch) == branch))),
-        .write_index(shadow_index),
-        .write_data(shadow_data),
+        .write_enable(shadow_write_q[branch] && control_rst_n),
+        .write_index(shadow_index_q),
+        .write_data(shadow_data_q),
         .copy(swap_do_q),
         .even_index(even_port_index),
         .odd_index(odd_port_index),
