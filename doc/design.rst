@@ -904,7 +904,7 @@ slot sources of a pass are loaded at stage 19, one clock ahead of the lanes,
 so that the power of the pass's first sample already enters with them. The
 lanes then take ``conj`` of a row slot times a column slot or the reference,
 with ``MAC_MUL_CONJ``. The worst path of ``make unit-timing UNIT=u_gram``
-(slow corner, before placement) has 3.78 ns of slack.
+(slow corner, before placement) has 3.79 ns of slack.
 
 A pass computes exactly four entries over the valid rows and writes them to
 the Gram RAM once. Two kinds of pass cover the triangle:
