@@ -208,13 +208,15 @@ module hmp_cfr_gen
 
   // The selected taps and the sum of their components are registered, so every product
   // starts from registers and the tap pre-adder takes no time of the product clock.
-  logic signed [TAP_SUM_WIDTH-1:0] tap_sum_q[LANES];
+  typedef logic signed [TAP_SUM_WIDTH-1:0] tap_sum_t;
+
+  tap_sum_t [LANES-1:0] tap_sum_q;
 
   always_ff @(posedge clk) begin
     hold  <= word_high;
     tap_q <= tap;
     for (int lane = 0; lane < LANES; lane++) begin
-      tap_sum_q[lane] <= TAP_SUM_WIDTH'(tap[lane].i) + TAP_SUM_WIDTH'(tap[lane].q);
+      tap_sum_q[lane] <= tap_sum_t'(tap[lane].i) + tap_sum_t'(tap[lane].q);
     end
   end
 

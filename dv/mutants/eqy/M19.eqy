@@ -31,9 +31,10 @@ gate-nomatch step_pipe
 group /(.*)/ \1
 
 # reading is an output port, so it stays matched; merging it into the partition of the registered
-# taps keeps it from becoming a free input there
+# taps keeps it from becoming a free input there. The tap select feeds the tap registers and the tap
+# sum registers, so both and the select are one partition, in which the odd flags are not free.
 [partition hmp_cfr_gen]
-merge tap_q reading
+merge /^(tap|tap_q|tap_sum_q|reading)$/
 
 [strategy pdr]
 use sby
