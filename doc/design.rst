@@ -298,21 +298,28 @@ is ORed into the tracking in that clock, so the request does not reach the
 flag were set with the write.
 
 The amplitude ``c' = a + jb`` of a new pulse arrives with its pair, one clock
-after the start. ``hmp_cfr_cpg`` rounds it to 9 bits once, forms ``a + b``
-and ``b - a`` and registers the three values, and the generator takes them
-into its gain registers two clocks after the start, when the last product of
-the previous pulse has been formed. For the tap ``h' = x + jy`` a generator
-selects the two taps of the clock from the registered table word and the
-holding register and registers them. In the next clock it forms three
-products per lane from one tap pre-adder, ``a (x + y)``, ``y (a + b)`` and
+after the start. ``hmp_cfr_cpg`` rounds it to 9 bits once, forms ``a + b`` and
+``b - a`` and registers the three values, and the generator takes them into
+its gain registers two clocks after the start, when the last product of the
+previous pulse has been formed. Each lane has its own copy of the three gain
+registers (``hmp_keep_reg``), placed beside its products. With one set for
+both lanes, the path from the gain register through its Booth recoding into
+the products of both lanes missed by 1.221 ns at the max build's sizes in
+``make timing``. For the tap ``h' = x + jy`` a generator selects the two taps
+of the clock from the registered table word and the holding register, and
+registers them together with the tap sum ``x + y`` of each lane. In the next
+clock it forms three products per lane, ``a (x + y)``, ``y (a + b)`` and
 ``x (b - a)``, and registers them. In the clock after that it subtracts them
 into the two components of ``-c' h'``, ``b y - a x`` and ``-(a y + b x)``, and
-registers those. The tap select and the products in one clock missed timing
-by 1.26 ns in the placed ``u_cfr1`` layout, and the pre-add, 10 by 12 product
-and 22-bit subtract in one clock by 5.85 ns in ``make timing``, so each has a
-clock of its own. A generator takes five clocks from its start to its terms,
-and the main delay is one word longer to match. The gain registers have no
-reset, so outside a pulse the terms are forced to zero, and a netlist
+registers those. The tap select and the products in one clock missed timing by
+1.26 ns in the placed ``u_cfr1`` layout, and the pre-add, 10 by 12 product and
+22-bit subtract in one clock by 5.85 ns in ``make timing``, so the tap select
+with the pre-add, the products and the subtract each have a clock of their
+own. The gain copies and the tap sum registers add 53 flops to a generator,
+and ``make unit-area UNIT=u_cfr2`` gives 485,717 µm² with them against
+472,927 µm² without. A generator takes five clocks from its start to its
+terms, and the main delay is one word longer to match. The gain registers have
+no reset, so outside a pulse the terms are forced to zero, and a netlist
 simulation carries no unknown gain into the pulse sum.
 
 Every product and term is exact, so every partial sum is exact too. The main
@@ -466,20 +473,32 @@ branch-sum register, so the marked pair is the first one scaled by the new
 gain, as before.
 
 Each branch has an active and a shadow bank in ``hmp_lut_array``, a latch
-array with clock-gated writes. Shadow writes register their data and address
-on the rising edge and open the entry latch in the following high phase.
-Every group of up to 32 entries of an array takes the data into its own kept
+array with clock-gated writes. The unit registers every shadow write, from the
+LUT window or the build, where it is formed: a write enable per branch, the
+entry index and the data. The arrays take them one cycle later, register the
+data and address on the rising edge and open the entry latch in the following
+high phase, so a write reaches its latch two cycles after it is taken. Every
+group of up to 32 entries of an array takes the data into its own kept
 register (``hmp_keep_reg``), because the latch input has only the high phase.
 With one data register for the latches of every branch, which synthesis had
 made of the registers of the arrays, the write data missed by 0.266 ns after
-placement in ``make timing`` and by 0.582 ns at the max build's sizes. The
-swap copies the whole shadow bank into the active bank in the low phase of
-the acknowledge cycle, because a high-phase copy would let the read
-registers see the new bank one pair early. A LUT write never shares the copy
-cycle, to avoid a hold race between the closing copy latches and an opening
-shadow latch. Only the active bank has read multiplexers, split into even and
-odd entries and built as a decoded and-or, which maps to smaller cells than
-a tree of four-input multiplexers.
+placement in ``make timing`` and by 0.582 ns at the max build's sizes. With
+the data formed in the cycle of the write, through the window and build select
+that a reset leaf gated, the copies missed by 0.592 ns at the max build's
+sizes. The data and index registers have no reset. The enables are reset and
+gated with the control leaf, so no write gate opens in reset. With the write
+registers, ``make unit-area UNIT=u_dpd_act`` gives 1,355,130 µm² against
+1,355,026 µm² without. The swap copies the whole shadow bank into the active
+bank in the low phase of the acknowledge cycle, because a high-phase copy
+would let the read registers see the new bank one pair early. The write enable
+of an array is never high in the copy cycle, to avoid a hold race between the
+closing copy latches and an opening shadow latch. The swap is decided in a
+cycle without a window request or build write, so no write is taken in the
+cycle before the copy and the copy holds every write taken before it. A window
+request that meets the copy cycle is taken in the next cycle. Only the active
+bank has read multiplexers, split into even and odd entries and built as a
+decoded and-or, which maps to smaller cells than a tree of four-input
+multiplexers.
 
 The read multiplexers end in the read register of clock 7, with no logic
 behind them. In the copy cycle the path from the latches has only the low
