@@ -862,6 +862,8 @@ rtl/hmp_dpd_act.sv ``if (branch < MEM_DEPTH) begin`` branch                     
 rtl/hmp_guard.sv ``if (&count[HIST_COUNT_WIDTH-1:1]) begin`` branch                 then-branch ends in a return
 rtl/hmp_cfr_cpg.sv function round_amplitude branch                                  then-branch ends in a return
 rtl/hmp_gram_basis.sv function basis_saturate branch                                then-branch ends in a return
+rtl/hmp_gram_basis.sv function round_constant branch                                then-branch ends in a return
+rtl/hmp_gram_basis.sv function sign_constant                                        elaboration only
 rtl/hmp_align.sv function round_scaled branch                                       then-branch ends in a return
 rtl/hmp_chan_fir.sv ``for (int p = 1; p < PARTIALS; p++)`` line                     one partial sum in every build
 rtl/hmp_carrier_sum_tree.sv ``if (g * RADIX + k < COUNT) begin`` branch             every group full in every build
