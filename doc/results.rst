@@ -137,6 +137,35 @@ document (17 macros, 2.534 mm²).
 Timing by unit
 --------------
 
+On tree 94afd4a, with the 48-bit accumulators, the registered operand select
+of the Gram array, the Booth-coded array operands, the carry-save basis slot
+products and the rebalanced predistorter and CFR pipelines, ``make timing``
+gives -1.108 ns worst and -13.1 ns in total on 26 endpoints, in about 95
+minutes beside a second timing run, a netlist test and a CI run. The failing
+groups are the solve's b-slot select into the operand register that it issues
+to the Gram array (-1.108 ns, 23 endpoints, through wires of 1.2 and 1.6 ns)
+and the Gram basis power chain (-0.121 ns, 3). Every other unit meets:
+``hmp_dpd_act`` 0.000 (latch time borrowing, no failing endpoint),
+``hmp_guard`` +0.045, ``hmp_align`` +0.457, ``hmp_carrier`` +0.487,
+``hmp_obs`` +0.510, CFR stage 2 +1.724, ``hmp_regs`` +2.207, CFR stage 1
++2.259, ``hmp_interp`` +2.867 and ``hmp_lutgen`` +5.417. Standard-cell area
+is 5.860 mm² without the synthesis buffers (``hmp_gram`` 1.150 mm²) and
+6.537 mm² after placement and resize, 0.421 mm² of it resize buffers. The
+first run of the change, on tree df54db4 (before the carry-save basis
+products, the registered LUT write, the kept CFR generator gains and the
+correlation-only c operands), gave -1.870 ns and -5.0 ns on 6 endpoints: the
+basis slot products (-1.870 ns, 5) behind a fanout tree of 4.7 ns from the
+sign bit of their sample, and ``hmp_carrier`` (-0.051 ns, 1). At the max
+build's sizes (``make timing SYN_CONFIG=max``) tree 94afd4a gives -1.103 ns
+and -7.6 ns, with the Gram basis power chain (-1.103 ns, 12), the CFR
+stage-1 generator group sum (-0.792 ns, 4) and the predistorter's index root
+into its odd weight (-0.756 ns, 3), and 7.150 mm² without the synthesis
+buffers. Tree df54db4 gave -1.221 ns and -23.6 ns there, with the array's
+accumulate stage behind its shift select (-1.152 ns, 16), the CFR stage-2
+generator products (-1.221 ns, 3), the predistorter's LUT write data (-0.592
+ns, 27), an input port into ``hmp_obs`` (-1.004 ns, 7) and ``hmp_carrier``
+(-0.389 ns, 4).
+
 On tree 9fcb4d9 (the RTL of main), with the Gram array's products split into
 registered halves and a copy of each a operand, ``make timing`` gives -0.841 ns
 worst and -25.7 ns in total on 79 endpoints, in about 95 minutes beside a
@@ -288,8 +317,7 @@ Adaptation in every build
 -------------------------
 
 All runs are at 6 dB back-off on the default PA unless named, from
-``make test`` in the CI runs of trees e13bd67 and e191c9b, which give the same
-figures:
+``make test`` in the CI run of tree 9ba13d8:
 
 .. list-table::
    :header-rows: 1
@@ -301,42 +329,42 @@ figures:
      - double-precision model
    * - ``adapt_one_carrier_seed111``, ``adapt_one_carrier_seed112`` (seeds 111 and 112)
      - default
-     - -59.84 and -59.67 dBc
+     - -59.65 and -59.58 dBc
      - -34.48 and -34.40 dBc
      - -59.92 and -59.57 dBc
    * - ``adapt_low_drive`` (composite at -13 dBFS, 6 iterations)
      - default
-     - -59.50 dBc
+     - -59.49 dBc
      - -34.57 dBc
      - -59.61 dBc
    * - ``adapt_very_low_drive`` (composite at -20 dBFS, 6 iterations)
      - default
-     - -59.19 dBc
+     - -59.09 dBc
      - -34.47 dBc
      - -59.50 dBc
    * - ``adapt_two_carrier`` (two 9 MHz carriers, 3 iterations in one run)
      - default
-     - -58.71 dBc
+     - -58.78 dBc
      - -31.49 dBc
      - -58.85 dBc
    * - ``adapt_gout_08`` (G_out 0.8, 6 iterations in one run)
      - default
-     - -59.30 dBc
+     - -59.58 dBc
      - -34.42 dBc
      - -59.46 dBc
    * - ``adapt_gout_pair`` (G_out 0.8 and, in a companion run on the same seed, 1.0)
      - default
-     - -59.22 dBc at 0.8, -59.36 dBc at 1.0
+     - -59.34 dBc at 0.8, -59.18 dBc at 1.0
      - -34.72 dBc
      - -59.86 dBc at 0.8
    * - ``adapt_capture_offset`` (every capture moved by 0, 3 and 300 cycles, seed 115)
      - default
-     - -60.36, -60.29 and -60.44 dBc
+     - -60.33, -60.33 and -60.50 dBc
      - -34.61 and -34.62 dBc
      - -60.30 dBc at 0 cycles
    * - ``adapt_pa_step`` (PA step in iteration 4 of 8)
      - min
-     - -61.23 dBc
+     - -61.30 dBc
      - -33.30 dBc
      - -61.27 dBc
    * - ``min_adapt_one_carrier`` (M 2, 16 entries, 1,024 capture)
@@ -346,12 +374,12 @@ figures:
      - -58.03 dBc
    * - ``mid_adapt_one_carrier`` and its seeds 113 and 114 (M 3, 2,048 capture, 3 iterations)
      - mid
-     - -58.99, -59.18 and -57.19 dBc
+     - -58.99, -59.16 and -57.18 dBc
      - -34.62, -34.38 and -34.61 dBc
      - -58.82, -59.10 and -57.24 dBc
    * - ``max_adapt_one_carrier`` (64 entries, 8 generators, 2 iterations)
      - max
-     - -56.22 dBc
+     - -56.25 dBc
      - -34.77 dBc
      - -56.28 dBc
 
@@ -511,8 +539,9 @@ harness first runs the RTL against the model and writes every port of every
 cycle, and the netlist then starts from unknown state and is compared on
 every control output and ``prdata`` in every cycle and on the DAC word
 whenever ``dac_valid`` is set. The figures are from the netlist that the
-synthesis step of ``make timing`` wrote for tree 9fcb4d9, whose RTL is the RTL
-of main.
+synthesis step of ``make timing`` wrote for tree 94afd4a, whose RTL differs
+from main only in the declaration of the tap sum register of the CFR pulse
+generator (a packed array instead of an unpacked one, the same logic).
 
 .. list-table::
    :header-rows: 1
@@ -536,8 +565,8 @@ of main.
    * - control outputs unknown after reset
      - none, from the first cycle
    * - the whole target, with the reference run and the compile
-     - 942 seconds, beside two ``make timing`` runs and a CI run on the 8-core
-       machine
+     - 1,275 seconds, beside two ``make timing`` runs and a CI run on the
+       8-core machine
 
 The reset check of each unit netlist (``make pnr-gate``) is given with the
 unit layouts above.
@@ -547,7 +576,8 @@ CI run
 
 ``.ci/run`` installs its packages, then runs each target of the test command
 with ``make -j4``. The run of main recorded in the README, on a clean clone
-with an empty HOME, alone on the 8-core machine:
+with an empty HOME, on the 8-core machine with two timing runs beside it for
+its first half hour:
 
 .. list-table::
    :header-rows: 1
@@ -556,27 +586,27 @@ with an empty HOME, alone on the 8-core machine:
      - time (s)
      - what it holds
    * - ``make lint``
-     - 30
+     - 21
      - Verilator and slang on the four shipped builds
    * - ``make coverage``
-     - 2,214
+     - 1,415
      - the four harness builds, the model, signal and adaptation checks and
        the unit testbenches side by side, then the 132 top-level tests (the
        longest started first from the times in
        ``dv/tests/cases/durations.txt``) and the coverage figures
    * - ``make elab``
-     - 15
+     - 17
      - Yosys elaboration of the whole design
    * - ``make formal``
-     - 84
+     - 36
      - 12 proofs
    * - ``make mutants-all``
-     - 664
+     - 496
      - 112 rows on six at once: 92 killed, 18 proved equivalent, 2 waived
    * - total
-     - 3,035, with the package installs
+     - 1,999, with the package installs
      -
 
-The run is of tree e1f88b3. The CI run of tree 47fdee5 took 1,519 s alone on
-the same machine.
+The run is of tree 9ba13d8. The CI run of tree e1f88b3 took 3,035 s alone on
+the same machine, with ``adapt_one_carrier`` at 642 s against 353 s here.
 

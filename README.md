@@ -133,23 +133,23 @@ figures.
 
 | quantity | target | measured | measured by |
 |---|---|---|---|
-| ACLR improvement over no predistortion after six adaptation iterations, default PA at 6 dB back-off, one 18 MHz 64-QAM carrier, CFR at 8.0 dB | at least 15 dB | 25.00 dB (-34.48 to -59.48 dBc) | `make test` (test `adapt_one_carrier`) |
-| ACLR against the double-precision model of the same structure, same run | within 2 dB | 0.01 dB (model -59.47 dBc) | `make test` (test `adapt_one_carrier`) |
-| coefficient error against `numpy.linalg.lstsq` of the same regularized problem, every iteration | at most -40 dB | -68.1 to -75.3 dB | `make test` (test `adapt_one_carrier`) |
-| coefficient error, one capture without CFR (64-QAM OFDM over 55 % of the carrier rate, 10 dB back-off), LAMBDA 14 and 16 | at most -40 dB (the specification gives the bound for LAMBDA up to 16) | default build -47.6 to -51.9 dB at LAMBDA 14 and -43.2 to -46.8 dB at LAMBDA 16, min build -53.2 to -60.0 dB and -47.2 to -52.8 dB; at LAMBDA 31 on the min build -38.1 to -56.4 dB (Known issues) | `make test` (tests `adapt_wideband_*`, `min_adapt_wideband_*`) |
+| ACLR improvement over no predistortion after six adaptation iterations, default PA at 6 dB back-off, one 18 MHz 64-QAM carrier, CFR at 8.0 dB | at least 15 dB | 25.13 dB (-34.48 to -59.61 dBc) | `make test` (test `adapt_one_carrier`) |
+| ACLR against the double-precision model of the same structure, same run | within 2 dB | 0.14 dB (model -59.47 dBc) | `make test` (test `adapt_one_carrier`) |
+| coefficient error against `numpy.linalg.lstsq` of the same regularized problem, every iteration | at most -40 dB | -67.0 to -74.6 dB | `make test` (test `adapt_one_carrier`) |
+| coefficient error, one capture without CFR (64-QAM OFDM over 55 % of the carrier rate, 10 dB back-off), LAMBDA 14 and 16 | at most -40 dB (the specification gives the bound for LAMBDA up to 16) | default build -47.6 to -51.9 dB at LAMBDA 14 and -43.1 to -46.9 dB at LAMBDA 16, min build -53.2 to -59.9 dB and -47.2 to -52.6 dB; at LAMBDA 31 on the min build -37.4 to -56.1 dB (Known issues) | `make test` (tests `adapt_wideband_*`, `min_adapt_wideband_*`) |
 | cycles per adaptation iteration, default build, 4,096-sample capture | at most 768,000 | 649,623 (wait 1,025, capture 2,080, alignment 44,487, accumulation 577,038, solve 23,564, build and swap 1,429) | `make test` (tests `adapt_one_carrier`, `adapt_phase_cycles`) |
 | CFR, 0.01 % PAPR at the stage-2 output, one 18 MHz carrier, programmed 8.0 dB | 8.0 dB within 0.3 dB | 8.01 dB | `make test` (test `one_carrier_cfr_target`) |
 | CFR, rms EVM at the stage-2 output, same run | at most 4 % | 1.89 % | `make test` (test `one_carrier_cfr_target`) |
 | CFR, 0.01 % PAPR and EVM, two 9 MHz carriers at ±6 MHz | as above | 8.03 dB, 1.92 % | `make test` (test `two_carrier_cfr_target`) |
 | CFR, 0.01 % PAPR and EVM after carrier 1 of the two is retuned 1.5 MHz inward at a commit, measured from 256 samples after the marker leaves stage 2 | as above | 8.09 dB, 1.83 % | `make test` (test `two_carrier_retune_cfr_target`) |
-| standard-cell area without synthesis buffers, whole design | at most 4.5 mm² | 5.94 mm² on tree 9fcb4d9, 1.225 mm² of it in `hmp_gram` with the 20-bit basis and the split array products (5.87 mm² on tree e13bd67 with whole products) | `make timing` (its synthesis step, the same as `make synth`) |
+| standard-cell area without synthesis buffers, whole design | at most 4.5 mm² | 5.86 mm² on tree 94afd4a (the RTL of main but for the packed declaration of one CFR generator register, the same logic), 1.150 mm² of it in `hmp_gram` (5.94 mm² and 1.225 mm² on tree 9fcb4d9, with 52-bit accumulators) | `make timing` (its synthesis step, the same as `make synth`) |
 | SRAM macros, reported separately | | 8 x 1P 256x64, 4 x 2P 256x32, 2 x 1P 2048x64 and 3 x 1P 1024x32, 2.534 mm² | `make synth` |
-| worst setup slack after placement and resize, slow corner, 13.02 ns | no negative slack | -0.841 ns (predistorter branch sum, 35 endpoints), `hmp_gram` -0.728 ns (31 endpoints, 4 of them array products at -0.382 ns), CFR stage 2 -0.620 ns (7) and stage 1 -0.295 ns (6), total negative slack -25.7 ns, on tree 9fcb4d9; at the max build's sizes -1.335 ns and -92.1 ns on the same tree (-1.666 ns and -143.1 ns on tree 74914c2) (Known issues) | `make timing`, `make timing SYN_CONFIG=max` |
-| standard-cell area after placement and resize | | 6.64 mm², 0.45 mm² of it buffers added by resize (tree 9fcb4d9) | `make timing` |
+| worst setup slack after placement and resize, slow corner, 13.02 ns | no negative slack | -1.108 ns and -13.1 ns in total on 26 endpoints on tree 94afd4a (the RTL of main but for the packed declaration of one CFR generator register, the same logic): the solve's operand select into its array operand register (-1.108 ns, 23 endpoints, RTL unchanged) and the Gram basis power chain (-0.121 ns, 3); every group that failed on tree 9fcb4d9 (-0.841 ns, -25.7 ns, 79 endpoints) meets. At the max build's sizes -1.103 ns and -7.6 ns on the same tree (-1.335 ns and -92.1 ns on tree 9fcb4d9) (Known issues) | `make timing`, `make timing SYN_CONFIG=max` |
+| standard-cell area after placement and resize | | 6.54 mm², 0.42 mm² of it buffers added by resize (tree 94afd4a) | `make timing` |
 | NCO spur level, tone at 1.8755 MHz | at most -66 dBc (specification) | -72.19 dBc | `make test` (test `nco_spur`) |
 | latency from a carrier slot to the DAC pair | constant | 199 cycles in every mode, printed by `hmp_sim`; the bypass latency is checked by the actuator testbench case `bypass_latency` | `make test` |
 | bit-exact match with the reference model at every stream point | every sample | every sample of every test | `make test` |
-| synthesized whole-design netlist against the reference run, every control output and `prdata` of every cycle and the DAC word with `dac_valid`, from unknown state in Icarus | no difference, every control output known after reset | no difference over the whole 5,281-cycle trace of the scenario `netlist_trace` (5,276 cycles and 5,071 DAC pairs compared, with pulses and hard clips in both CFR stages, saturated samples, a guard trip with its ramp, mute and release, both histograms, the counters and the interrupts), every control output known from the first cycle after reset; on the synthesized netlist of tree 9fcb4d9 (the RTL of main), 942 s for the whole target on the loaded machine | `make netlist-test` |
+| synthesized whole-design netlist against the reference run, every control output and `prdata` of every cycle and the DAC word with `dac_valid`, from unknown state in Icarus | no difference, every control output known after reset | no difference over the whole 5,281-cycle trace of the scenario `netlist_trace` (5,276 cycles and 5,071 DAC pairs compared, with pulses and hard clips in both CFR stages, saturated samples, a guard trip with its ramp, mute and release, both histograms, the counters and the interrupts), every control output known from the first cycle after reset; on the synthesized netlist of tree 94afd4a, whose RTL differs from main only in the declaration of one register of the CFR pulse generator (packed instead of unpacked, the same logic), 1,275 s for the whole target beside two timing runs and a CI run | `make netlist-test` |
 | unit layouts: every net routed, no router DRC or antenna violation, no negative setup or hold slack at the slow and fast corners at 13.02 ns | every unit | met by `u_regs`, `u_lutgen` and `u_obs` on the RTL of main, and by `u_align` on it with its reset check not run; the other figures were taken on the RTL before the reset leaves (Known issues) | `make pnr` |
 
 Layout by unit (`make pnr UNIT=...`, the stock OpenROAD flow on IHP SG13G2).
@@ -184,11 +184,10 @@ Utilization is the final standard-cell and macro area over the core area,
 and the core is sized for 45 % of the synthesized area (25 % in `u_regs`).
 The wall times were taken on the shared 8-core machine with up to four
 layouts and a CI run beside them.
-`u_lutgen`, `u_regs`, `u_align` and `u_obs` were laid out on the RTL of main.
-The split products of the Gram array changed only `u_gram`: `make unit-area`
-gives the same report as on the RTL before the change for every unit with a
-layout except `u_cfr1`, whose RTL did not change and whose mapping moves with
-the size of the rest of the design.
+`u_lutgen`, `u_regs`, `u_align` and `u_obs` were laid out on the RTL of main:
+their files are unchanged since those layouts, and the package constants that
+changed since (the width of the Gram array's accumulators, the widths of its
+word exponent and headroom) are read only by `hmp_gram` and `hmp_adapt_mac`.
 Every other row was taken on the RTL before the
 reset leaves (tree 3b91a83), and every unit's RTL has changed since, so those
 rows stand for the layout configuration, not for main. `u_interp` was routed
@@ -196,41 +195,39 @@ before the routing-layer derating and the pin placement of the current
 configuration (design document, Layout).
 
 `.ci/run` (`make lint test elab coverage formal mutants-all`) passed for
-tree e1f88b3, on a clean clone with an empty HOME, alone on the 8-core
-machine, in 3,035 s (50.6 minutes, lint 30 s, coverage 2,214 s, elab 15 s,
-formal 84 s, mutants-all 664 s), over the half hour that the requirements aim
-at and inside the 120-minute limit. The longest top-level tests took about half
-as long again as in the run of tree 47fdee5 (1,519 s), for example
-`adapt_one_carrier` 642 s against 417 s; the cause was not analysed. 131 of
-the 132 top-level tests passed and the one on the known-failure list failed as
-listed, coverage met its targets, the 12 proofs passed, and of the 112 mutant
-rows 92 were killed, 18 proved equivalent and 2 waived, as the mutant table
-gives.
+tree 9ba13d8, on a clean clone with an empty HOME, on the 8-core machine with
+two timing runs beside it for its first half hour, in 1,999 s (33.3 minutes,
+lint 21 s, coverage 1,415 s, elab 17 s, formal 36 s, mutants-all 496 s), over
+the half hour that the requirements aim at and inside the 120-minute limit.
+131 of the 132 top-level tests passed and the one on the known-failure list
+failed as listed, coverage met its targets, the 12 proofs passed, and of the
+112 mutant rows 92 were killed, 18 proved equivalent and 2 waived, as the
+mutant table gives.
 
 ## Known issues
 
 Release 1.0 is not declared: standard-cell area and setup timing miss their
-targets, the Gram array's accumulators are 52 bits against the 48 of the
-requirements, most unit layouts were taken on the RTL before the reset
+targets, most unit layouts were taken on the RTL before the reset
 tree, and three units (`u_carrier`, `u_dpd_act` and `u_gram`) are not laid
 out.
 
 | issue | reason |
 |---|---|
-| The coefficient error is bounded for LAMBDA up to 16 only, and `min_adapt_wideband_lambda31_seed135` fails. | SOLVE_CTRL accepts LAMBDA up to 31, and the requirements bound the coefficient error without a range. With less loading the rounding of the scaled basis is amplified further, so the specification states the bound for LAMBDA 0 to 16. On captures without CFR the worst default-build error was -43.2 dB at LAMBDA 16 and -38.8 dB at 18 (`hmp_sim --scenario wideband_capture --backoff 10 --lambda N`, seeds 130 to 132), and the min-build capture of seed 135 gives -38.05 dB at LAMBDA 31, where its specified 20-bit basis solved in double precision is already -38.2 dB from the reference. The solve's own error also grows with LAMBDA (-40.2 dB at 20 in its unit testbench), so a wider basis alone would not hold the bound up to 31. Inside the specified range, the solve unit testbench's sweep at MEM_DEPTH 2 (the testbench of build `solve_m2_l16` with `--test sweep`) gives -38.4 dB against the capture's solution for a wideband capture at LAMBDA 16, while the solve itself is -60.5 dB from the solution of its Gram words, so the miss lies in the specified 20-bit basis of that capture; the sweep measures and checks nothing, and the top-level min-build tests at LAMBDA 16 pass (-47.2 to -52.8 dB). |
-| The Gram array's accumulators are 52 bits wide. | The requirements describe four complex MACs with 48-bit accumulators. The 20-bit scaled basis needs 52 bits for exact sums over 4,096 rows, and the Gram and cross-vector words are stored rounded to 48 bits, so the RAM, the solve and the clients of the array keep 48 bits. Two designs that fit 48 bits were built and dropped. Rounding every Gram and cross-vector term per row biased every cross word by about an eighth of an LSB per row and cost 9 to 10 dB of coefficient error in the solve unit testbench (-52.8 against -62.2 dB at LAMBDA 14, default build, against the capture's solution, `make unit-solve-sweep`). Rounding only the Gram terms per row, with exact cross sums, made the loaded matrix indefinite at low capture levels, where the prescale of the high orders is clamped and their diagonal words hold a few LSB: `adapt_coef_range` and `min_adapt_coef_range` (-40 dBFS) rejected with PIVOT instead of COEF_RANGE, with smallest pivot ratios of -5,070 and -1.8e4 against 7.47 and 6.98 with the sums rounded once (computed from the read-back captures of the two runs). A rounding per term that depends on the prescale of both bases, exact where the sum fits, would keep both properties, and it is not built. |
-| Standard-cell area is over the 4.5 mm² target. | 5.94 mm² without synthesis buffers (synthesis step of `make timing` on tree 9fcb4d9). The 20-bit Gram basis, with its wider array and accumulators, took `hmp_gram` from 1.018 to 1.151 mm² in that step (`make unit-area UNIT=u_gram` 765,283 to 856,946 µm²), and splitting the array products into registered halves, with a copy of each a operand, took it to 1.225 mm² (`make unit-area UNIT=u_gram` 865,072 to 950,621 µm²). Before it, 5.68 mm² on tree 9234ffb and 5.65 mm² on the RTL before the reset leaves. The timing work added registers (reset leaves, register copies per macro, lane and product, pipeline stages), and three area levers took out about 0.07 mm²: the CFR pulse amplitude at 9 bits instead of 10 (`make unit-area UNIT=u_cfr1` 484,105 to 465,371 µm² per stage), the solve's reciprocal on the shared array (`u_solve` 251,407 to 235,323 µm²) and a narrower leading-one search in the Gram prescale (`u_gram` 755,284 to 753,137 µm²). By unit without buffers: CFR 1.212 mm² against its line of 1.05, `hmp_dpd_act` 1.603 against 1.47, `hmp_gram` 1.018 against 0.80, `hmp_guard` 0.337 against 0.20, `hmp_solve` 0.261 against 0.18, `hmp_obs` 0.140 against 0.08, `hmp_align` 0.175 against 0.12, `hmp_carrier` 0.580 against 0.57; under their lines `hmp_regs` 0.077, `hmp_interp` 0.213, `hmp_lutgen` 0.066. The ABC area script (`make timing ABC_AREA=1`) was not run, because it counts only at met timing. |
-| Setup timing fails at 13.02 ns at the slow corner. | `make timing` on tree 9fcb4d9 (the RTL of main): -0.841 ns worst, -25.7 ns in total, on 79 endpoints. Failing groups: the predistorter's diagonal gain products into the branch sum (-0.841 ns, 14 endpoints) and its LUT write data into the shadow latches (-0.266 ns, 20); in `hmp_gram` the sequencer phase register of `hmp_obs` into the array's operand select (-0.728 ns, 19), the basis slot products behind their kept operand copies (-0.535 ns, 3), the array's a operand into its upper partial products (-0.382 ns, 4) and the APB address into the Gram RAM data (-0.242 ns, 5); the CFR power squares (stage 2 -0.620 ns, 7, stage 1 -0.295 ns, 6). The predistorter and the CFR stages did not change since the run on tree e13bd67, where they met or failed by less, so their figures move with the placement of the rest. The array products, at -2.000 ns on 30 endpoints on tree e13bd67 with each 20 by 20 product in one stage, are split into two registered partial products summed in the sum stage, at the same latency: -1.097 ns on tree e36d738, and -0.382 ns on 4 endpoints once the products with x read their own copy of the a operand. The worst slack is thus worse than the -0.676 ns on the RTL before the 20-bit basis (tree 364de3b). Not built: a registered operand select per lane decoded from the sequencer's next phase and partial products kept in carry-save form up to the sum stage. At the max build's sizes (`make timing SYN_CONFIG=max`, tree 9fcb4d9): -1.335 ns and -92.1 ns in total, from -1.666 ns and -143.1 ns on tree 74914c2 with whole products, and no array product fails. Failing groups: the APB address into the Gram RAM data, write enable and select (-1.335 ns, 79 endpoints), the sequencer phase into the array's operand select (-1.045 ns, 42), two basis products (-0.153 ns, 2), the CFR stage-2 power squares and pulse-table read (-0.774 ns, 15) and stage-1 power squares (-0.231 ns, 4), and in the predistorter the LUT write data into the shadow latches (-0.582 ns, 152) and the interpolation weights (-0.616 ns, 3). |
-| `.ci/run` takes 50 minutes. | The requirements aim at half an hour. The run of tree e1f88b3 took 3,035 s alone on the 8-core machine against 1,519 s for tree 47fdee5, with each long adaptation test about half as long again; the cause was not analysed. |
+| The coefficient error is bounded for LAMBDA up to 16 only, and `min_adapt_wideband_lambda31_seed135` fails. | SOLVE_CTRL accepts LAMBDA up to 31, and the requirements bound the coefficient error without a range. With less loading the rounding of the scaled basis is amplified further, so the specification states the bound for LAMBDA 0 to 16. On captures without CFR the worst default-build error is -43.1 dB at LAMBDA 16 (tests `adapt_wideband_lambda16_*`), and with the Gram words rounded once, before the per-word rounding, it was -38.8 dB at 18 (`hmp_sim --scenario wideband_capture --backoff 10 --lambda N`, seeds 130 to 132), and the min-build capture of seed 135 gives -37.41 dB at LAMBDA 31, where its specified Gram words solved in double precision are already -38.15 dB from the reference. The solve's own error also grows with LAMBDA (-40.2 dB at 20 in its unit testbench), so a wider basis alone would not hold the bound up to 31. Inside the specified range, the solve unit testbench's sweep at MEM_DEPTH 2 (the testbench of build `solve_m2_l16` with `--test sweep`) gives -38.6 dB against the capture's solution for a wideband capture at LAMBDA 16, while the solve itself is -59.1 dB from the solution of its Gram words, so the miss lies in the specified 20-bit basis of that capture; the sweep measures and checks nothing, and the top-level min-build tests at LAMBDA 16 pass (-47.2 to -52.6 dB). |
+| Standard-cell area is over the 4.5 mm² target. | 5.86 mm² without synthesis buffers (synthesis step of `make timing` on tree 94afd4a). The 20-bit Gram basis, with its wider array and accumulators, took `hmp_gram` from 1.018 to 1.151 mm² in that step (`make unit-area UNIT=u_gram` 765,283 to 856,946 µm²), and splitting the array products into registered halves, with a copy of each a operand, took it to 1.225 mm² (`make unit-area UNIT=u_gram` 865,072 to 950,621 µm²). The 48-bit accumulators with the per-word rounding, the registered operand select, the Booth-coded operands and the carry-save basis products leave it at 1.150 mm² (tree 94afd4a). Between the two timing runs of that change (trees df54db4 and 94afd4a), the kept gain copies of the CFR pulse generators took the two stages from 1.199 to 1.239 mm², and the registered LUT write of the predistorter took `hmp_dpd_act` from 1.590 to 1.606 mm². Before it, 5.68 mm² on tree 9234ffb and 5.65 mm² on the RTL before the reset leaves. The timing work added registers (reset leaves, register copies per macro, lane and product, pipeline stages), and three area levers took out about 0.07 mm²: the CFR pulse amplitude at 9 bits instead of 10 (`make unit-area UNIT=u_cfr1` 484,105 to 465,371 µm² per stage), the solve's reciprocal on the shared array (`u_solve` 251,407 to 235,323 µm²) and a narrower leading-one search in the Gram prescale (`u_gram` 755,284 to 753,137 µm²). By unit without buffers: CFR 1.212 mm² against its line of 1.05, `hmp_dpd_act` 1.603 against 1.47, `hmp_gram` 1.018 against 0.80, `hmp_guard` 0.337 against 0.20, `hmp_solve` 0.261 against 0.18, `hmp_obs` 0.140 against 0.08, `hmp_align` 0.175 against 0.12, `hmp_carrier` 0.580 against 0.57; under their lines `hmp_regs` 0.077, `hmp_interp` 0.213, `hmp_lutgen` 0.066. The ABC area script (`make timing ABC_AREA=1`) was not run, because it counts only at met timing. |
+| Setup timing fails at 13.02 ns at the slow corner. | `make timing` on tree 94afd4a: -1.108 ns worst, -13.1 ns in total, on 26 endpoints. Failing groups: in `hmp_solve` the b-slot select into the operand register that it issues to the Gram array (`u_path.issue_a_im_q`, -1.108 ns, 23 endpoints), whose RTL did not change and which met by 0.199 ns in the run before on nearly the same RTL; the path holds two wires of 1.2 and 1.6 ns toward the array, so it moves with where the array's operand select is placed. In `hmp_gram` the basis power chain (`unit_q` into `fourth_high_q`, -0.121 ns, 3). Every group that failed on tree 9fcb4d9 (-0.841 ns, -25.7 ns, 79 endpoints) now meets: the predistorter's branch sum (was -0.841 ns) and LUT write data (-0.266), split over the clocks before them at the same latency, the Gram operand select (-0.728), registered per lane a cycle behind the phase, the APB window into the Gram RAM (-0.242), with the write a cycle later, the array's partial products (-0.382), from Booth digits of the a operand, the basis slot products (-0.535), as Booth rows in carry-save form, and the CFR power squares (-0.620 and -0.295), over two clocks. The worst slack is still worse than the -0.676 ns on the RTL before the 20-bit basis (tree 364de3b). Two honest attempts were made in this change: tree df54db4, before the carry-save basis products and the max-size fixes, gave -1.870 ns and -5.0 ns on 6 endpoints (the basis slot products -1.870 ns on 5, `hmp_carrier` -0.051 ns on 1), and tree 94afd4a gave the figures above. Units whose RTL did not change moved by up to 1.3 ns between the two runs (`hmp_solve` +0.199 to -1.108 ns), so the flat placement decides the last nanosecond. Not built: a kept copy of the solve's issue registers next to the array, and the power chain of the basis split over two clocks. At the max build's sizes (`make timing SYN_CONFIG=max`, tree 94afd4a): -1.103 ns and -7.6 ns in total, from -1.335 ns and -92.1 ns on tree 9fcb4d9. Failing groups: the Gram basis power chain (`unit_q` into `square_high_q`, -1.103 ns, 12 endpoints), the CFR stage-1 generator group sum (-0.792 ns, 4) and the predistorter's index root into its odd weight (-0.756 ns, 3). |
+| `.ci/run` takes 33 minutes. | The requirements aim at half an hour. The run of tree 9ba13d8 took 1,999 s, 1,415 s of it in `make coverage`, whose longest top-level test (`adapt_one_carrier`) takes 353 s. |
 | Two mutants are waived. | M41 (carrier output data reset value) and M91 (capture RAM enable during accumulation) survive their tests, and the tool proofs that would show them equivalent did not close: M41 needs the interpolator's gated rate-buffer clocks in a multiclock proof, where `abc pdr` did not finish and k-induction fails on a held clock, and M91 needs `hmp_obs`, `hmp_gram` and `hmp_align` together with their RAM models, which ran past the time limit with the first two alone. They are the two waivers the table allows, each with its reason in the table. |
 | Two saturations have no test, Verilator cannot count a branch that returns, and one point is not covered. | `make coverage` passes: every module has at least 95 % of its lines and 90 % of its branches and every cover bin is hit, with the exclusions and their reasons listed in the verification document. The saturation of the scaled basis of `hmp_gram_basis` is never reached (`make adapt-check` shows it for every peak magnitude), and no test saturates a filtered or normalized sample of `hmp_align`, which needs an aligned observation of 2^15 or more. Verilator 5.052 leaves the counter out of the then-branch of an `if` that returns from a function. The loop that delays the Horner value in `hmp_lutgen` runs no step since the array has four stages, so its body (line 306) is counted and never hit (34 of 35 lines). |
 | Not every formal property is a full proof. | The latch array check is bounded at 24 cycles because the induction step of the two-phase clock model does not advance the clock, and the proofs run at the smallest parameters except the peak allocator, which is proved at NUM_CPG 2, 4 and 8. The register copies that synthesis keeps (`hmp_keep_reg`) are checked against their originals in simulation only. |
+| The Gram basis product is exact for rounding shifts up to 36 only, and no assertion holds the shift there. | The slot products keep their rounding constant in a 37-bit carry-save sum, so a larger shift would lose it. The prescale clamps every shift at 36 in the RTL (`SHIFT_LIMIT` of `hmp_gram`), and the Gram checker does not assert it. |
+| The mutant runner leaves a timed-out proof's processes running. | When an eqy proof of `dv/mutants/run.py` runs past its 1,200 s limit, the row is reported as a failed proof, but the solver processes that eqy started keep running until they end on their own or are killed. |
 | Hold and the fast corner are not timed on the whole design. | `make synth` and `make timing` report setup at the slow corner only, before clock-tree synthesis. Hold and the fast corner are timed after routing in each unit layout (`make pnr`). |
 | Some cases have no test. | The sequencer and alignment states carry no named-state assertions (verification document). |
 | Very low captures can reject with COEF_RANGE. | At low drive the high-order coefficients are barely observable and relative loading does not regularize them; a capture of about 800 LSB rms gave cross-term coefficients near ±2000 in the solve testbench. The -13 and -20 dBFS tests pass. |
 | The latch arrays clear in reset through their reset pins. | The LUT latches take a reset leaf of the predistorter on their reset pin, an asynchronous clear inside the latch wrapper, because a tied-off pin costs a tie cell per latch after placement. Its release is timed against the second closing edge of the latch gates (a multicycle exception in `syn/constraint.sdc`, with assertions that no gate opens before it). The specification still calls the LUT contents unknown after reset. |
 | The Gram window is not compared after a run. | The solve factors the matrix in place, so the harness checks the coefficients instead; the Gram words are checked bit-exactly in the `hmp_gram` unit testbench. |
-| `hmp_align` (699 non-blank lines), `hmp_dpd_act` (723), `hmp_regs` (639) and `hmp_gram` (639) are past the 600-line split guideline. | What `hmp_align` and `hmp_regs` keep is their pass control and decode, most of it declarations and instance connections. `hmp_dpd_act` and `hmp_gram` were not split. |
+| `hmp_gram` (802 non-blank lines), `hmp_dpd_act` (752), `hmp_align` (699) and `hmp_regs` (639) are past the 600-line split guideline. | What `hmp_align` and `hmp_regs` keep is their pass control and decode, most of it declarations and instance connections. `hmp_gram` grew with the registered operand select of its array and the per-word rounding, and `hmp_dpd_act` with its rebalanced pipeline; neither was split. |
 | Some test code still repeats itself. | The formal wrappers share their interface instances and unit hookup with the unit testbenches through includes, the unit benches share one C++ base, and the harness scenarios share their counter reads, run folders and reject checks. Left: the sequencer proof wrapper beside its mutant miters, which must stay self-contained, port lists of the same shape in the unit testbenches, the openings of the adaptation scenarios and the bench loops, which each use their own members and messages, and two identical blocks of phase bins in one cover group. |
 | Most unit layouts are of the RTL before the reset leaves. | Only `u_lutgen`, `u_regs`, `u_align` and `u_obs` were laid out again on the RTL of main. Every other unit has taken reset leaves and timing changes since, so its layout must be taken again. The CFR stage layout at the min sizes (earlier RTL) missed setup by 1.259 ns in the generator's word pipeline, which now has a tap register, and hold by 0.119 ns at the slow corner and 0.094 ns at the fast one on register paths into the pulse-table and main-delay macros, left after the flow's hold repair. |
 | Three units are not laid out. | `u_carrier` at the min sizes (44,274 placed instances) ended its first two detailed-routing iterations with 24,235 and 11,052 violations in three hours and did not finish, and its congestion has not been analysed. `u_dpd_act` (119,445 synthesized cells at the min sizes) and `u_gram` (171,056) are three to four times the largest unit routed here, and the flow's hierarchical mode (`BLOCKS`) has not been set up for them. |
